@@ -1,0 +1,945 @@
+==========================
+Cheonan-RBE interface
+==========================
+
+Cheonan-RBE renders the tiles of a render pass into an on-chip tile buffer and stores the
+resolved tiles to memory. Software queues render passes in per-context command rings and
+rings a doorbell register. The block reads the pass command, the tile table and each tile's
+primitive stream, rasterizes the triangles with 4x MSAA, tests depth and stencil, dispatches
+the covered quads to the shader cores, takes their results back in any order, blends them in
+strict submission order per sample and stores the tile. The shader cores send texture
+requests to the block's texture units and get filtered texels back.
+
+This document is the contract at the block's ports and registers and between its units. The
+types named here are those of the package ``chr_pkg``. Every multi-byte value in memory is
+little-endian, and word *k* of a record is the 32-bit value at byte offset 4k.
+
+Builds
+======
+
+Two builds come from one source. The small build is selected by the macro ``CHR_SMALL``.
+
+=============================== ======= =======
+constant                        large   small
+=============================== ======= =======
+``NumLanes`` (quads per clock)  2       1
+``NumTexUnits``                 2       1
+``NumContexts``                 4       2
+``MaxAniso``                    16      4
+``AxiDataWidth``                256     128
+``AxiIdWidth`` (context number) 2       1
+scoreboard entries              256     256
+texture cache per unit          32 KiB  32 KiB
+outstanding misses per unit     64      64
+=============================== ======= =======
+
+The block runs on one clock of 2.6 ns (384 MHz) with one active-low asynchronous reset.
+
+Top ports
+=========
+
+Clock, reset and interrupts
+---------------------------
+
+============ === ================= ===================================================
+port         dir width             meaning
+============ === ================= ===================================================
+clk_i        in  1                 core clock, also the clock of both AXI ports
+rst_ni       in  1                 asynchronous reset, active low, released synchronously
+irq_o        out NumContexts       per context, ``|(IRQ_STATUS & IRQ_ENABLE)``
+============ === ================= ===================================================
+
+Register slave (AXI4-Lite)
+--------------------------
+
+The slave has the standard AXI4-Lite channels with prefix ``s_axil_``: ``awvalid_i``,
+``awready_o``, ``awaddr_i[11:0]``, ``awprot_i[2:0]``, ``wvalid_i``, ``wready_o``,
+``wdata_i[31:0]``, ``wstrb_i[3:0]``, ``bvalid_o``, ``bready_i``, ``bresp_o[1:0]``,
+``arvalid_i``, ``arready_o``, ``araddr_i[11:0]``, ``arprot_i[2:0]``, ``rvalid_o``,
+``rready_i``, ``rdata_o[31:0]``, ``rresp_o[1:0]``. The address and data channels of a write are
+independent and either may come first. The slave accepts one write and one read at a time and
+may hold every ready low. The protection bits are ignored.
+
+Memory master (AXI4)
+--------------------
+
+The master has the standard AXI4 channels with prefix ``m_axi_``: ``aw*`` (``awid``,
+``awaddr[31:0]``, ``awlen``, ``awsize``, ``awburst``, ``awcache``, ``awprot``), ``w*``
+(``wdata``, ``wstrb``, ``wlast``), ``b*`` (``bid``, ``bresp``), ``ar*`` (as ``aw*``) and ``r*``
+(``rid``, ``rdata``, ``rresp``, ``rlast``), with ``_o`` for outputs and ``_i`` for inputs.
+
+- The ID of every transaction is the context number.
+- Bursts are INCR, of full bus width (``awsize`` and ``arsize`` = log2 of the bus bytes), of 1
+  to 256 beats, aligned to the bus width, and never cross a 4 KiB boundary.
+- ``awcache`` and ``arcache`` are 0011 (normal, non-cacheable, bufferable), ``awprot`` and
+  ``arprot`` are 000.
+- Write data may be sent before or after its address, in address order.
+- The master accepts read data and write responses of any ID in any order that AXI allows.
+  It holds ``rready`` and ``bready`` high except while its own queues are full.
+- A response of SLVERR or DECERR faults the context of its ID (Errors).
+
+Quad dispatch and return
+------------------------
+
+Per lane ``l`` (0 to NumLanes-1) there is a dispatch channel and a return channel.
+
+==================== === =============== ============================================
+port                 dir type            meaning
+==================== === =============== ============================================
+disp_valid_o[l]      out 1               dispatch valid
+disp_ready_i[l]      in  1               shader core accepts
+disp_o[l]            out shader_quad_t   quad to shade
+ret_valid_i[l]       in  1               return valid
+ret_ready_o[l]       out 1               block accepts
+ret_i[l]             in  shader_ret_t    shaded quad
+==================== === =============== ============================================
+
+``shader_quad_t``:
+
+============= ====== ================================================================
+field         width  meaning
+============= ====== ================================================================
+tag           8      scoreboard tag, to be returned with the result
+ctx           ctx    context
+program_id    8      shader program (state word 9)
+constant      32     program constant (state word 10)
+prim_id       24     primitive identifier (triangle record)
+x, y          16+16  render-target coordinates of the quad's top-left pixel
+coverage      16     bit 4p+s: sample s of pixel p is covered
+b1, b2        4x17   per pixel, perspective-correct barycentrics of vertices 1 and 2,
+                     unsigned with 16 fraction bits (65536 is 1.0)
+inv_w         4x32   per pixel, interpolated 1/w as FP32
+============= ====== ================================================================
+
+Pixel p of a quad is at (x + (p & 1), y + (p >> 1)). Packed arrays are indexed by pixel, so
+``b1[p]``. ``shader_ret_t`` carries ``tag``, ``color[16]`` (RGBA8 per sample, R in bits 7:0
+and A in bits 31:24), ``depth[4]`` (24-bit unorm per pixel, used when the state says the shader
+writes depth) and ``discard`` (bit 4p+s discards sample s of pixel p). A quad must be returned
+exactly once, on the lane that dispatched it, and in any order. The block never dispatches a
+tag that is still in flight.
+
+Texture request and return
+--------------------------
+
+Per texture unit ``u`` there is a request channel (``tex_req_valid_i[u]``,
+``tex_req_ready_o[u]``, ``tex_req_i[u]`` of type ``tex_req_t``) and a return channel
+(``tex_rsp_valid_o[u]``, ``tex_rsp_ready_i[u]``, ``tex_rsp_o[u]`` of type ``tex_rsp_t``).
+
+``tex_req_t`` carries a 16-bit ``tag`` chosen by the shader core, ``ctx``, the descriptor
+index ``desc`` (8 bits), ``explicit_lod``, ``lod`` (signed 8.8: the LOD when explicit, else the
+bias) and the four pixels' ``s[p]`` and ``t[p]`` as FP32, pixel order as for dispatch.
+``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, RGBA8 per pixel. Returns of one unit leave
+in request order within a context and in any order across contexts.
+
+Registers
+=========
+
+The register space is 4 KiB. Context ``c`` owns the page at ``0x100 * c``, and the global
+page is at ``0xF00``. Every register is 32 bits wide. Unlisted bits read as zero and are
+ignored on write.
+
+Context page
+------------
+
+=========== =============== ====== ======= =================================================
+offset      name            access reset   fields
+=========== =============== ====== ======= =================================================
+0x00        RING_BASE       RW     0       [31:6] ring base address, 64-byte aligned
+0x04        RING_SIZE       RW     0       [4:0] LOG2_ENTRIES, 0 to 16
+0x08        RING_HEAD       RW     0       [15:0] index of the next entry software writes
+0x0C        RING_TAIL       RO     0       [15:0] index of the oldest entry not completed
+0x10        CTRL            RW     0       [0] ENABLE, [1] PRIORITY, [2] RESET
+0x14        WEIGHT          RW     1       [3:0] tile weight, 1 to 15
+0x18        PRIO_BURST      RW     0       [15:0] priority time-bucket limit, clocks
+0x20+0x10w  WIN_BASE(w)     RW     0       first byte of window w (w = 0 to 3)
+0x24+0x10w  WIN_LIMIT(w)    RW     0       last byte of window w
+0x28+0x10w  WIN_PERM(w)     RW     0       [0] READ, [1] WRITE
+0x60        REG_RATE        RW     0       [15:0] regulator rate, bytes per clock, 8.8
+0x64        REG_BURST       RW     0       [15:0] regulator bucket size, bytes
+0x68        TEX_WAYS        RW     0xFF    [7:0] texture cache way mask
+0x6C        MISS_SHARE      RW     64      [6:0] miss entries per texture unit, 1 to 64
+0x70        QUAD_QUOTA      RW     256     [8:0] quads in flight, 1 to 256
+0x74        SAVE_BASE       RW     0       [31:6] save area, 64-byte aligned
+0x80        IRQ_STATUS      RW1C   0       [0] DONE, [1] FAULT
+0x84        IRQ_ENABLE      RW     0       [0] DONE, [1] FAULT
+0x88        FAULT_CAUSE     RO     0       [3:0] cause (``fault_cause_e``)
+0x8C        FAULT_ADDR      RO     0       address of the faulting access or record
+0x90        TILE_COUNT      RO     0       tiles stored
+0x94        QUAD_COUNT      RO     0       quads dispatched
+0x98        TEXEL_COUNT     RO     0       texels fetched
+=========== =============== ====== ======= =================================================
+
+Global page
+-----------
+
+=========== =============== ====== ============ ============================================
+offset      name            access reset        fields
+=========== =============== ====== ============ ============================================
+0xF00       ID              RO     0x43485242   block identifier
+0xF04       BUILD           RO     build        [3:0] lanes, [7:4] texture units,
+                                                [11:8] contexts, [16:12] maximum anisotropy,
+                                                [27:20] AXI bytes per beat
+0xF08       GCTRL           RW     0            [0] HIZ_DISABLE
+0xF0C       IRQ_SUMMARY     RO     0            bit c is ``irq_o[c]``
+=========== =============== ====== ============ ============================================
+
+Access outcomes
+---------------
+
+An access gets OKAY unless one of the rules below applies, in which case it gets SLVERR,
+a read returns zero and a write has no effect.
+
+- The address is not 4-byte aligned, or names no register of the tables above (including any
+  page of a context at or above ``NumContexts``).
+- A write has a strobe other than 0xF.
+- A write to a register marked RO.
+- A write to any register of a context whose CTRL.RESET reads 1.
+- A write of an out-of-range value: RING_SIZE above 16, RING_HEAD not below the ring's entry
+  count, WEIGHT of 0, MISS_SHARE of 0 or above 64, QUAD_QUOTA of 0 or above 256.
+
+Writing 1 to IRQ_STATUS bits clears them. Writing 1 to CTRL.RESET starts a context reset
+(Resets). Writing 0 to it has no effect. The order between a pending read and a pending write
+is free, and a write's response is sent only after the write has taken effect.
+
+Counters count up from zero and wrap at 2^32. TILE_COUNT counts tiles whose store was issued,
+QUAD_COUNT quads sent on the dispatch ports and TEXEL_COUNT texels fetched as defined in
+Texture filtering. The counters of a context are cleared by its reset.
+
+Command ring
+============
+
+A ring holds 2^LOG2_ENTRIES entries of 64 bytes at RING_BASE + 64i. Software writes entries
+at RING_HEAD and then writes the new RING_HEAD (the doorbell). While CTRL.ENABLE is 1 the
+block fetches the entries from its own fetch index up to RING_HEAD, wrapping at the ring
+size. RING_TAIL is the index of the oldest entry not yet completed. A NOP completes once it
+has been fetched and every older entry has completed. A render pass completes when the pass
+ends (Passes and tiles). Software must not let RING_HEAD overtake RING_TAIL.
+
+The low byte of word 0 is the opcode: 0x00 is NOP and 0x01 is RENDER_PASS. Any other opcode
+faults the context with BAD_COMMAND, and FAULT_ADDR is the entry's address.
+
+Render-pass command
+-------------------
+
+======= ========= =========================================================================
+word    bits      field
+======= ========= =========================================================================
+0       7:0       OPCODE = 0x01
+0       9:8       COLOR_LOAD: 0 clear, 1 load, 2 don't care
+0       11:10     DEPTH_LOAD: 0 clear, 1 load, 2 don't care
+0       12        COLOR_STORE
+0       13        DEPTH_STORE
+1       15:0      WIDTH of the render area in pixels, 1 to 4096
+1       31:16     HEIGHT, 1 to 4096
+2       31:0      TILE_TABLE, 64-byte aligned
+3       31:0      TEX_DESC_BASE, 64-byte aligned
+4       31:0      STATE_BASE, 64-byte aligned
+5       31:0      COLOR_BASE, 128-byte aligned
+6       31:0      COLOR_PITCH in bytes, a non-zero multiple of 128
+7       3:0       COLOR_FORMAT (``format_e``)
+8       31:0      DEPTH_BASE, 64-byte aligned
+9       31:0      CLEAR_COLOR, as stored in the render target
+10      23:0      CLEAR_DEPTH
+10      31:24     CLEAR_STENCIL
+11-15             reserved, ignored
+======= ========= =========================================================================
+
+A load op of 3, a size out of range, a misaligned address, a zero or misaligned pitch, or a
+color format other than RGBA8 faults the context with BAD_COMMAND. The pass covers
+``tiles_x = ceil(WIDTH/32)`` by ``tiles_y = ceil(HEIGHT/32)`` tiles, rendered in row-major
+order of the tile index ``k = ty * tiles_x + tx``. A "don't care" load behaves as a clear.
+
+Tile table
+----------
+
+Entry k is 8 bytes at TILE_TABLE + 8k. Word 0 is the tile's stream address (64-byte aligned)
+and word 1 bits 15:0 the stream's RECORD_COUNT, the number of 64-byte records including the
+final END record. A count of zero marks an empty tile, whose stream is not read. A misaligned
+stream address faults the context with BAD_RECORD (FAULT_ADDR is the entry's address).
+
+Primitive stream
+----------------
+
+Record j of a tile is at stream + 64j. Word 0 bits 3:0 give its type.
+
+==== ========= ==============================================================================
+type name      contents
+==== ========= ==============================================================================
+1    TRIANGLE  word 0 bits 31:8 PRIM_ID; vertex i (0 to 2) in words 1+4i to 4+4i: X and Y as
+               signed 16.8 fixed point in bits 23:0, Z as 24-bit unorm in bits 23:0, and
+               INV_W as FP32
+2    STATE     word 0 bits 15:8 STATE_INDEX: the state record at STATE_BASE + 64 *
+               STATE_INDEX applies to the following triangles of the tile
+3    END       last record of the stream
+==== ========= ==============================================================================
+
+State index 0 applies at the start of every tile. A record of another type, an END that is
+not the last record, a last record that is not END, an INV_W that is negative, zero,
+denormal, infinite or NaN, or a state record with an invalid field faults the context with
+BAD_RECORD, and FAULT_ADDR is the record's address.
+
+State record
+------------
+
+======= ========= ===========================================================================
+word    bits      field
+======= ========= ===========================================================================
+0       0         Z_TEST
+0       1         Z_WRITE
+0       4:2       Z_FUNC (``cmp_func_e``)
+0       5         STENCIL_TEST
+0       7:6       CULL (``cull_e``)
+0       8         FRONT_CCW
+0       9         SCISSOR_EN
+1       2:0       front stencil FUNC
+1       5:3       front SFAIL (``stencil_op_e``)
+1       8:6       front ZFAIL
+1       11:9      front ZPASS
+1       23:16     front REF
+2       7:0       front READ_MASK
+2       15:8      front WRITE_MASK
+3, 4              back face, as words 1 and 2
+5       0         BLEND_EN
+5       3:1       EQ_RGB (``blend_eq_e``, 0 to 4)
+5       6:4       EQ_ALPHA
+5       11:8      SRC_RGB (``blend_factor_e``, 0 to 14)
+5       15:12     DST_RGB
+5       19:16     SRC_ALPHA
+5       23:20     DST_ALPHA
+5       27:24     COLOR_MASK (R, G, B, A in bits 24 to 27)
+6       31:0      BLEND_CONSTANT (RGBA8)
+7       15:0      SCISSOR_X0
+7       31:16     SCISSOR_Y0
+8       15:0      SCISSOR_X1 (exclusive)
+8       31:16     SCISSOR_Y1 (exclusive)
+9       7:0       PROGRAM
+9       8         DISCARDS: the shader may discard samples
+9       9         WRITES_DEPTH: the shader returns depth
+9       10        EARLY_Z_OFF
+10      31:0      PROGRAM_CONSTANT
+11-15             reserved, ignored
+======= ========= ===========================================================================
+
+An equation above 4 or a factor of 15 is invalid.
+
+Texture descriptor
+------------------
+
+Descriptor d is 32 bytes at TEX_DESC_BASE + 32d.
+
+======= ========= ===========================================================================
+word    bits      field
+======= ========= ===========================================================================
+0       31:0      BASE, 64-byte aligned
+1       15:0      WIDTH, 1 to 4096
+1       31:16     HEIGHT, 1 to 4096
+2       3:0       FORMAT (``format_e``)
+2       5:4       WRAP_S (``wrap_e``)
+2       7:6       WRAP_T
+2       8         MAG_LINEAR
+2       9         MIN_LINEAR
+2       11:10     MIP_MODE (``mip_mode_e``)
+2       15:12     LEVELS, 1 to the full chain length
+2       20:16     MAX_ANISO: 1, 2, 4, 8 or 16
+3       7:0       MIN_LOD, unsigned 4.4
+3       15:8      MAX_LOD, unsigned 4.4
+4-7               reserved, ignored
+======= ========= ===========================================================================
+
+The full chain length is ``floor(log2(max(WIDTH, HEIGHT))) + 1``. A misaligned base, a size
+or level count out of range, a wrap mode of 3, a mip mode of 3, a MAX_ANISO that is not a
+power of two up to 16, or a format other than RGBA8 faults the context with BAD_DESC, and the
+request is answered with zero texels. A MAX_ANISO above the build's ``MaxAniso`` is limited to
+it.
+
+Texture layout
+--------------
+
+Level l is ``w_l = max(1, WIDTH >> l)`` by ``h_l = max(1, HEIGHT >> l)`` texels, stored in
+64-byte blocks of 4x4 texels for 4-byte formats. A level has ``bw_l = ceil(w_l/4)`` by
+``bh_l = ceil(h_l/4)`` blocks in row-major order. Level 0 starts at BASE and level l+1 starts
+``64 * bw_l * bh_l`` bytes after level l. Texel (x, y) of level l is at
+``level_l + 64*((y>>2)*bw_l + (x>>2)) + 4*(4*(y&3) + (x&3))``. Formats of 1, 2 and 8 bytes
+per texel will use blocks of 8x8, 8x4 and 4x2 texels.
+
+Render target and depth layout
+------------------------------
+
+The resolved color of pixel (x, y) is at ``COLOR_BASE + y*COLOR_PITCH + 4x``. Depth and
+stencil are stored per sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad
+(qx, qy) of the tile at offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at
+``4*(4p + s)`` within it, with depth in bits 23:0 and stencil in bits 31:24.
+
+Save area
+---------
+
+A preempted tile is saved at SAVE_BASE: the color plane (16 KiB, quad words in the depth
+layout's order), the depth plane (16 KiB), then a 64-byte record holding the tile index, the
+resume primitive and block, the state index, and the clear flags. Preemption is not built in
+this release (Known issues).
+
+Arithmetic
+==========
+
+Positions and samples
+---------------------
+
+Vertex positions are in units of 1/256 pixel. Pixel (x, y) spans ``[x, x+1) x [y, y+1)``. The
+4x sample pattern, in 1/16 pixel from the pixel's top-left corner, is
+
+====== ===== =====
+sample x     y
+====== ===== =====
+0      6     2
+1      14    6
+2      2     10
+3      10    14
+====== ===== =====
+
+Inside a tile whose origin is ``(32 tx, 32 ty)`` the tile-relative sample position in 1/16
+pixel is ``qx = 16*(x - 32 tx) + sx`` and ``qy`` likewise. A pixel center is at offset (8, 8).
+
+Setup and culling
+-----------------
+
+With vertex positions ``(x_i, y_i)`` in 1/256 pixel, let ``dx1 = x1-x0``, ``dy1 = y1-y0``,
+``dx2 = x2-x0``, ``dy2 = y2-y0`` and the signed area ``A = dx1*dy2 - dx2*dy1``. A positive
+A is clockwise on screen (y grows downward). A triangle is front-facing when ``A < 0`` and
+FRONT_CCW is 1, or ``A > 0`` and FRONT_CCW is 0. A triangle with ``A = 0`` is always culled.
+CULL removes back-facing (BACK), front-facing (FRONT) or all (ALL) triangles. The stencil
+face used for the triangle is the front face for a front-facing triangle and the back face
+otherwise.
+
+Edges and the top-left rule
+---------------------------
+
+Edge 0 runs from vertex 1 to vertex 2, edge 1 from 2 to 0 and edge 2 from 0 to 1. For the
+edge from a to b, ``E(p) = (x_b - x_a)*(p_y - y_a) - (y_b - y_a)*(p_x - x_a)``, evaluated
+exactly in integers with p in 1/256 pixel (a sample position is 16 times its 1/16 position).
+When ``A < 0`` every E is negated, so that inside is ``E > 0``. Written as ``E = a*p_x +
+b*p_y + c``, the edge is top-left when ``a > 0``, or ``a = 0`` and ``b > 0``. A sample is
+covered by the triangle when, for all three edges, ``E > 0``, or ``E = 0`` on a top-left edge.
+
+A sample of pixel (x, y) is also covered only if ``x < WIDTH``, ``y < HEIGHT``, and, when
+SCISSOR_EN is 1, ``SCISSOR_X0 <= x < SCISSOR_X1`` and ``SCISSOR_Y0 <= y < SCISSOR_Y1``.
+
+Planes
+------
+
+A plane holds ``c`` (signed, 48 bits), ``x`` and ``y`` (signed, 40 bits), each with 16
+fraction bits, over tile-relative positions in 1/16 pixel. From vertex values ``a0, a1, a2``
+(unsigned 24 bits) setup computes, with ``da1 = a1-a0`` and ``da2 = a2-a0``:
+
+- ``nx = da1*dy2 - da2*dy1`` and ``ny = da2*dx1 - da1*dx2``, exactly;
+- ``(m, n) = recip(|A|)`` from the reciprocal unit, and ``s = sign(A)``;
+- ``P.x = s * ((nx*m + 2^(n+3)) >>> (n+4))`` and likewise ``P.y`` from ny, each saturated to
+  the signed 40-bit range;
+- ``P.c = (a0 << 16) - ((P.x*X0 + P.y*Y0) >>> 4)``, saturated to the signed 48-bit range,
+  where ``(X0, Y0)`` is vertex 0 relative to the tile origin in 1/256 pixel.
+
+Here ``>>>`` is an arithmetic shift (rounding toward minus infinity). A plane evaluated at
+``(qx, qy)`` is ``clamp((P.c + P.x*qx + P.y*qy + 2^15) >>> 16, 0, 2^24 - 1)``.
+
+The z plane uses ``a_i = Z_i`` and is evaluated at each sample position. For 1/w, let
+``e_max`` be the largest biased exponent of the three INV_W values and
+``m_i = (2^23 + frac_i) >> (e_max - e_i)`` (zero when the shift is 24 or more), so that
+``INV_W_i ~ m_i * 2^(e_max-150)``. The IW plane uses ``(m0, m1, m2)``, the P1 plane
+``(0, m1, 0)`` and the P2 plane ``(0, 0, m2)``. They are evaluated at pixel centers.
+
+Barycentrics and 1/w
+--------------------
+
+For each pixel of a dispatched quad, with ``iw``, ``p1`` and ``p2`` the IW, P1 and P2 planes
+at its center:
+
+- if ``iw = 0``, ``b1 = b2 = 0`` and ``inv_w = +0.0``;
+- otherwise ``(m, n) = recip(iw)``, ``b1 = min(65536, (p1*m) >> (n+8))``,
+  ``b2 = min(65536, (p2*m) >> (n+8))``, and ``inv_w`` is the FP32 value
+  ``iw * 2^(e_max-150)``: with h the position of iw's leading one, the biased exponent is
+  ``h + e_max - 23`` and the fraction is the 23 bits below the leading one of
+  ``iw << (23-h)``, and a biased exponent of zero or less gives +0.0.
+
+Reciprocal and log2 units
+-------------------------
+
+Both units normalize their unsigned input on its leading one at bit position n and look up a
+table on the bits below it, then correct by the exponent n.
+
+- ``recip(v)`` for ``v >= 1``: idx is the 10 bits below the leading one and f the next 12
+  bits (zero where they fall below bit 0). ``T[0] = 2^24 - 1``, ``T[i] = floor(2^34 /
+  (1024+i))`` for ``1 <= i <= 1024`` and ``D[i] = T[i] - T[i+1]``. The result is
+  ``m = T[idx] - ((D[idx]*f) >> 12)`` and n, with ``1/v ~ m * 2^-(n+24)``.
+- ``log2(v)`` for ``v >= 1``: idx is the 8 bits below the leading one.
+  ``LT[i] = floor(256*log2(1 + i/256) + 1/2)``. The result is ``L = 256n + LT[idx]``, so
+  ``log2(v) ~ L/256``.
+
+Depth and stencil
+-----------------
+
+For each covered sample, the fragment depth is the z plane at the sample, or for a late quad
+whose state has WRITES_DEPTH the shader's depth of the sample's pixel. Samples that the
+shader discards are removed first, with no stencil or depth update. Then:
+
+1. When STENCIL_TEST is 1, the test passes when ``(REF & READ_MASK) FUNC (stencil &
+   READ_MASK)`` holds (LESS passes when the reference is less than the stored value). When it
+   fails, SFAIL is applied and the sample is removed.
+2. When Z_TEST is 1, the test passes when ``fragment FUNC stored`` holds. When it fails, ZFAIL
+   is applied and the sample is removed.
+3. Otherwise ZPASS is applied, and the depth is written when Z_TEST and Z_WRITE are both 1.
+
+A disabled test passes. A stencil operation is applied only when STENCIL_TEST is 1, and it
+writes ``(old & ~WRITE_MASK) | (op(old) & WRITE_MASK)``. INCR and DECR saturate at 255 and
+0, INCR_WRAP and DECR_WRAP wrap, INVERT is the bitwise inverse and REPLACE writes REF.
+
+Blending (RGBA8)
+----------------
+
+For each surviving sample, with source s (the shader's color), destination d (the stored
+color) and constant k, all per channel in 0 to 255:
+
+- When BLEND_EN is 0 the result is s.
+- Factors are ZERO 0, ONE 255, SRC_COLOR s, DST_COLOR d, SRC_ALPHA s.a, DST_ALPHA d.a,
+  CONSTANT_COLOR k, CONSTANT_ALPHA k.a, each ONE_MINUS_X as ``255 - X``, and
+  SRC_ALPHA_SATURATE as ``min(s.a, 255 - d.a)`` for R, G and B and 255 for A. For the alpha
+  channel the COLOR factors take the alpha component.
+- ADD gives ``min(255, div255(s*fs + d*fd))``, SUB ``div255(max(0, s*fs - d*fd))``, REV_SUB
+  ``div255(max(0, d*fd - s*fs))``, MIN ``min(s, d)`` and MAX ``max(s, d)``, where
+  ``div255(x) = (x + 128 + ((x + 128) >> 8)) >> 8``.
+- A channel whose COLOR_MASK bit is 0 keeps d.
+
+Resolve
+-------
+
+The resolved RGBA8 pixel is ``(c0 + c1 + c2 + c3 + 2) >> 2`` per channel over its four
+samples. A color load writes the loaded pixel to all four samples.
+
+Texture coordinates and LOD
+---------------------------
+
+A coordinate is first converted to signed 16.16 fixed point: ``S = floor(s * 65536)``,
+saturated to the signed 32-bit range, with NaN and denormals taken as zero. For pixel p,
+``U_p = S_p * WIDTH`` and ``V_p = T_p * HEIGHT`` (level-0 texels, 16 fraction bits). The
+derivatives are ``dux = U1 - U0``, ``dvx = V1 - V0``, ``duy = U2 - U0`` and ``dvy = V2 - V0``,
+each reduced to ``sat24(d >>> 8)`` (1/256 texel, signed 24-bit saturation). Then
+``rx = dux^2 + dvx^2``, ``ry = duy^2 + dvy^2``, ``rmax = max(rx, ry)`` and
+``rmin = min(rx, ry)``, in units of 2^-16 texels squared.
+
+- Here ``log2`` is the log2 unit's output L, with 8 fraction bits.
+- Isotropic LOD, signed 8.8: ``lambda = (log2(rmax) - 4096) >>> 1``, or -32768 when rmax is 0.
+- Anisotropy, when the descriptor's limited MAX_ANISO is above 1 and rmin is not zero:
+  ``k = (log2(rmax) - log2(rmin) + 511) >> 9``, the probe count is
+  ``N = 2^min(k, log2 MAX_ANISO)``, and ``lambda = ((log2(rmax) - 4096) >>> 1) - 256*log2(N)``.
+  Otherwise N is 1.
+- With ``explicit_lod`` the LOD is ``lod``, and N is 1. Otherwise ``lambda + lod``.
+- The LOD is clamped to ``[16*MIN_LOD, 16*MAX_LOD]``.
+
+A LOD of 0 or below is magnification: one level (0), filtered by MAG_LINEAR. Above 0 it is
+minification, filtered by MIN_LINEAR, and the levels are: level 0 for MIP_NONE; level
+``min(LEVELS-1, (lod + 128) >> 8)`` for MIP_NEAREST; levels ``l0 = min(LEVELS-1, lod >> 8)``
+and ``l1 = min(LEVELS-1, l0 + 1)`` with weight ``w = lod & 255`` (0 when l0 is LEVELS-1) for
+MIP_LINEAR.
+
+With N probes, probe j (0 to N-1) of a pixel is at ``S + ((dS*(2j + 1 - N)) >>> (log2(N) +
+1))`` and likewise for T, where (dS, dT) is the pixel's quad difference along the major axis
+(``S1 - S0, T1 - T0`` when ``rx >= ry``, else ``S2 - S0, T2 - T0``). Anisotropic filtering is
+not built in this release.
+
+Wrap and texel selection
+------------------------
+
+On level l of size ``w_l`` and for the fraction ``F = S & 0xFFFF``:
+
+- REPEAT uses ``F``; MIRROR uses F when ``S >>> 16`` is even and ``0xFFFF - F`` when it is
+  odd; CLAMP uses ``clamp(S, 0, 0xFFFF)``.
+- ``u = F' * w_l`` with 16 fraction bits.
+- Nearest: texel ``u >> 16``.
+- Linear: ``u' = u - 0x8000``, ``x0 = u' >>> 16``, ``x1 = x0 + 1`` and weight
+  ``fu = (u' >> 8) & 255``. Texel indices outside ``[0, w_l - 1]`` wrap to the other end for
+  REPEAT and are clamped for MIRROR and CLAMP.
+
+T is treated the same with ``h_l``.
+
+Texture filtering
+-----------------
+
+Texels are RGBA8. Per channel, bilinear filtering gives
+``(top*(256-fv) + bottom*fv + 32768) >> 16`` with ``top = c00*(256-fu) + c10*fu`` and
+``bottom = c01*(256-fu) + c11*fu``, where c00 is (x0, y0), c10 (x1, y0), c01 (x0, y1) and c11
+(x1, y1). Nearest filtering returns the texel. MIP_LINEAR combines the two levels as
+``(c_l0*(256-w) + c_l1*w + 128) >> 8``. N probes are combined as
+``(sum + N/2) >> log2(N)``.
+
+TEXEL_COUNT adds, per pixel of a request, 1 texel for nearest and 4 for linear filtering, times
+2 for MIP_LINEAR minification, times N.
+
+Shader programs of the testbench
+--------------------------------
+
+The testbench's shader-core model and reference model share these programs. K is the program
+constant, (x, y) the quad's top-left pixel and p the pixel index.
+
+========== =======================================================================================
+program    result
+========== =======================================================================================
+0 FLAT     every sample has color K
+1 BARY     per pixel, with ``b0 = max(0, 65536 - b1 - b2)``: R = min(255, b0 >> 8),
+           G = min(255, b1 >> 8), B = min(255, b2 >> 8), A = K[31:24]
+2 TEXTURE  one request per quad on unit ``lane mod NumTexUnits`` with descriptor K[7:0],
+           ``s = (x_p + 0.5) * 2^-K[11:8]`` and ``t = (y_p + 0.5) * 2^-K[15:12]`` (negated
+           when K[25], resp. K[26], is set), ``lod`` = the signed 4.4 value K[23:16] shifted
+           left by 4, ``explicit_lod`` = K[24]; the color of every sample of pixel p is
+           ``texel[p]``
+3 DISCARD  color ``{0xFF, K[23:0]}``; sample i = 4p+s is discarded when bit
+           ``(i + x/2 + y/2) & 7`` of K[31:24] is set
+4 DEPTH    color R = prim_id[7:0], G = prim_id[15:8], B = 0x80, A = 0xFF; the depth of pixel p is
+           ``(K[23:0] + p*K[31:24]) mod 2^24``
+========== =======================================================================================
+
+Any other program number behaves as FLAT.
+
+Passes and tiles
+================
+
+Each context runs its passes in ring order. A pass's tiles are granted to tile slots one at
+a time (Scheduling). A granted tile is prepared (cleared or loaded), rasterized, drained of
+its quads in flight, resolved and stored, and its slot is freed after the last write beat has
+been accepted. A pass ends when its last tile has been stored and every write response of the
+pass has returned. Only then are IRQ_STATUS.DONE set and RING_TAIL advanced past the pass.
+
+The next pass of a context is fetched, and its tile table and primitives read, while the
+current pass runs. Its first tile may be granted a slot before the current pass ends, but it
+is held in PREPARE, with no load issued, until the previous pass of its context has ended.
+Its texture requests therefore never meet the previous pass's, and the texture units drop the
+context's cached descriptors and lines at that point.
+
+Scheduling
+----------
+
+Tile grants use smooth weighted round-robin over the contexts that have a tile ready and no
+halt. Each grant adds every eligible context's WEIGHT to its credit, grants the eligible
+context with the highest credit (the lowest context number on a tie), and subtracts the sum
+of the eligible weights from the granted context's credit. A context that is not eligible
+keeps its credit. With all contexts saturated the sequence repeats every sum of weights, so
+each window of 64 grants gives each context its weight share.
+
+A priority context (CTRL.PRIORITY) has a time bucket that fills by its weight share each
+clock up to PRIO_BURST and is charged one per clock while its tile is in RASTER. While its
+bucket is positive it is granted ahead of the round-robin order. Preemption by a priority
+doorbell is not built in this release (Known issues).
+
+Ordering
+========
+
+- Per sample, the depth, stencil and blend results equal those of drawing the triangles of
+  the tile in stream order, whatever the shader return order and the mix of early and late
+  depth testing. The rules that guarantee this are in Ordering rules below.
+- Texture returns leave a unit in request order within a context. Across contexts the order
+  is free.
+- The block relies only on AXI ordering per ID. It never reads an address whose write it has
+  not seen answered: a pass's tile loads wait for the previous pass of their context to end.
+  Two contexts that write the same bytes leave them in a free order.
+- The order between register reads and writes in flight at once is free.
+
+Ordering rules
+--------------
+
+Quads are 2x2-aligned, so order at a pixel is order at a quad position. The scoreboard keeps
+for every (slot, quad position) a list of its quads in flight in submission order. A quad
+retires only when it has returned and heads its position's list.
+
+- A quad is late when its state has DISCARDS, WRITES_DEPTH or EARLY_Z_OFF, or when its
+  position has a pending late quad. A late quad is pending from its allocation until its late
+  depth/stencil write has reached the plane. Every other quad is early.
+- An early quad is depth and stencil tested before dispatch, in allocation order. A quad left
+  with no samples is not dispatched and retires as a no-op in its turn.
+- A late quad is depth and stencil tested at retirement, after the shader's discard mask and
+  depth are applied.
+- Every retired quad is blended into the color plane in retirement order at its position.
+- A slot's tile is resolved only after every plane write of its retired quads has reached the
+  plane.
+
+Resets
+======
+
+The hardware reset clears every register and all state. No port accepts a transfer while the
+block is in reset, and every valid and ready output is low during reset.
+
+A context reset (CTRL.RESET written with 1) stops the context as a fault does, without the
+interrupt: its tile in RASTER stops, its quads in flight still return and retire but write
+nothing, its slots are released without a store, and every memory request it has outstanding
+completes at its client. Then RING_HEAD, RING_TAIL, CTRL.ENABLE, IRQ_STATUS, FAULT_CAUSE,
+FAULT_ADDR and the counters of the context are cleared, its cached texture lines and
+descriptors are dropped, and CTRL.RESET reads 0 again. Every other register keeps its value.
+Writes to the context's registers get SLVERR while CTRL.RESET reads 1.
+
+Errors
+======
+
+A fault stops its context alone. FAULT_CAUSE and FAULT_ADDR record the first fault until the
+context is reset, and IRQ_STATUS.FAULT is set. The context fetches nothing more, and its work
+in flight ends as for a context reset. Other contexts continue unaffected.
+
+================== ========================================================================
+cause              when
+================== ========================================================================
+WIN_READ (1)       a read is not inside one window with READ permission (address of the read)
+WIN_WRITE (2)      a write is not inside one window with WRITE permission
+AXI_READ (3)       a read response of SLVERR or DECERR
+AXI_WRITE (4)      a write response of SLVERR or DECERR
+BAD_COMMAND (5)    a ring entry that is not a valid command
+BAD_RECORD (6)     a tile table entry or stream record that is not valid
+BAD_DESC (7)       a texture descriptor that is not valid
+================== ========================================================================
+
+An access is inside a window when its first and last bytes both lie in ``[WIN_BASE,
+WIN_LIMIT]``. A read that faults is not issued and is answered inside the block with zero
+data. A write that faults is not issued and its data is consumed and dropped. A texture
+request of a halted context is answered with zero texels.
+
+Unit interfaces
+===============
+
+Every transfer between units is valid/ready with a payload type from ``chr_pkg`` unless it is
+marked as a pulse (valid only, always accepted). A unit never drops a transfer it has
+accepted. Arrays are indexed by lane, slot, context or client as named.
+
+chr_regs
+--------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+s_axil_*               as the top                             register slave
+cfg_o              out ctx_cfg_t [NumContexts]                context registers
+gcfg_o             out global_cfg_t                           global control
+ctx_reset_o        out [NumContexts]                          CTRL.RESET reads 1
+ctx_reset_done_i   in  [NumContexts] pulse                    context reset complete
+ring_tail_i        in  [NumContexts][15:0]                    RING_TAIL value
+pass_done_i        in  [NumContexts] pulse                    sets IRQ_STATUS.DONE
+fault_rec_i        in  fault_evt_t [NumContexts] pulse        first fault of a context
+tile_cnt_i         in  [NumContexts] pulse                    TILE_COUNT + 1
+quad_cnt_valid_i   in  [NumLanes] pulse                       QUAD_COUNT + 1 ...
+quad_cnt_ctx_i     in  ctx_t [NumLanes]                       ... of this context
+texel_cnt_valid_i  in  [NumTexUnits] pulse                    TEXEL_COUNT + texel_cnt_i ...
+texel_cnt_ctx_i    in  ctx_t [NumTexUnits]                    ... of this context
+texel_cnt_i        in  [NumTexUnits][7:0]                     texels
+irq_o              out [NumContexts]                          interrupts
+================== === ====================================== ==============================
+
+``fault_rec_i`` sets IRQ_STATUS.FAULT and records cause and address. ``ctx_reset_done_i``
+clears the registers named in Resets and CTRL.RESET.
+
+chr_mem_port
+------------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+cfg_i              in  ctx_cfg_t [NumContexts]                windows
+rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
+rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
+wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses
+wr_dat_*_i/o           mem_wr_dat_t [NumWrClients]            write data
+wr_rsp_*_o/i           mem_wr_rsp_t [NumWrClients]            one response per write request
+m_axi_*                as the top                             memory master
+fault_o            out fault_evt_t pulse                      window or response fault
+ctx_busy_o         out [NumContexts]                          requests of the context in flight
+================== === ====================================== ==============================
+
+A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
+cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``
+and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read faulted or
+got an error response. Responses to one client return in request order within a context, and
+in any order across contexts. A write request is followed by ``len + 1`` data beats of that
+client in request order, and gets one response, with ``err`` when it faulted or any of its
+bursts got an error response. Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
+descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
+sustains one beat per clock in each direction.
+
+chr_cmd
+-------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+cfg_i              in  ctx_cfg_t [NumContexts]                ring registers, enable
+ctx_halt_i         in  [NumContexts]                          stop fetching
+ctx_reset_i        in  [NumContexts]                          clear ring state
+rd_req_*, rd_rsp_*     RdCmd client                           ring reads
+pass_valid_o       out [NumContexts]                          decoded pass ...
+pass_ready_i       in  [NumContexts]
+pass_o             out pass_t [NumContexts]
+pass_done_i        in  [NumContexts] pulse                    oldest handed-over pass ended
+ring_tail_o        out [NumContexts][15:0]                    RING_TAIL
+fault_o            out fault_evt_t pulse                      BAD_COMMAND
+================== === ====================================== ==============================
+
+chr_ctx_sched
+-------------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+cfg_i              in  ctx_cfg_t [NumContexts]
+pass_*_i/o             per context, from chr_cmd              passes
+pass_done_o        out [NumContexts] pulse                    to chr_cmd and chr_regs
+ctx_reset_i        in  [NumContexts]                          from chr_regs
+ctx_reset_done_o   out [NumContexts] pulse
+fault_i            in  fault_evt_t [NumFaultSources]          fault events
+fault_rec_o        out fault_evt_t [NumContexts] pulse        first fault, to chr_regs
+ctx_halt_o         out [NumContexts]                          context faulted or in reset
+tile_cnt_o         out [NumContexts] pulse                    a tile's store was issued
+fetch_job_*_o/i        tile_job_t                             slot entered PREPARE
+raster_go_o        out 1                                      a slot is in RASTER ...
+raster_slot_o      out slot_t                                 ... this one
+raster_done_i      in  pulse                                  rasterizer finished ...
+raster_done_slot_i in  slot_t                                 ... this slot
+prep_*_o/i             tile_job_t                             clear or load the slot
+prep_done_i        in  pulse, with prep_done_slot_i
+store_*_o/i            slot_t with store_discard_o            store or release the slot
+store_sent_i       in  pulse, with store_sent_slot_i          last write beat accepted
+store_acked_i      in  pulse, with store_acked_ctx_i          all write responses returned
+slot_idle_i        in  [NumSlots]                             no quad or plane write pending
+slot_state_o       out slot_state_e [NumSlots]
+slot_job_o         out tile_job_t [NumSlots]                  job held by each slot
+tex_pass_valid_o   out pulse                                  a pass starts for ...
+tex_pass_ctx_o     out ctx_t                                  ... this context ...
+tex_pass_desc_o    out addr_t                                 ... with this TEX_DESC_BASE
+================== === ====================================== ==============================
+
+A slot moves FREE, PREPARE, RASTER, DRAIN, STORE and back to FREE. Exactly one slot is in
+RASTER at a time. A slot enters RASTER when its preparation is done and no slot is in
+RASTER. It enters DRAIN at ``raster_done_i`` and STORE when ``slot_idle_i`` is high in DRAIN.
+``raster_done_i`` is sent only after every quad of the slot has been accepted by chr_order,
+so ``slot_idle_i`` cannot be high early.
+
+chr_tile_fetch
+--------------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+ctx_halt_i         in  [NumContexts]
+job_*_i/o              tile_job_t                             tiles in grant order
+raster_go_i        in  1
+raster_slot_i      in  slot_t
+rd_req_*, rd_rsp_*     RdFetch client                         table, stream and state reads
+prim_*_o/i             prim_t                                 to chr_setup
+fault_o            out fault_evt_t pulse                      BAD_RECORD
+================== === ====================================== ==============================
+
+For each job it sends a PRIM_STATE with state index 0, then the tile's records in stream
+order (a STATE record as PRIM_STATE with the decoded state), then PRIM_END. It prefetches the
+next job's stream but sends a job's primitives only while ``raster_go_i`` is high and
+``raster_slot_i`` is the job's slot. A halted context's job ends at once with PRIM_END.
+
+chr_setup
+---------
+
+``prim_*_i/o`` in, ``tri_*_o/i`` out (``tri_t``, kinds PRIM_TRI and PRIM_END). One triangle
+per clock. Culled and fully clipped triangles produce nothing.
+
+chr_raster and chr_hiz
+----------------------
+
+chr_raster takes ``tri_*`` and sends ``quad_valid_o[l]``, ``quad_ready_i[l]``,
+``quad_o[l]`` (``quad_t``) per lane, with lane = qx mod NumLanes, and pulses
+``raster_done_o`` with ``raster_done_slot_o`` at each PRIM_END once every quad of the tile has
+been accepted. It reads ``gcfg_i.hiz_disable``. Quads of one triangle precede those of the
+next on every lane.
+
+chr_hiz takes ``hiz_upd_valid_i`` / ``hiz_upd_i`` (``hiz_upd_t``, two per lane: early then
+late, index ``2l + path``) from chr_zs, and ``hiz_clr_valid_i``, ``hiz_clr_slot_i``,
+``hiz_clr_z_i`` and ``hiz_set_valid_i`` / ``hiz_set_i`` from chr_tile_buf. The raster to HiZ
+interface is internal to that pair. Every quad counted as a pending writer (by
+``depth_may_raise`` and ``depth_may_lower``) is released exactly once by chr_zs.
+
+chr_order
+---------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+cfg_i              in  ctx_cfg_t [NumContexts]                QUAD_QUOTA
+ctx_halt_i         in  [NumContexts]                          retire with kill
+quad_*_i/o             quad_t [NumLanes]                      from chr_raster
+early_*_o/i            tagged_quad_t [NumLanes]               to chr_zs, allocation order
+ezs_valid_i        in  [NumLanes] pulse, with ezs_tag_i and   early test done; coverage
+                       ezs_cov_i                              left (zero: a no-op)
+ret_*_i/o              shader_ret_t [NumLanes]                from the top's return ports
+late_*_o/i             retire_t [NumLanes]                    retirement, to chr_zs
+late_done_valid_i  in  [NumLanes] pulse                       late write reached the plane,
+                                                              with late_done_slot_i,
+                                                              late_done_qx_i, late_done_qy_i
+commit_valid_i     in  [NumLanes] pulse, with commit_slot_i   chr_rop finished a quad
+slot_idle_o        out [NumSlots]
+================== === ====================================== ==============================
+
+Every retired quad, no-op or not, goes through ``late_*`` to chr_zs and on to chr_rop, which
+pulses ``commit_valid_i`` once for it after its color write (if any) has reached the plane.
+A quad retires on the lane of its position.
+
+chr_zs (per lane)
+-----------------
+
+================== === ====================================== ==============================
+port               dir type                                   meaning
+================== === ====================================== ==============================
+early_*_i/o            tagged_quad_t                          from chr_order
+disp_*_o/i             tagged_quad_t                          to chr_dispatch
+ezs_valid_o        out pulse, with ezs_tag_o, ezs_cov_o       to chr_order, per early quad
+late_*_i/o             retire_t                               from chr_order
+rop_*_o/i              retire_t                               to chr_rop
+late_done_valid_o  out pulse, with slot, qx, qy               to chr_order
+zrd_valid_o        out pulse, with zrd_o (plane_rd_t)         depth plane read
+zrd_data_i         in  word_t                                 PlaneRdLatency clocks later
+zwr_valid_o        out pulse, with zwr_o (plane_wr_t)         depth plane write
+hiz_upd_valid_o    out [2] pulse, with hiz_upd_o [2]          early, late
+================== === ====================================== ==============================
+
+Late quads pass the early stage untouched. For every early quad, chr_zs reports the coverage
+left after the early test on ``ezs_*``. A quad left with none is not passed to chr_dispatch.
+chr_order blends an early quad's samples only where that coverage and the shader's discard
+mask allow. chr_zs orders every access to one word: it
+forwards or waits for any write to the same (slot, word) still in its pipeline.
+
+chr_dispatch (per lane)
+-----------------------
+
+``in_*`` (``tagged_quad_t`` from chr_zs), ``disp_*`` to the top's dispatch port, and
+``cnt_valid_o`` with ``cnt_ctx_o`` to QUAD_COUNT.
+
+chr_rop (per lane)
+------------------
+
+``in_*`` (``retire_t`` from chr_zs), ``crd_valid_o`` / ``crd_o`` / ``crd_data_i`` and
+``cwr_valid_o`` / ``cwr_o`` for the color plane as chr_zs does for depth, ``commit_valid_o``
+with ``commit_slot_o`` to chr_order, and ``slot_fmt_i`` (``format_e [NumSlots]``).
+
+chr_tile_buf
+------------
+
+``prep_*`` and ``store_*`` from chr_ctx_sched with ``prep_done_o``, ``store_sent_o`` and
+``store_acked_o`` back; per lane ``zrd_*``, ``zwr_*``, ``crd_*`` and ``cwr_*``; the
+``RdTileBuf`` and ``WrTileBuf`` clients; and ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz. A
+read of a plane word returns its data ``PlaneRdLatency`` clocks after the request, the clear
+value while the word's clear flag is set. A write clears the flag. A lane's plane ports serve
+both slots, one read and one write per clock in all.
+
+Texture units
+-------------
+
+chr_tex_addr, chr_tex_cache and chr_tex_filter are instanced once per texture unit. They
+take ``cfg_i``, ``ctx_halt_i`` and the ``tex_pass_*`` pulse from chr_ctx_sched, the unit's
+``tex_req_*`` and ``tex_rsp_*`` top ports, the unit's two read clients, a fault source, and
+``texel_cnt_*`` to chr_regs. Their internal interfaces are private to the texture path.
+
+Lookup-table units
+------------------
+
+``chr_recip #(InWidth)`` has ``in_valid_i``, ``value_i[InWidth-1:0]``, ``out_valid_o``,
+``zero_o``, ``mant_o[23:0]`` and ``exp_o[$clog2(InWidth)-1:0]``, with a fixed latency of
+``RecipLatency`` clocks and one input per clock. ``chr_log2 #(InWidth)`` has ``in_valid_i``,
+``value_i``, ``out_valid_o``, ``zero_o`` and ``log_o`` (unsigned, 8 fraction bits, width
+``$clog2(InWidth) + 9``), with a latency of ``Log2Latency`` clocks. Both follow Reciprocal
+and log2 units above.
