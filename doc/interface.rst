@@ -937,9 +937,9 @@ take ``cfg_i``, ``ctx_halt_i`` and the ``tex_pass_*`` pulse from chr_ctx_sched, 
 Lookup-table units
 ------------------
 
-``chr_recip #(InWidth)`` has ``in_valid_i``, ``value_i[InWidth-1:0]``, ``out_valid_o``,
-``zero_o``, ``mant_o[23:0]`` and ``exp_o[$clog2(InWidth)-1:0]``, with a fixed latency of
-``RecipLatency`` clocks and one input per clock. ``chr_log2 #(InWidth)`` has ``in_valid_i``,
-``value_i``, ``out_valid_o``, ``zero_o`` and ``log_o`` (unsigned, 8 fraction bits, width
+``chr_recip #(InWidth)`` has ``clk_i``, ``rst_ni``, ``valid_i``, ``value_i[InWidth-1:0]``,
+``valid_o``, ``zero_o``, ``mant_o[23:0]`` and ``exp_o[$clog2(InWidth)-1:0]``, with a fixed
+latency of ``RecipLatency`` clocks and one input per clock. ``chr_log2 #(InWidth)`` has
+``valid_i``, ``value_i``, ``valid_o``, ``zero_o`` and ``log_o`` (unsigned, 8 fraction bits, width
 ``$clog2(InWidth) + 9``), with a latency of ``Log2Latency`` clocks. Both follow Reciprocal
 and log2 units above.

@@ -40,7 +40,7 @@ package chr_pkg;
   localparam int unsigned PlaneRdLatency = 2;  // read request to data, clocks
 
   // LOOKUP-TABLE UNITS
-  localparam int unsigned RecipLatency = 3;  // input to result, clocks
+  localparam int unsigned RecipLatency = 4;  // input to result, clocks
   localparam int unsigned Log2Latency = 2;
 
   // ORDERING
