@@ -1,0 +1,14 @@
+# Commands of the simulator, the synthesis tool and the router, used by the top Makefile.
+
+SIM        ?= poppy
+SYNTH      ?= gatesyn
+PNR        ?= laypnr
+EQCHECK    ?= eqcheck
+
+# One simulation: $(call sim_run,FILELIST,TOP,SEED,PLUSARGS,LOG)
+sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
+
+# Synthesis lint: no latch, loop, undriven or multiply driven net
+elab_cmd = $(SYNTH) lint --top chr_rbe --rules chip --no-latches -f $(1)
+
+sim_tests = tools/sim_tests.sh
