@@ -1,0 +1,182 @@
+=============
+Design review
+=============
+
+The plan was reviewed against the requirements by working concrete cases through it: operations
+that meet on the same state, full queues, errors and resets in mid-operation, and the budgets.
+Each fault below could be shown with a failing case and has been fixed in the specification.
+The last column names the test or run that covers it. Where that test does not exist yet, it
+says so, and the case stands in doc/known_issues.rst.
+
+First review
+============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R1
+     - The last quad of a tile leaves the return buffer, the slot enters STORE a clock later
+       and resolve reads the word while that quad's late-Z and ROP writes are still about ten
+       clocks from the plane. The stored tile misses the last draw. A save races the same way.
+     - data corruption
+     - A per-slot count of plane writes from retirement to commit. DRAIN ends, and a save
+       starts, only when it is zero.
+     - ``render_last_late`` (last quads of each tile are late and blend at the first words
+       resolve reads), and the chr_order unit test's slot-idle check.
+   * - R2
+     - A discarding quad L1 leaves the return buffer, and an opaque quad E2 at the same position
+       is allocated the next clock, finds no late quad in the list, goes early and writes its
+       depth before L1's late write. Strict order keeps L1's depth.
+     - data corruption
+     - A late quad stays pending at its position until its late depth/stencil write reaches the
+       plane, after its entry is freed, and the early/late decision reads that count.
+     - ``render_discard_then_early`` and the chr_order unit test's directed case. The ordering
+       model is not yet written.
+   * - R3
+     - A quad needs more lines of one cache set than its context has ways (vertically adjacent
+       blocks of a 1024- or 2048-wide level share a set), so the whole-quad lookup stalls or
+       evicts its own line and the in-order unit stops every context.
+     - hang, isolation breach
+     - The set index hashes the block row into the column bits, and the tag stage works in steps
+       of at most one line per set, pinned per step, so one way is enough to progress.
+     - Not yet written: the texture path is not built.
+   * - R4
+     - A context faults on an error response while its quad waits for a texture miss. The fill
+       data is dropped, the miss entry leaks, and every quad behind it stops, of every context.
+     - hang, isolation breach
+     - Every response reaches its client, with zero data for a faulted context, and lines filled
+       that way are not left valid.
+     - Memory-port part: ``mem_fault_*`` tests. Texture part not yet written.
+   * - R5
+     - An RGBA16F quad has two words but one clear flag. Its first write clears the flag and the
+       second word then resolves the previous occupant's data.
+     - isolation breach, data corruption
+     - One clear flag per word and plane. Resolve, store and save read a flagged word as the
+       clear value.
+     - Not yet written: RGBA16F targets are not built.
+   * - R6
+     - The texture unit is in order across contexts, so one context's throttled misses sit
+       ahead of another context's hits for thousands of clocks.
+     - target missed, cross-context stall
+     - Per-context queues between tag and data stages. Returns are in order within a context and
+       free across contexts.
+     - Not yet written: the texture path is not built.
+   * - R7
+     - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
+       save 32 KiB.
+     - target missed
+     - Drain and save traffic of a preempted context are not throttled and are charged
+       afterwards, with debt allowed.
+     - Not yet written: preemption and regulators are not built.
+   * - R8
+     - A non-priority tile in PREPARE enters RASTER as soon as the preempted tile leaves it and
+       holds it for thousands of clocks.
+     - target missed
+     - At a priority doorbell a non-priority tile in PREPARE is dropped and its slot handed over.
+     - Not yet written: preemption is not built.
+   * - R9
+     - HiZ rejects a block for a state whose shader writes a nearer depth, and skips a
+       stencil-fail INCR that strict order would apply.
+     - data corruption
+     - No rejection for states that write shader depth or have stencil side effects on fail.
+     - ``render_hiz_shader_depth`` and ``render_hiz_stencil``.
+   * - R10
+     - Prefetching one tile ahead costs two dependent round trips (table, then stream), so
+       tiles start late and fill drops to about 6 pixels per clock.
+     - target missed
+     - The tile table is read a line at a time several tiles ahead and the next tile's stream
+       starts when its slot enters PREPARE.
+     - ``fill_large`` and ``fill_small`` report the gap between tiles.
+   * - R11
+     - A thrashing victim's 256 quads in flight need about 96 KiB of misses at its miss share,
+       far past the preemption bound.
+     - target missed
+     - The rasterizer stops at the next 8x8 block, and the quad quota and miss share bound the
+       drain.
+     - Not yet written: preemption is not built.
+   * - R12
+     - Priority credit counted in grants starves the cluster when co-runner tiles are slow.
+     - target missed
+     - Credit is a time bucket, filled by the weight share each clock and charged per clock in
+       RASTER.
+     - Not yet written: the isolation run needs the texture path and regulators.
+   * - R13
+     - After a pass's last tile the context has nothing ready for about 1,500 clocks while the
+       next pass is fetched, so it loses a turn every 128 grants.
+     - target missed
+     - The next pass's command, tile table and first primitives are fetched during the current
+       pass. Only loads and texture reads wait for the previous pass to end.
+     - ``sched_fairness`` with passes of a few tiles.
+   * - R14
+     - A 64-pixel triangle touches 22 to 29 quads, so covered pixels per clock cannot approach 8
+       at two quads per clock.
+     - other (definition)
+     - Pixels per clock is four times the quads retired per clock. Covered pixels per clock are
+       reported beside it.
+     - ``fill_large`` and ``fill_small`` report both figures.
+
+Second review
+=============
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - S1
+     - A non-priority tile in PREPARE is dropped for a priority doorbell while its load reads
+       are outstanding. The late load beats land in the bank that the priority context now
+       renders, clearing flags as they go, and another guest's pixels are stored.
+     - isolation breach
+     - On a drop no further load reads are issued, and outstanding load beats carry the slot's
+       generation, so the tile buffer discards stale beats without touching the bank or flags.
+     - Not yet written: preemption is not built. Entered in the test plan.
+   * - S2
+     - Pass 1's first tile rasterizes while pass 0 of the same context drains. A pass 1 texture
+       request waits for pass 0 to end and, returns being in order per context, blocks pass 0's
+       last request, so neither pass ends. Descriptors of the two passes are also confused.
+     - hang, data corruption
+     - A new pass's first tile is held in PREPARE until the previous pass of its context has
+       ended, and the texture units then drop the context's descriptors and lines.
+     - Rule in doc/interface.rst (Passes and tiles). Test ``render_back_to_back_textured``
+       not yet written: the texture path is not built.
+   * - S3
+     - A repeat-wrapped bilinear footprint joins block columns 0 and 64 of a 260-texel-wide
+       level, which share a set. With one way the step cannot allocate its second line and
+       holds its first pinned for ever.
+     - hang
+     - The tag stage splits a step wherever two different lines share a set.
+     - Not yet written: the texture path is not built. Entered in the test plan.
+   * - S4
+     - A preempted tile's slot is granted to the same context again and its restore reads are
+       issued while the save's writes are unanswered, so AXI lets the reads return old data.
+     - data corruption
+     - A saved tile becomes eligible for restore only after every write response of its save
+       has returned.
+     - Not yet written: preemption is not built. Entered in the test plan.
+   * - S5
+     - Priority doorbells every 1,000 clocks each drop the victim's tile from PREPARE before its
+       2,300-clock restore completes, so the victim never rasterizes again.
+     - starvation
+     - A tile that has been dropped or preempted is protected from preemption at its next grant
+       until it has rasterized one block. The priority context takes the other slot meanwhile.
+     - Not yet written: preemption is not built. Entered in the test plan.
+   * - S6
+     - A context out of miss entries stops the single tag stage, and hits of the cluster
+       context behind it wait. A request waiting for tokens likewise holds its client's
+       channel.
+     - target missed
+     - Texture requests are queued per context ahead of the tag stage, memory requests per
+       context at each client, and only contexts with entries, ways and tokens to proceed take
+       part in arbitration.
+     - Not yet written: the texture path and regulators are not built. Entered in the test plan.
