@@ -1,6 +1,9 @@
 // Shared types, enums and build constants of Cheonan-RBE.
 package chr_pkg;
 
+  // Every unit reads only some of the shared constants.
+  /* verilator lint_off UNUSEDPARAM */
+
   // BUILD
 `ifdef CHR_SMALL
   localparam int unsigned NumLanes = 1;
@@ -547,5 +550,7 @@ package chr_pkg;
     return word_addr_t'(linear >> $clog2(NumLanes));
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
