@@ -1,0 +1,426 @@
+// Tile buffer: two banks of color and depth planes with clear flags, load and store.
+module chr_tile_buf
+  import chr_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // PREPARE
+    input  logic      prep_valid_i,
+    output logic      prep_ready_o,
+    input  tile_job_t prep_i,
+    output logic      prep_done_o,
+    output slot_t     prep_done_slot_o,
+
+    // STORE
+    input  logic  store_valid_i,
+    output logic  store_ready_o,
+    input  slot_t store_slot_i,
+    input  logic  store_discard_i,
+    output logic  store_sent_o,
+    output slot_t store_sent_slot_o,
+    output logic  store_acked_o,
+    output ctx_t  store_acked_ctx_o,
+
+    // DEPTH PLANE, PER LANE
+    input  logic      [NumLanes-1:0] zrd_valid_i,
+    input  plane_rd_t [NumLanes-1:0] zrd_i,
+    output word_t     [NumLanes-1:0] zrd_data_o,
+    input  logic      [NumLanes-1:0] zwr_valid_i,
+    input  plane_wr_t [NumLanes-1:0] zwr_i,
+
+    // COLOR PLANE, PER LANE
+    input  logic      [NumLanes-1:0] crd_valid_i,
+    input  plane_rd_t [NumLanes-1:0] crd_i,
+    output word_t     [NumLanes-1:0] crd_data_o,
+    input  logic      [NumLanes-1:0] cwr_valid_i,
+    input  plane_wr_t [NumLanes-1:0] cwr_i,
+
+    // MEMORY READ CLIENT
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    output logic        rd_rsp_ready_o,
+    input  mem_rd_rsp_t rd_rsp_i,
+
+    // MEMORY WRITE CLIENT
+    output logic        wr_req_valid_o,
+    input  logic        wr_req_ready_i,
+    output mem_wr_req_t wr_req_o,
+    output logic        wr_dat_valid_o,
+    input  logic        wr_dat_ready_i,
+    output mem_wr_dat_t wr_dat_o,
+    input  logic        wr_rsp_valid_i,
+    output logic        wr_rsp_ready_o,
+    input  mem_wr_rsp_t wr_rsp_i,
+
+    // HIZ
+    output logic     hiz_clr_valid_o,
+    output slot_t    hiz_clr_slot_o,
+    output depth_t   hiz_clr_z_o,
+    output logic     hiz_set_valid_o,
+    output hiz_set_t hiz_set_o
+);
+
+  `include "chr_assert.svh"
+
+  localparam int unsigned NumPlanes = 2;
+  localparam int unsigned PlaneColor = 0;
+  localparam int unsigned PlaneDepth = 1;
+
+  typedef logic [WordsPerLane-1:0] flags_t;
+
+  // UNIT PORTS BY PLANE
+  logic      [NumPlanes-1:0][NumLanes-1:0] unit_rd_valid;
+  plane_rd_t [NumPlanes-1:0][NumLanes-1:0] unit_rd;
+  logic      [NumPlanes-1:0][NumLanes-1:0] unit_wr_valid;
+  plane_wr_t [NumPlanes-1:0][NumLanes-1:0] unit_wr;
+  word_t     [NumPlanes-1:0][NumLanes-1:0] unit_data_q;
+
+  assign unit_rd_valid[PlaneColor] = crd_valid_i;
+  assign unit_rd_valid[PlaneDepth] = zrd_valid_i;
+  assign unit_rd[PlaneColor] = crd_i;
+  assign unit_rd[PlaneDepth] = zrd_i;
+  assign unit_wr_valid[PlaneColor] = cwr_valid_i;
+  assign unit_wr_valid[PlaneDepth] = zwr_valid_i;
+  assign unit_wr[PlaneColor] = cwr_i;
+  assign unit_wr[PlaneDepth] = zwr_i;
+  assign crd_data_o = unit_data_q[PlaneColor];
+  assign zrd_data_o = unit_data_q[PlaneDepth];
+
+  // PREPARE ENGINE
+  logic                      load_busy;
+  slot_t                     load_slot;
+  logic                      load_done;
+  logic                      info_valid;
+  ctx_t                      info_ctx;
+  addr_t                     info_color_row;
+  addr_t                     info_pitch;
+  addr_t                     info_depth_tile;
+  logic       [         5:0] info_rows;
+  logic       [         5:0] info_cols;
+  logic                      info_color_store;
+  logic                      info_depth_store;
+  logic                      flag_set;
+  logic       [NumLanes-1:0] load_wr_valid;
+  logic       [NumLanes-1:0] load_wr_depth;
+  word_addr_t [NumLanes-1:0] load_wr_word;
+  word_t      [NumLanes-1:0] load_wr_data;
+
+  chr_tile_buf_load u_load (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .job_valid_i       (prep_valid_i),
+      .job_ready_o       (prep_ready_o),
+      .job_i             (prep_i),
+      .done_o            (load_done),
+      .busy_o            (load_busy),
+      .slot_o            (load_slot),
+      .info_valid_o      (info_valid),
+      .info_ctx_o        (info_ctx),
+      .info_color_row_o  (info_color_row),
+      .info_pitch_o      (info_pitch),
+      .info_depth_tile_o (info_depth_tile),
+      .info_rows_o       (info_rows),
+      .info_cols_o       (info_cols),
+      .info_color_store_o(info_color_store),
+      .info_depth_store_o(info_depth_store),
+      .flag_set_o        (flag_set),
+      .wr_valid_o        (load_wr_valid),
+      .wr_depth_o        (load_wr_depth),
+      .wr_word_o         (load_wr_word),
+      .wr_data_o         (load_wr_data),
+      .rd_req_valid_o    (rd_req_valid_o),
+      .rd_req_ready_i    (rd_req_ready_i),
+      .rd_req_o          (rd_req_o),
+      .rd_rsp_valid_i    (rd_rsp_valid_i),
+      .rd_rsp_ready_o    (rd_rsp_ready_o),
+      .rd_rsp_i          (rd_rsp_i),
+      .hiz_clr_valid_o   (hiz_clr_valid_o),
+      .hiz_clr_slot_o    (hiz_clr_slot_o),
+      .hiz_clr_z_o       (hiz_clr_z_o),
+      .hiz_set_valid_o   (hiz_set_valid_o),
+      .hiz_set_o         (hiz_set_o)
+  );
+
+  assign prep_done_o = load_done;
+  assign prep_done_slot_o = load_slot;
+
+  // SLOT DESCRIPTIONS
+  ctx_t  [NumSlots-1:0]                      slot_ctx_q;
+  addr_t [NumSlots-1:0]                      slot_color_row_q;
+  addr_t [NumSlots-1:0]                      slot_pitch_q;
+  addr_t [NumSlots-1:0]                      slot_depth_tile_q;
+  logic  [NumSlots-1:0][          5:0]       slot_rows_q;
+  logic  [NumSlots-1:0][          5:0]       slot_cols_q;
+  logic  [NumSlots-1:0]                      slot_color_store_q;
+  logic  [NumSlots-1:0]                      slot_depth_store_q;
+  logic  [NumSlots-1:0][NumPlanes-1:0][31:0] clear_value_q;
+  logic                                      prep_take;
+
+  assign prep_take = prep_valid_i && prep_ready_o;
+
+  always_ff @(posedge clk_i) begin
+    if (info_valid) begin
+      slot_ctx_q[load_slot]         <= info_ctx;
+      slot_color_row_q[load_slot]   <= info_color_row;
+      slot_pitch_q[load_slot]       <= info_pitch;
+      slot_depth_tile_q[load_slot]  <= info_depth_tile;
+      slot_rows_q[load_slot]        <= info_rows;
+      slot_cols_q[load_slot]        <= info_cols;
+      slot_color_store_q[load_slot] <= info_color_store;
+      slot_depth_store_q[load_slot] <= info_depth_store;
+    end
+    if (prep_take) begin
+      clear_value_q[prep_i.slot][PlaneColor] <= prep_i.pass.clear_color;
+      clear_value_q[prep_i.slot][PlaneDepth] <= {
+        prep_i.pass.clear_stencil, prep_i.pass.clear_depth
+      };
+    end
+  end
+
+  // STORE ENGINE
+  logic                      store_busy;
+  slot_t                     store_slot;
+  logic       [NumLanes-1:0] store_rd_valid;
+  logic                      store_rd_depth;
+  word_addr_t [NumLanes-1:0] store_rd_word;
+  word_t      [NumLanes-1:0] store_data_q;
+
+  chr_tile_buf_store u_store (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .store_valid_i     (store_valid_i),
+      .store_ready_o     (store_ready_o),
+      .store_slot_i      (store_slot_i),
+      .store_discard_i   (store_discard_i),
+      .store_sent_o      (store_sent_o),
+      .store_sent_slot_o (store_sent_slot_o),
+      .store_acked_o     (store_acked_o),
+      .store_acked_ctx_o (store_acked_ctx_o),
+      .busy_o            (store_busy),
+      .slot_o            (store_slot),
+      .info_ctx_i        (slot_ctx_q),
+      .info_color_row_i  (slot_color_row_q),
+      .info_pitch_i      (slot_pitch_q),
+      .info_depth_tile_i (slot_depth_tile_q),
+      .info_rows_i       (slot_rows_q),
+      .info_cols_i       (slot_cols_q),
+      .info_color_store_i(slot_color_store_q),
+      .info_depth_store_i(slot_depth_store_q),
+      .rd_valid_o        (store_rd_valid),
+      .rd_depth_o        (store_rd_depth),
+      .rd_word_o         (store_rd_word),
+      .rd_data_i         (store_data_q),
+      .wr_req_valid_o    (wr_req_valid_o),
+      .wr_req_ready_i    (wr_req_ready_i),
+      .wr_req_o          (wr_req_o),
+      .wr_dat_valid_o    (wr_dat_valid_o),
+      .wr_dat_ready_i    (wr_dat_ready_i),
+      .wr_dat_o          (wr_dat_o),
+      .wr_rsp_valid_i    (wr_rsp_valid_i),
+      .wr_rsp_ready_o    (wr_rsp_ready_o),
+      .wr_rsp_i          (wr_rsp_i)
+  );
+
+  // BANKS
+  // Bank b belongs to slot b. The prepare and store engines own their slot's
+  // bank, and the lane ports reach only banks of slots that are rendering.
+  word_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] ram_rdata;
+  logic [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] ram_we;
+  word_addr_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] ram_waddr;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_slot
+    for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_plane
+      for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+        logic       store_read;
+        logic       unit_read;
+        logic       load_write;
+        logic       unit_write;
+        logic       re;
+        word_addr_t raddr;
+        word_t      wdata;
+
+        assign store_read = store_rd_valid[lane] && (store_slot == slot_t'(slot)) &&
+            (store_rd_depth == (plane == PlaneDepth));
+        assign unit_read = unit_rd_valid[plane][lane] &&
+            (unit_rd[plane][lane].slot == slot_t'(slot));
+        assign load_write = load_wr_valid[lane] && (load_slot == slot_t'(slot)) &&
+            (load_wr_depth[lane] == (plane == PlaneDepth));
+        assign unit_write = unit_wr_valid[plane][lane] &&
+            (unit_wr[plane][lane].slot == slot_t'(slot));
+
+        assign re = store_read || unit_read;
+        assign raddr = store_read ? store_rd_word[lane] : unit_rd[plane][lane].word;
+        assign ram_we[slot][plane][lane] = load_write || unit_write;
+        assign ram_waddr[slot][plane][lane] = load_write ? load_wr_word[lane] :
+            unit_wr[plane][lane].word;
+        assign wdata = load_write ? load_wr_data[lane] : unit_wr[plane][lane].data;
+
+        chr_ram_1r1w #(
+            .Width(WordBits),
+            .Depth(WordsPerLane)
+        ) u_ram (
+            .clk_i  (clk_i),
+            .rst_ni (rst_ni),
+            .re_i   (re),
+            .raddr_i(raddr),
+            .rdata_o(ram_rdata[slot][plane][lane]),
+            .we_i   (ram_we[slot][plane][lane]),
+            .waddr_i(ram_waddr[slot][plane][lane]),
+            .wdata_i(wdata)
+        );
+
+        `CHR_ASSERT(one_reader, !(store_read && unit_read))
+        `CHR_ASSERT(one_writer, !(load_write && unit_write))
+      end
+    end
+  end
+
+  // CLEAR FLAGS
+  // A set flag makes a word read as the clear value, and writing the word
+  // clears it. Prepare sets every flag of the slot.
+  flags_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_d;
+  flags_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_q;
+
+  always_comb begin
+    flag_d = flag_q;
+    if (flag_set) begin
+      flag_d[load_slot] = '1;
+    end
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          if (ram_we[slot][plane][lane]) begin
+            flag_d[slot][plane][lane][ram_waddr[slot][plane][lane]] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flag_q <= '1;
+    end else begin
+      flag_q <= flag_d;
+    end
+  end
+
+  // READ DATA
+  // Stage 1 samples the flag beside the RAM read, stage 2 picks the bank and
+  // the clear value.
+  logic  [NumPlanes-1:0][NumLanes-1:0] unit_flag_q;
+  slot_t [NumPlanes-1:0][NumLanes-1:0] unit_slot_q;
+  logic  [ NumLanes-1:0]               store_flag_q;
+  logic                                store_depth_q;
+
+  for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_unit_out
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      plane_rd_t request;
+      word_t     data;
+
+      assign request = unit_rd[plane][lane];
+      assign data = unit_flag_q[plane][lane] ?
+          {(WordBits / 32) {clear_value_q[unit_slot_q[plane][lane]][plane]}} :
+          ram_rdata[unit_slot_q[plane][lane]][plane][lane];
+
+      always_ff @(posedge clk_i) begin
+        if (unit_rd_valid[plane][lane]) begin
+          unit_flag_q[plane][lane] <= flag_q[request.slot][plane][lane][request.word];
+          unit_slot_q[plane][lane] <= request.slot;
+        end
+        unit_data_q[plane][lane] <= data;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_store_out
+    word_t data;
+
+    assign data = store_flag_q[lane] ?
+        {(WordBits / 32) {clear_value_q[store_slot][store_depth_q]}} :
+        ram_rdata[store_slot][store_depth_q][lane];
+
+    always_ff @(posedge clk_i) begin
+      if (store_rd_valid[lane]) begin
+        store_flag_q[lane] <= flag_q[store_slot][store_rd_depth][lane][store_rd_word[lane]];
+      end
+      store_data_q[lane] <= data;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (store_rd_valid != '0) begin
+      store_depth_q <= store_rd_depth;
+    end
+  end
+
+  // SLOT OWNERSHIP
+  logic [NumSlots-1:0] live_d;
+  logic [NumSlots-1:0] live_q;
+  logic                store_take;
+
+  assign store_take = store_valid_i && store_ready_o;
+
+  always_comb begin
+    live_d = live_q;
+    if (load_done) begin
+      live_d[load_slot] = 1'b1;
+    end
+    if (store_take) begin
+      live_d[store_slot_i] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      live_q <= '0;
+    end else begin
+      live_q <= live_d;
+    end
+  end
+
+  // ASSERTIONS
+  `CHR_ASSERT(read_latency_is_two, PlaneRdLatency == 2)
+  `CHR_ASSERT(prep_payload_stable, prep_valid_i && !prep_ready_o |=> prep_valid_i && $stable(prep_i
+                                                                                                ))
+  `CHR_ASSERT(store_payload_stable, store_valid_i && !store_ready_o |=> store_valid_i && $stable
+                                    (store_slot_i) && $stable(store_discard_i))
+  `CHR_ASSERT(prep_of_idle_slot, prep_take |-> !live_q[prep_i.slot])
+  `CHR_ASSERT(store_of_live_slot, store_take |-> live_q[store_slot_i])
+  `CHR_ASSERT(flags_set_off_line, flag_set |-> !live_q[load_slot])
+  `CHR_ASSERT(store_keeps_flags, store_busy && flag_set |-> (load_slot != store_slot))
+  `CHR_ASSERT(load_writes_own_slot, (load_wr_valid != '0) |-> load_busy && !live_q[load_slot])
+  `CHR_ASSERT(store_reads_own_slot, (store_rd_valid != '0) |-> store_busy)
+  `CHR_ASSERT(engines_on_different_banks, load_busy && store_busy |-> (load_slot != store_slot))
+  `CHR_ASSERT_KNOWN(known_prep_valid, prep_valid_i)
+  `CHR_ASSERT_KNOWN(known_store_valid, store_valid_i)
+
+  for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_owner
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      `CHR_ASSERT(read_of_live_slot,
+                  unit_rd_valid[plane][lane] |-> live_q[unit_rd[plane][lane].slot])
+      `CHR_ASSERT(write_of_live_slot,
+                  unit_wr_valid[plane][lane] |-> live_q[unit_wr[plane][lane].slot])
+      `CHR_ASSERT(
+          read_not_loading,
+          unit_rd_valid[plane][lane] && load_busy |-> (unit_rd[plane][lane].slot != load_slot))
+      `CHR_ASSERT(
+          read_not_storing,
+          unit_rd_valid[plane][lane] && store_busy |-> (unit_rd[plane][lane].slot != store_slot))
+      `CHR_ASSERT(
+          write_not_loading,
+          unit_wr_valid[plane][lane] && load_busy |-> (unit_wr[plane][lane].slot != load_slot))
+      `CHR_ASSERT(
+          write_not_storing,
+          unit_wr_valid[plane][lane] && store_busy |-> (unit_wr[plane][lane].slot != store_slot))
+      `CHR_ASSERT_KNOWN(known_read_valid, unit_rd_valid[plane][lane])
+      `CHR_ASSERT_KNOWN(known_write_valid, unit_wr_valid[plane][lane])
+    end
+  end
+
+endmodule

@@ -1,0 +1,622 @@
+// Tile preparation: clear flags, color and depth loads, and HiZ bounds of a slot.
+module chr_tile_buf_load
+  import chr_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // JOB
+    input  logic      job_valid_i,
+    output logic      job_ready_o,
+    input  tile_job_t job_i,
+    output logic      done_o,
+    output logic      busy_o,
+    output slot_t     slot_o,
+
+    // SLOT DESCRIPTION FOR THE STORE
+    output logic        info_valid_o,
+    output ctx_t        info_ctx_o,
+    output addr_t       info_color_row_o,
+    output addr_t       info_pitch_o,
+    output addr_t       info_depth_tile_o,
+    output logic  [5:0] info_rows_o,
+    output logic  [5:0] info_cols_o,
+    output logic        info_color_store_o,
+    output logic        info_depth_store_o,
+
+    // PLANES
+    output logic                      flag_set_o,
+    output logic       [NumLanes-1:0] wr_valid_o,
+    output logic       [NumLanes-1:0] wr_depth_o,
+    output word_addr_t [NumLanes-1:0] wr_word_o,
+    output word_t      [NumLanes-1:0] wr_data_o,
+
+    // MEMORY READS
+    output logic        rd_req_valid_o,
+    input  logic        rd_req_ready_i,
+    output mem_rd_req_t rd_req_o,
+    input  logic        rd_rsp_valid_i,
+    output logic        rd_rsp_ready_o,
+    /* verilator lint_off UNUSEDSIGNAL */  // responses return in order, errors fault elsewhere
+    input  mem_rd_rsp_t rd_rsp_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // HIZ
+    output logic     hiz_clr_valid_o,
+    output slot_t    hiz_clr_slot_o,
+    output depth_t   hiz_clr_z_o,
+    output logic     hiz_set_valid_o,
+    output hiz_set_t hiz_set_o
+);
+
+  `include "chr_assert.svh"
+
+  localparam int unsigned BeatBytes = AxiDataWidth / 8;
+  localparam int unsigned BeatPixels = AxiDataWidth / 32;
+  localparam int unsigned BeatsPerRow = 128 / BeatBytes;
+  localparam int unsigned BeatsPerWord = WordBits / AxiDataWidth;
+  localparam int unsigned DepthBeats = 16384 / BeatBytes;
+  localparam int unsigned MaxBurst = 256;
+  localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
+  localparam int unsigned QueueDepth = 4;
+  localparam int unsigned RowBeatWidth = $clog2(BeatsPerRow);
+  localparam int unsigned DepthBeatWidth = $clog2(DepthBeats);
+  localparam int unsigned PartWidth = $clog2(BeatsPerWord);
+  localparam int unsigned ChunkWidth = $clog2(DepthChunks);
+  localparam int unsigned SetupClocks = 3;
+
+  typedef logic [AxiDataWidth-1:0] beat_t;
+
+  typedef struct packed {
+    logic       depth;
+    logic       two;
+    word_addr_t word1;
+    word_t      data1;
+    word_addr_t word0;
+    word_t      data0;
+  } entry_t;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_SETUP,
+    ST_CLEAR,
+    ST_LOAD,
+    ST_FINISH
+  } state_e;
+
+  // JOB
+  state_e          state_d;
+  state_e          state_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the job carries more of the pass than a load needs
+  tile_job_t       job_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic            job_take;
+  logic      [1:0] setup_count_d;
+  logic      [1:0] setup_count_q;
+
+  assign job_ready_o = (state_q == ST_IDLE);
+  assign job_take = job_valid_i && job_ready_o;
+  assign busy_o = (state_q != ST_IDLE);
+  assign slot_o = job_q.slot;
+
+  always_ff @(posedge clk_i) begin
+    if (job_take) begin
+      job_q <= job_i;
+    end
+  end
+
+  // TILE ADDRESSES
+  // Three clocks: partial products, their sum, then the base offsets.
+  logic  [23:0] pitch_low_d;
+  logic  [23:0] pitch_low_q;
+  logic  [23:0] pitch_high_d;
+  logic  [23:0] pitch_high_q;
+  logic  [15:0] tile_row_d;
+  logic  [15:0] tile_row_q;
+  logic  [ 5:0] rows_d;
+  logic  [ 5:0] rows_q;
+  logic  [ 5:0] cols_d;
+  logic  [ 5:0] cols_q;
+  addr_t        row_offset_d;
+  addr_t        row_offset_q;
+  logic  [15:0] tile_index_d;
+  logic  [15:0] tile_index_q;
+  addr_t        color_start_d;
+  addr_t        color_start_q;
+  addr_t        depth_tile_d;
+  addr_t        depth_tile_q;
+  logic  [15:0] rows_left;
+  logic  [15:0] cols_left;
+
+  assign pitch_low_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[15:0]);
+  assign pitch_high_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[31:16]);
+  assign tile_row_d = 16'(job_q.ty) * 16'(job_q.pass.tiles_x);
+  assign rows_left = job_q.pass.height - {3'd0, job_q.ty, 5'd0};
+  assign cols_left = job_q.pass.width - {3'd0, job_q.tx, 5'd0};
+  assign rows_d = (rows_left >= 16'd32) ? 6'd32 : rows_left[5:0];
+  assign cols_d = (cols_left >= 16'd32) ? 6'd32 : cols_left[5:0];
+
+  assign row_offset_d = addr_t'(pitch_low_q) + (addr_t'(pitch_high_q) << 16);
+  assign tile_index_d = tile_row_q + 16'(job_q.tx);
+
+  assign color_start_d = job_q.pass.color_base + (row_offset_q << 5) + (addr_t'(job_q.tx) << 7);
+  assign depth_tile_d = job_q.pass.depth_base + (addr_t'(tile_index_q) << 14);
+
+  always_ff @(posedge clk_i) begin
+    pitch_low_q   <= pitch_low_d;
+    pitch_high_q  <= pitch_high_d;
+    tile_row_q    <= tile_row_d;
+    rows_q        <= rows_d;
+    cols_q        <= cols_d;
+    row_offset_q  <= row_offset_d;
+    tile_index_q  <= tile_index_d;
+    color_start_q <= color_start_d;
+    depth_tile_q  <= depth_tile_d;
+  end
+
+  assign info_valid_o = (state_q == ST_CLEAR);
+  assign info_ctx_o = job_q.pass.ctx;
+  assign info_color_row_o = color_start_q;
+  assign info_pitch_o = job_q.pass.color_pitch;
+  assign info_depth_tile_o = depth_tile_q;
+  assign info_rows_o = rows_q;
+  assign info_cols_o = cols_q;
+  assign info_color_store_o = job_q.pass.color_store;
+  assign info_depth_store_o = job_q.pass.depth_store;
+
+  logic load_color;
+  logic load_depth;
+
+  assign load_color = (job_q.pass.color_load == LOAD_LOAD);
+  assign load_depth = (job_q.pass.depth_load == LOAD_LOAD);
+
+  // CLEAR
+  // Every prepare sets the flags of both planes, and a load then writes over
+  // the words it reads, so rows below the render area read as the clear value.
+  assign flag_set_o = (state_q == ST_CLEAR);
+  assign hiz_clr_valid_o = (state_q == ST_CLEAR) && !load_depth;
+  assign hiz_clr_slot_o = job_q.slot;
+  assign hiz_clr_z_o = job_q.pass.clear_depth;
+
+  // REQUESTS
+  logic                   req_active_d;
+  logic                   req_active_q;
+  logic                   req_depth_d;
+  logic                   req_depth_q;
+  logic  [           5:0] req_row_d;
+  logic  [           5:0] req_row_q;
+  logic  [ChunkWidth-1:0] req_chunk_d;
+  logic  [ChunkWidth-1:0] req_chunk_q;
+  addr_t                  req_addr_d;
+  addr_t                  req_addr_q;
+  logic                   req_take;
+
+  assign rd_req_valid_o = (state_q == ST_LOAD) && req_active_q;
+  assign rd_req_o.ctx = job_q.pass.ctx;
+  assign rd_req_o.addr = req_addr_q;
+  assign rd_req_o.len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(BeatsPerRow - 1);
+  assign rd_req_o.tag = MemTagWidth'(req_depth_q);
+  assign req_take = rd_req_valid_o && rd_req_ready_i;
+
+  always_comb begin
+    req_active_d = req_active_q;
+    req_depth_d = req_depth_q;
+    req_row_d = req_row_q;
+    req_chunk_d = req_chunk_q;
+    req_addr_d = req_addr_q;
+    if (state_q == ST_CLEAR) begin
+      req_active_d = load_color || load_depth;
+      req_depth_d = !load_color;
+      req_row_d = '0;
+      req_chunk_d = '0;
+      req_addr_d = load_color ? color_start_q : depth_tile_q;
+    end else if (req_take) begin
+      if (!req_depth_q) begin
+        req_row_d  = req_row_q + 6'd1;
+        req_addr_d = req_addr_q + job_q.pass.color_pitch;
+        if (req_row_d == rows_q) begin
+          req_active_d = load_depth;
+          req_depth_d  = 1'b1;
+          req_addr_d   = depth_tile_q;
+        end
+      end else begin
+        req_chunk_d = req_chunk_q + 1'b1;
+        req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
+        if (req_chunk_q == ChunkWidth'(DepthChunks - 1)) begin
+          req_active_d = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_active_q <= 1'b0;
+    end else begin
+      req_active_q <= req_active_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_depth_q <= req_depth_d;
+    req_row_q   <= req_row_d;
+    req_chunk_q <= req_chunk_d;
+    req_addr_q  <= req_addr_d;
+  end
+
+  // RESPONSE STAGE
+  logic                       beat_valid_d;
+  logic                       beat_valid_q;
+  beat_t                      beat_q;
+  logic                       beat_depth_q;
+  logic                       beat_advance;
+  logic                       rsp_take;
+  logic  [               5:0] color_row_d;
+  logic  [               5:0] color_row_q;
+  logic  [  RowBeatWidth-1:0] color_beat_d;
+  logic  [  RowBeatWidth-1:0] color_beat_q;
+  logic                       color_done_d;
+  logic                       color_done_q;
+  logic  [DepthBeatWidth-1:0] depth_beat_d;
+  logic  [DepthBeatWidth-1:0] depth_beat_q;
+  logic                       depth_done_d;
+  logic                       depth_done_q;
+
+  assign rd_rsp_ready_o = (state_q == ST_LOAD) && (!beat_valid_q || beat_advance);
+  assign rsp_take = rd_rsp_valid_i && rd_rsp_ready_o;
+  assign beat_valid_d = rsp_take || (beat_valid_q && !beat_advance);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+    end else begin
+      beat_valid_q <= beat_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_take) begin
+      beat_q       <= rd_rsp_i.data;
+      beat_depth_q <= rd_rsp_i.tag[0];
+    end
+  end
+
+  // Beat position
+  always_comb begin
+    color_row_d  = color_row_q;
+    color_beat_d = color_beat_q;
+    color_done_d = color_done_q;
+    depth_beat_d = depth_beat_q;
+    depth_done_d = depth_done_q;
+    if (state_q == ST_CLEAR) begin
+      color_row_d  = '0;
+      color_beat_d = '0;
+      color_done_d = !load_color;
+      depth_beat_d = '0;
+      depth_done_d = !load_depth;
+    end else if (beat_advance && !beat_depth_q) begin
+      color_beat_d = color_beat_q + 1'b1;
+      if (color_beat_q == RowBeatWidth'(BeatsPerRow - 1)) begin
+        color_row_d  = color_row_q + 6'd1;
+        color_done_d = (color_row_d == rows_q);
+      end
+    end else if (beat_advance) begin
+      depth_beat_d = depth_beat_q + 1'b1;
+      depth_done_d = (depth_beat_q == DepthBeatWidth'(DepthBeats - 1));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      color_done_q <= 1'b1;
+      depth_done_q <= 1'b1;
+    end else begin
+      color_done_q <= color_done_d;
+      depth_done_q <= depth_done_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    color_row_q  <= color_row_d;
+    color_beat_q <= color_beat_d;
+    depth_beat_q <= depth_beat_d;
+  end
+
+  // QUAD ASSEMBLY
+  // A color quad needs two rows, so an even row waits in the row buffer and
+  // the odd row completes the quads. A lone last row takes the clear color
+  // below it.
+  beat_t  [ BeatsPerRow-1:0] row_buffer_q;
+  beat_t  [BeatsPerWord-1:0] word_buffer_q;
+  logic                      color_form;
+  logic                      color_hold;
+  beat_t                     top_beat;
+  beat_t                     bottom_beat;
+  logic   [   PartWidth-1:0] depth_part;
+  logic   [             7:0] depth_word;
+  logic                      depth_form;
+  entry_t [    NumLanes-1:0] color_entry;
+  entry_t                    depth_entry;
+  logic   [    NumLanes-1:0] push_valid;
+  entry_t [    NumLanes-1:0] push_data;
+  logic   [    NumLanes-1:0] queue_ready;
+  logic   [    NumLanes-1:0] push_need;
+
+  assign color_form = color_row_q[0] || ((color_row_q + 6'd1) == rows_q);
+  assign color_hold = !color_form;
+  assign top_beat = color_row_q[0] ? row_buffer_q[color_beat_q] : beat_q;
+  assign bottom_beat = color_row_q[0] ? beat_q : {(AxiDataWidth / 32) {job_q.pass.clear_color}};
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_color_entry
+    for (genvar half = 0; half < 2; half++) begin : g_half
+      localparam int unsigned Quad = NumLanes * half + lane;  // quad within the beat
+      logic  [3:0] qx;
+      word_t       data;
+
+      assign qx = 4'((32'(color_beat_q) * BeatPixels) / 2 + Quad);
+      for (genvar pixel = 0; pixel < 4; pixel++) begin : g_pixel
+        localparam int unsigned Column = 2 * Quad + (pixel % 2);
+        logic [31:0] value;
+        assign value = (pixel < 2) ? top_beat[32*Column+:32] : bottom_beat[32*Column+:32];
+        assign data[128*pixel+:128] = {4{value}};
+      end
+
+      if (half == 0) begin : g_first
+        assign color_entry[lane].data0 = data;
+        assign color_entry[lane].word0 = quad_word(qx, color_row_q[4:1]);
+      end else begin : g_second
+        assign color_entry[lane].data1 = data;
+        assign color_entry[lane].word1 = quad_word(qx, color_row_q[4:1]);
+      end
+    end
+    assign color_entry[lane].depth = 1'b0;
+    assign color_entry[lane].two   = 1'b1;
+  end
+
+  if (BeatsPerWord > 1) begin : g_part
+    assign depth_part = depth_beat_q[PartWidth-1:0];
+  end else begin : g_whole
+    assign depth_part = '0;
+  end
+  assign depth_word = 8'(depth_beat_q / BeatsPerWord);
+  assign depth_form = (depth_part == PartWidth'(BeatsPerWord - 1));
+
+  always_comb begin
+    depth_entry = '0;
+    depth_entry.depth = 1'b1;
+    depth_entry.two = 1'b0;
+    depth_entry.word0 = word_addr_t'(32'(depth_word) / NumLanes);
+    for (int unsigned part = 0; part < BeatsPerWord; part++) begin
+      depth_entry.data0[AxiDataWidth*part+:AxiDataWidth] =
+          (part == BeatsPerWord - 1) ? beat_q : word_buffer_q[part];
+    end
+  end
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_push
+    logic depth_lane;
+    assign depth_lane = ((32'(depth_word) % NumLanes) == lane);
+    assign push_need[lane] = beat_valid_q &&
+        (beat_depth_q ? (depth_form && depth_lane) : color_form);
+    assign push_data[lane] = beat_depth_q ? depth_entry : color_entry[lane];
+  end
+
+  assign beat_advance = beat_valid_q && ((push_need & ~queue_ready) == '0);
+  assign push_valid   = beat_advance ? push_need : '0;
+
+  always_ff @(posedge clk_i) begin
+    if (beat_advance && !beat_depth_q && color_hold) begin
+      row_buffer_q[color_beat_q] <= beat_q;
+    end
+    if (beat_advance && beat_depth_q) begin
+      word_buffer_q[depth_part] <= beat_q;
+    end
+  end
+
+  // LANE QUEUES AND PLANE WRITES
+  localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
+
+  logic [NumLanes-1:0] queue_valid;
+  logic [NumLanes-1:0] queue_pop;
+  logic [NumLanes-1:0] second_d;
+  logic [NumLanes-1:0] second_q;
+  entry_t [NumLanes-1:0] queue_head;
+  /* verilator lint_off UNUSEDSIGNAL */  // occupancy outputs of the queues are not needed
+  logic [NumLanes-1:0][CountWidth-1:0] queue_count;
+  logic [NumLanes-1:0] queue_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+    chr_fifo #(
+        .Width ($bits(entry_t)),
+        .Depth (QueueDepth),
+        .UseRam(1'b1)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(push_valid[lane]),
+        .push_ready_o(queue_ready[lane]),
+        .push_data_i (push_data[lane]),
+        .pop_valid_o (queue_valid[lane]),
+        .pop_ready_i (queue_pop[lane]),
+        .pop_data_o  (queue_head[lane]),
+        .count_o     (queue_count[lane]),
+        .full_o      (queue_full[lane])
+    );
+
+    assign queue_pop[lane]  = queue_valid[lane] && (second_q[lane] || !queue_head[lane].two);
+    assign second_d[lane]   = queue_valid[lane] && queue_head[lane].two && !second_q[lane];
+
+    assign wr_valid_o[lane] = queue_valid[lane];
+    assign wr_depth_o[lane] = queue_head[lane].depth;
+    assign wr_word_o[lane]  = second_q[lane] ? queue_head[lane].word1 : queue_head[lane].word0;
+    assign wr_data_o[lane]  = second_q[lane] ? queue_head[lane].data1 : queue_head[lane].data0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= '0;
+    end else begin
+      second_q <= second_d;
+    end
+  end
+
+  // HIZ BOUNDS OF LOADED DEPTH
+  // Each beat folds to two bounds, then into the accumulator of its block.
+  localparam int unsigned HalfSamples = BeatPixels / 2;
+
+  logic           fold_valid_d;
+  logic           fold_valid_q;
+  depth_t   [1:0] fold_min_d;
+  depth_t   [1:0] fold_min_q;
+  depth_t   [1:0] fold_max_d;
+  depth_t   [1:0] fold_max_q;
+  logic           fold_first_q;
+  logic           fold_last_q;
+  logic     [1:0] fold_column_q;
+  block_t         fold_block_q;
+  depth_t   [3:0] block_min_q;
+  depth_t   [3:0] block_max_q;
+  depth_t   [3:0] block_min_d;
+  depth_t   [3:0] block_max_d;
+  logic     [3:0] depth_qx;
+  logic     [3:0] depth_qy;
+  depth_t         beat_min;
+  depth_t         beat_max;
+  logic           set_valid_d;
+  logic           set_valid_q;
+  hiz_set_t       set_d;
+  hiz_set_t       set_q;
+
+  assign depth_qx = depth_word[3:0];
+  assign depth_qy = depth_word[7:4];
+  assign fold_valid_d = beat_advance && beat_depth_q;
+
+  always_comb begin
+    for (int unsigned half = 0; half < 2; half++) begin
+      fold_min_d[half] = '1;
+      fold_max_d[half] = '0;
+      for (int unsigned sample = 0; sample < HalfSamples; sample ++) begin
+        if (beat_q[32*(HalfSamples*half+sample)+:24] < fold_min_d[half]) begin
+          fold_min_d[half] = beat_q[32*(HalfSamples*half+sample)+:24];
+        end
+        if (beat_q[32*(HalfSamples*half+sample)+:24] > fold_max_d[half]) begin
+          fold_max_d[half] = beat_q[32*(HalfSamples*half+sample)+:24];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fold_valid_q <= 1'b0;
+      set_valid_q  <= 1'b0;
+    end else begin
+      fold_valid_q <= fold_valid_d;
+      set_valid_q  <= set_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fold_min_q    <= fold_min_d;
+    fold_max_q    <= fold_max_d;
+    fold_first_q  <= (depth_qx[1:0] == 2'd0) && (depth_qy[1:0] == 2'd0) && (depth_part == '0);
+    fold_last_q   <= (depth_qx[1:0] == 2'd3) && (depth_qy[1:0] == 2'd3) && depth_form;
+    fold_column_q <= depth_qx[3:2];
+    fold_block_q  <= quad_block(depth_qx, depth_qy);
+  end
+
+  assign beat_min = (fold_min_q[0] < fold_min_q[1]) ? fold_min_q[0] : fold_min_q[1];
+  assign beat_max = (fold_max_q[0] > fold_max_q[1]) ? fold_max_q[0] : fold_max_q[1];
+
+  always_comb begin
+    block_min_d = block_min_q;
+    block_max_d = block_max_q;
+    if (fold_valid_q) begin
+      if (fold_first_q || (beat_min < block_min_q[fold_column_q])) begin
+        block_min_d[fold_column_q] = beat_min;
+      end
+      if (fold_first_q || (beat_max > block_max_q[fold_column_q])) begin
+        block_max_d[fold_column_q] = beat_max;
+      end
+    end
+  end
+
+  assign set_valid_d = fold_valid_q && fold_last_q;
+  assign set_d.slot  = job_q.slot;
+  assign set_d.block = fold_block_q;
+  assign set_d.zmin  = block_min_d[fold_column_q];
+  assign set_d.zmax  = block_max_d[fold_column_q];
+
+  always_ff @(posedge clk_i) begin
+    block_min_q <= block_min_d;
+    block_max_q <= block_max_d;
+    set_q       <= set_d;
+  end
+
+  assign hiz_set_valid_o = set_valid_q;
+  assign hiz_set_o = set_q;
+
+  // SEQUENCE
+  logic drained;
+
+  assign drained = color_done_q && depth_done_q && !beat_valid_q && (queue_valid == '0) &&
+      !fold_valid_q && !set_valid_q && !req_active_q;
+
+  always_comb begin
+    state_d = state_q;
+    setup_count_d = setup_count_q;
+    case (state_q)
+      ST_IDLE: begin
+        setup_count_d = '0;
+        if (job_take) begin
+          state_d = ST_SETUP;
+        end
+      end
+      ST_SETUP: begin
+        setup_count_d = setup_count_q + 2'd1;
+        if (setup_count_q == 2'(SetupClocks - 1)) begin
+          state_d = ST_CLEAR;
+        end
+      end
+      ST_CLEAR: state_d = ST_LOAD;
+      ST_LOAD: begin
+        if (drained) begin
+          state_d = ST_FINISH;
+        end
+      end
+      default:  state_d = ST_IDLE;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q       <= ST_IDLE;
+      setup_count_q <= '0;
+    end else begin
+      state_q       <= state_d;
+      setup_count_q <= setup_count_d;
+    end
+  end
+
+  assign done_o = (state_q == ST_FINISH);
+
+  // ASSERTIONS
+  `CHR_ASSERT(job_payload_stable, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
+  `CHR_ASSERT(request_payload_stable,
+              rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))
+  `CHR_ASSERT(response_kind_in_order,
+              rsp_take |-> (rd_rsp_i.tag[0] == color_done_d) && !(color_done_d && depth_done_d))
+  `CHR_ASSERT(response_only_while_loading, rd_rsp_valid_i |-> (state_q == ST_LOAD))
+  `CHR_ASSERT(
+      color_last_matches,
+      rsp_take && !rd_rsp_i.tag[0] && (color_beat_d == RowBeatWidth'(BeatsPerRow - 1)) |-> rd_rsp_i.last)
+  `CHR_ASSERT(no_write_before_clear, (wr_valid_o != '0) |-> (state_q == ST_LOAD))
+  `CHR_ASSERT(known_job_valid, !$isunknown(job_valid_i))
+  `CHR_ASSERT_KNOWN(known_response_valid, rd_rsp_valid_i)
+  `CHR_ASSERT_KNOWN(known_request_ready, rd_req_ready_i)
+  `CHR_COVER(lone_last_row, beat_advance && !beat_depth_q && !color_row_q[0] && color_form)
+  `CHR_COVER(queue_backpressure, beat_valid_q && !beat_advance)
+
+endmodule
