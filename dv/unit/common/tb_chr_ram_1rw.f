@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/common/chr_ram_1rw.sv
+dv/unit/common/tb_chr_ram_1rw.sv
