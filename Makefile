@@ -4,6 +4,7 @@ BUILDS := large small
 OUT    := build
 
 include tools/tools.mk
+include dv/unit/regs/regs.mk
 
 .PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean \
         $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
@@ -24,7 +25,7 @@ elab-%:
 	$(call elab_cmd,rtl/chr_$*.f)
 
 # TESTS
-test:
+test: regs-header
 	$(sim_tests) dv/tests/tests.list $(OUT)/sim
 
 # GENERATED TABLES

@@ -1,0 +1,9 @@
++incdir+rtl
+rtl/chr_pkg.sv
+dv/tb/chr_tb_pkg.sv
+rtl/common/chr_ram_1r1w.sv
+rtl/common/chr_fifo.sv
+rtl/chr_order_tagq.sv
+rtl/chr_order_lane.sv
+rtl/chr_order.sv
+dv/unit/order/tb_chr_order.sv

@@ -1,0 +1,436 @@
+// Unit test of chr_tex_cache against a per-context memory model.
+module tb_chr_tex_cache;
+
+  import chr_pkg::*;
+  import chr_tex_pkg::*;
+  import chr_tb_pkg::*;
+
+  localparam int TexelsPerBeat = AxiDataWidth / 32;
+  localparam int TrafficCycles = 40000;
+  localparam int DrainLimit = 20000;
+  localparam int WatchdogCycles = 4000;
+  localparam int NumTextures = 4;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT
+  ctx_cfg_t [NumContexts-1:0] cfg;
+  logic [NumContexts-1:0] ctx_halt;
+  logic tex_pass_valid;
+  ctx_t tex_pass_ctx;
+  logic step_valid;
+  logic step_ready;
+  tex_step_t step;
+  logic out_valid;
+  logic out_ready;
+  tex_data_t out;
+  logic line_req_valid;
+  logic line_req_ready;
+  mem_rd_req_t line_req;
+  logic line_rsp_valid;
+  logic line_rsp_ready;
+  mem_rd_rsp_t line_rsp;
+
+  chr_tex_cache u_dut (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .cfg_i              (cfg),
+      .ctx_halt_i         (ctx_halt),
+      .tex_pass_valid_i   (tex_pass_valid),
+      .tex_pass_ctx_i     (tex_pass_ctx),
+      .step_valid_i       (step_valid),
+      .step_ready_o       (step_ready),
+      .step_i             (step),
+      .out_valid_o        (out_valid),
+      .out_ready_i        (out_ready),
+      .out_o              (out),
+      .line_rd_req_valid_o(line_req_valid),
+      .line_rd_req_ready_i(line_req_ready),
+      .line_rd_req_o      (line_req),
+      .line_rd_rsp_valid_i(line_rsp_valid),
+      .line_rd_rsp_ready_o(line_rsp_ready),
+      .line_rd_rsp_i      (line_rsp)
+  );
+
+  // BOOKKEEPING
+  typedef struct {
+    int        id;
+    tex_step_t step;
+    int        gen;
+    int        errs;
+  } expect_t;
+
+  typedef struct {
+    mem_rd_req_t req;
+    longint      due;
+    int          beat;
+  } fill_t;
+
+  typedef struct {
+    line_addr_t base;
+    int         width;
+    int         height;
+  } texture_t;
+
+  rng_t rng;
+  longint now = 0;
+  longint last_progress = 0;
+  int errors = 0;
+  int checks = 0;
+  int next_id = 0;
+  int issued = 0;
+  int completed = 0;
+  int relaxed = 0;
+  int passes = 0;
+  int err_beats = 0;
+  int wrap_steps = 0;
+  int column_steps = 0;
+  expect_t pending[NumContexts][$];
+  fill_t fills[NumContexts][$];
+  int gen[NumContexts];
+  int err_count[NumContexts];
+  bit err_mode[NumContexts];
+  int done_per_ctx[NumContexts];
+  texture_t textures[NumTextures];
+  bit traffic_on = 1'b1;
+
+  function automatic void check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors < 20) $display("%0t ERROR: %s", $time, what);
+    end
+  endfunction
+
+  function automatic int draw(input int low, input int high);
+    return int'(rng_range(rng, low, high));
+  endfunction
+
+  function automatic bit chance(input int percent);
+    return rng_percent(rng, percent);
+  endfunction
+
+  // MEMORY MODEL
+  // Contents depend on the context and on its pass, so a hit on another
+  // context's line or on a line of an earlier pass returns wrong data.
+  function automatic logic [31:0] mem_word(input int c, input int g, input line_addr_t line,
+                                           input int t);
+    logic [31:0] x;
+    x = 32'(line) * 32'h9E3779B1 ^ (32'(t) << 27) ^ (32'(c) << 22) ^ (32'(g) * 32'h85EBCA6B);
+    x = x ^ (x >> 15);
+    x = x * 32'h2C1B3C6D;
+    x = x ^ (x >> 12);
+    return x | 32'h1;
+  endfunction
+
+  // STEP GENERATION
+  function automatic tex_texel_t texel_at(input texture_t tex, input int x, input int y);
+    tex_texel_t t;
+    int bx;
+    int by;
+    logic [5:0] set;
+    x = ((x % tex.width) + tex.width) % tex.width;
+    y = ((y % tex.height) + tex.height) % tex.height;
+    bx = x / 4;
+    by = y / 4;
+    set = block_set(5'(bx), 5'(by));
+    t.line = tex.base + line_addr_t'(by * ((tex.width + 3) / 4) + bx);
+    t.bank = set[1:0];
+    t.set_hi = set[5:2];
+    t.offset = 4'(4 * (y % 4) + (x % 4));
+    return t;
+  endfunction
+
+  function automatic tex_step_t make_step(input int c, input int id);
+    tex_step_t s;
+    texture_t tex;
+    int kind;
+    int x;
+    int y;
+    int d;
+    s = '0;
+    s.ctx = ctx_t'(c);
+    s.meta = tex_meta_t'({rng_next(rng), rng_next(rng), rng_next(rng), rng_next(rng)});
+    s.meta.tag = 16'(id);
+    kind = draw(0, 99);
+    if (kind < 4) begin
+      s.zero = 1'b1;
+    end else if (kind < 50) begin
+      // Bilinear quad footprint, repeat-wrapped
+      tex = textures[draw(0, NumTextures - 1)];
+      x = draw(0, tex.width - 1);
+      y = draw(0, tex.height - 1);
+      d = draw(0, 2);
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < 4; k++) begin
+          s.texel[4*p+k] = texel_at(tex, x + d * (p % 2) + (k % 2), y + d * (p / 2) + (k / 2));
+        end
+      end
+    end else if (kind < 65) begin
+      // Down one block column
+      tex = textures[2];
+      x = draw(0, tex.width - 1);
+      y = draw(0, tex.height - 1);
+      d = 4 * draw(1, 2);
+      column_steps++;
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < 4; k++) begin
+          s.texel[4*p+k] = texel_at(tex, x + (k % 2), y + d * p + (k / 2));
+        end
+      end
+    end else if (kind < 85) begin
+      // Columns 0 and 64 of the 260-wide level joined by the wrap
+      tex = textures[1];
+      y = draw(0, tex.height - 1);
+      wrap_steps++;
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < 4; k++) begin
+          s.texel[4*p+k] = texel_at(tex, 259 + (p % 2) + (k % 2), y + (p / 2) + (k / 2));
+        end
+      end
+    end else begin
+      // Scattered texels
+      for (int i = 0; i < TexTexels; i++) begin
+        tex = textures[draw(0, NumTextures - 1)];
+        s.texel[i] = texel_at(tex, draw(0, tex.width - 1), draw(0, tex.height - 1));
+      end
+    end
+    return s;
+  endfunction
+
+  // OUTPUT CHECK
+  task automatic observe_out();
+    expect_t e;
+    int c;
+    bit exact;
+    if (!(out_valid && out_ready)) return;
+    last_progress = now;
+    c = int'(out.ctx);
+    if (pending[c].size() == 0) begin
+      check(1'b0, $sformatf("output for context %0d with nothing pending", c));
+      return;
+    end
+    e = pending[c].pop_front();
+    completed++;
+    done_per_ctx[c]++;
+    check(out.meta == e.step.meta, $sformatf(
+          "context %0d step %0d: fields differ (tag %h, expected %h)", c, e.id, out.meta.tag,
+          e.step.meta.tag));
+    exact = (e.gen == gen[c]) && (e.errs == err_count[c]);
+    if (!exact) relaxed++;
+    if (e.step.zero) return;
+    for (int i = 0; i < TexTexels; i++) begin
+      bit ok;
+      ok = 1'b0;
+      for (int g = e.gen; g <= gen[c]; g++) begin
+        if (out.texel[i] == mem_word(c, g, e.step.texel[i].line, int'(e.step.texel[i].offset)))
+          ok = 1'b1;
+      end
+      if (e.errs != err_count[c] && out.texel[i] == '0) ok = 1'b1;
+      check(ok, $sformatf("context %0d step %0d texel %0d: %h, line %h offset %0d, pass %0d",
+                          c, e.id, i, out.texel[i], e.step.texel[i].line,
+                          e.step.texel[i].offset, e.gen));
+    end
+  endtask
+
+  // MEMORY
+  task automatic observe_mem();
+    if (line_req_valid && line_req_ready) begin
+      fill_t f;
+      check(line_req.len == MemLenWidth'(BeatsPerLine - 1), "line request length");
+      check(line_req.addr[5:0] == '0, "line request alignment");
+      f.req = line_req;
+      f.due = now + draw(2, chance(5) ? 150 : 25);
+      f.beat = 0;
+      fills[line_req.ctx].push_back(f);
+    end
+    if (line_rsp_valid) begin
+      check(line_rsp_ready, "line response not accepted");
+    end
+  endtask
+
+  // Beats of different contexts interleave, beats of one context keep order.
+  task automatic drive_mem();
+    int order[NumContexts];
+    line_rsp_valid <= 1'b0;
+    line_rsp <= '0;
+    line_req_ready <= chance(75);
+    for (int c = 0; c < NumContexts; c++) order[c] = c;
+    order.shuffle();
+    foreach (order[n]) begin
+      int c;
+      c = order[n];
+      if (fills[c].size() != 0 && fills[c][0].due <= now && chance(80)) begin
+        fill_t f;
+        mem_rd_rsp_t r;
+        f = fills[c][0];
+        r.ctx = f.req.ctx;
+        r.tag = f.req.tag;
+        r.last = (f.beat == BeatsPerLine - 1);
+        r.err = err_mode[c];
+        r.data = '0;
+        if (!err_mode[c]) begin
+          for (int k = 0; k < TexelsPerBeat; k++) begin
+            r.data[32*k+:32] = mem_word(c, gen[c], line_addr_t'(f.req.addr >> 6),
+                                        f.beat * TexelsPerBeat + k);
+          end
+        end else begin
+          err_count[c]++;
+          err_beats++;
+        end
+        fills[c][0].beat++;
+        if (r.last) void'(fills[c].pop_front());
+        line_rsp_valid <= 1'b1;
+        line_rsp <= r;
+        break;
+      end
+    end
+  endtask
+
+  // STEPS
+  task automatic drive_steps();
+    int c;
+    if (step_valid && step_ready) begin
+      expect_t e;
+      c = int'(step.ctx);
+      e.id = int'(step.meta.tag);
+      e.step = step;
+      e.gen = gen[c];
+      e.errs = err_count[c];
+      pending[c].push_back(e);
+      issued++;
+      step_valid <= 1'b0;
+    end
+    if ((!step_valid || step_ready) && traffic_on && chance(85)) begin
+      // The contexts with one and two ways are slow, so they get fewer steps.
+      c = draw(0, 99);
+      if (NumContexts > 2) c = (c < 10) ? 0 : (c < 25) ? 1 : draw(2, NumContexts - 1);
+      else c = (c < 30) ? 0 : 1;
+      step_valid <= 1'b1;
+      step <= make_step(c, next_id);
+      next_id = (next_id + 1) % 65536;
+    end
+  endtask
+
+  task automatic drive_control();
+    tex_pass_valid <= 1'b0;
+    out_ready <= chance(85);
+    if (traffic_on && chance(1) && chance(20)) begin
+      int c;
+      c = draw(0, NumContexts - 1);
+      tex_pass_valid <= 1'b1;
+      tex_pass_ctx <= ctx_t'(c);
+      gen[c]++;
+      passes++;
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      if (err_mode[c] ? chance(1) : (traffic_on && chance(1) && chance(4))) begin
+        err_mode[c] = !err_mode[c];
+      end
+    end
+  endtask
+
+  // CONFIGURATION
+  // Context 0 owns one way and context 1 two, the others share the rest.
+  task automatic configure();
+    int one_way;
+    one_way = draw(0, 7);
+    cfg = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      cfg[c].miss_share = 7'(draw(1, 64));
+    end
+    cfg[0].way_mask = 8'(1 << one_way);
+    cfg[0].miss_share = 7'(draw(1, 2));
+    cfg[1].way_mask = 8'(3 << ((one_way + 1) % 7));
+    cfg[1].way_mask = cfg[1].way_mask & ~cfg[0].way_mask;
+    if (cfg[1].way_mask == '0) cfg[1].way_mask = 8'h06;
+    cfg[1].miss_share = 7'(draw(1, 8));
+    for (int c = 2; c < NumContexts; c++) begin
+      cfg[c].way_mask = ~(cfg[0].way_mask | cfg[1].way_mask);
+      if (c == 3) cfg[c].way_mask = 8'hFF & ~cfg[0].way_mask;
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      $display("tb_chr_tex_cache: context %0d ways %b, miss share %0d", c, cfg[c].way_mask,
+               cfg[c].miss_share);
+    end
+  endtask
+
+  // MAIN
+  initial begin
+    int unsigned seed;
+    longint start;
+    seed = run_seed();
+    rng = rng_seed(seed, 32'h7E4C);
+    $display("tb_chr_tex_cache: seed %0d, %0d contexts, %0d-bit bus", seed, NumContexts,
+             AxiDataWidth);
+
+    textures[0] = '{base: line_addr_t'(26'h0001000), width: 64, height: 64};
+    textures[1] = '{base: line_addr_t'(26'h0002000), width: 260, height: 16};
+    textures[2] = '{base: line_addr_t'(26'h0003000), width: 16, height: 512};
+    textures[3] = '{base: line_addr_t'(26'h0008000), width: 1024, height: 8};
+    for (int c = 0; c < NumContexts; c++) begin
+      gen[c] = 0;
+      err_count[c] = 0;
+      err_mode[c] = 1'b0;
+      done_per_ctx[c] = 0;
+    end
+    configure();
+    ctx_halt = '0;
+    tex_pass_valid = 1'b0;
+    tex_pass_ctx = '0;
+    step_valid = 1'b0;
+    step = '0;
+    out_ready = 1'b0;
+    line_req_ready = 1'b0;
+    line_rsp_valid = 1'b0;
+    line_rsp = '0;
+
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+
+    start = now;
+    while (1) begin
+      @(posedge clk_i);
+      now++;
+      observe_out();
+      observe_mem();
+      drive_steps();
+      drive_control();
+      drive_mem();
+      if ((now - start) == TrafficCycles) begin
+        traffic_on = 1'b0;
+        for (int c = 0; c < NumContexts; c++) err_mode[c] = 1'b0;
+      end
+      if (!traffic_on && !step_valid && completed == issued) break;
+      if (completed != issued && (now - last_progress) > WatchdogCycles) begin
+        check(1'b0, $sformatf("no step completed for %0d clocks, %0d outstanding",
+                              WatchdogCycles, issued - completed));
+        break;
+      end
+      if ((now - start) > TrafficCycles + DrainLimit) begin
+        check(1'b0, "drain did not finish");
+        break;
+      end
+      if (completed == issued) last_progress = now;
+    end
+
+    for (int c = 0; c < NumContexts; c++) begin
+      check(pending[c].size() == 0, $sformatf("context %0d left steps pending", c));
+      check(done_per_ctx[c] > 100, $sformatf("context %0d completed only %0d steps", c,
+                                             done_per_ctx[c]));
+    end
+    check(wrap_steps > 100 && column_steps > 100, "too few wrap or column steps");
+    check(passes > 5, "too few pass starts");
+    check(err_beats > 0, "no error fills");
+    $display(
+        "tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
+        completed, relaxed, passes, err_beats, cfg[0].way_mask);
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) $error("tb_chr_tex_cache failed");
+    $finish;
+  end
+
+endmodule

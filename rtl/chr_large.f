@@ -1,0 +1,41 @@
++incdir+rtl
+rtl/chr_pkg.sv
+rtl/chr_raster_pkg.sv
+rtl/common/chr_fifo.sv
+rtl/common/chr_log2.sv
+rtl/common/chr_log2_table.sv
+rtl/common/chr_ram_1r1w.sv
+rtl/common/chr_ram_1rw.sv
+rtl/common/chr_recip.sv
+rtl/common/chr_recip_table.sv
+rtl/common/chr_rr_arb.sv
+rtl/common/chr_rst_sync.sv
+rtl/chr_cmd.sv
+rtl/chr_ctx_sched.sv
+rtl/chr_ctx_sched_grant.sv
+rtl/chr_dispatch.sv
+rtl/chr_hiz.sv
+rtl/chr_mem_port.sv
+rtl/chr_mem_port_rd.sv
+rtl/chr_mem_port_req.sv
+rtl/chr_mem_port_wr.sv
+rtl/chr_order.sv
+rtl/chr_order_lane.sv
+rtl/chr_order_tagq.sv
+rtl/chr_raster.sv
+rtl/chr_raster_cover.sv
+rtl/chr_raster_lane.sv
+rtl/chr_raster_prep.sv
+rtl/chr_rbe.sv
+rtl/chr_regs.sv
+rtl/chr_rop.sv
+rtl/chr_setup.sv
+rtl/chr_setup_mul.sv
+rtl/chr_tile_buf.sv
+rtl/chr_tile_buf_load.sv
+rtl/chr_tile_buf_store.sv
+rtl/chr_tile_fetch.sv
+rtl/chr_tile_fetch_state.sv
+rtl/chr_tile_fetch_table.sv
+rtl/chr_zs.sv
+rtl/chr_zs_eval.sv
