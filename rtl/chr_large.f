@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/chr_pkg.sv
 rtl/chr_raster_pkg.sv
+rtl/chr_tex_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv
@@ -31,6 +32,18 @@ rtl/chr_regs.sv
 rtl/chr_rop.sv
 rtl/chr_setup.sv
 rtl/chr_setup_mul.sv
+rtl/chr_setup_plane.sv
+rtl/chr_tex_addr.sv
+rtl/chr_tex_addr_desc.sv
+rtl/chr_tex_addr_lod.sv
+rtl/chr_tex_addr_texel.sv
+rtl/chr_tex_cache.sv
+rtl/chr_tex_cache_data.sv
+rtl/chr_tex_cache_miss.sv
+rtl/chr_tex_cache_split.sv
+rtl/chr_tex_cache_tag.sv
+rtl/chr_tex_filter.sv
+rtl/chr_tex_unit.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
 rtl/chr_tile_buf_store.sv
