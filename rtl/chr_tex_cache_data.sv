@@ -1,0 +1,230 @@
+// Data stage of the texture cache: line reads, texel selection and step assembly.
+module chr_tex_cache_data
+  import chr_pkg::*;
+  import chr_tex_pkg::*;
+(
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+
+    // TAGGED STEPS, PER CONTEXT
+    input  logic     [NumContexts-1:0]                      head_valid_i,
+    input  tex_ref_t [NumContexts-1:0]                      head_i,
+    output logic     [NumContexts-1:0]                      head_pop_o,
+    input  logic     [   TexBanks-1:0][TexLinesPerBank-1:0] present_i,
+    input  logic     [   AgeWidth-1:0]                      age_now_i,
+
+    // RELEASE
+    output logic [TexBanks-1:0]                   unpin_valid_o,
+    output logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot_o,
+
+    // FILL WRITES
+    input logic                    fill_we_i,
+    input logic [   BankWidth-1:0] fill_bank_i,
+    input logic [   BeatWidth-1:0] fill_beat_i,
+    input logic [LineIdxWidth-1:0] fill_slot_i,
+    input logic [AxiDataWidth-1:0] fill_data_i,
+
+    // TEXELS
+    output logic      out_valid_o,
+    input  logic      out_ready_i,
+    output tex_data_t out_o
+);
+
+  `include "chr_assert.svh"
+
+  localparam int unsigned OutCountWidth = $clog2(TexOutDepth + 1);
+
+  // READY STEPS
+  logic [NumContexts-1:0] ready;
+  logic [NumContexts-1:0][AgeWidth-1:0] waited;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ready[c] = head_valid_i[c];
+      for (int b = 0; b < TexBanks; b++) begin
+        if (head_i[c].line_valid[b] && !present_i[b][{head_i[c].set_hi[b], head_i[c].way[b]}]) begin
+          ready[c] = 1'b0;
+        end
+      end
+      waited[c] = age_now_i - head_i[c].age;
+    end
+  end
+
+  // OLDEST READY STEP
+  logic found;
+  logic [CtxWidth-1:0] pick;
+
+  always_comb begin
+    logic [AgeWidth-1:0] best;
+    found = 1'b0;
+    pick  = '0;
+    best  = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (ready[c] && (!found || (waited[c] > best))) begin
+        found = 1'b1;
+        pick  = CtxWidth'(c);
+        best  = waited[c];
+      end
+    end
+  end
+
+  // CREDIT
+  // A step is read only when the output queue has room for every step in
+  // the read pipeline, so the pipeline never stalls.
+  logic [OutCountWidth-1:0] out_count;
+  logic d1_valid_q;
+  logic d2_valid_q;
+  logic [OutCountWidth:0] committed;
+  logic issue;
+  tex_ref_t sel;
+
+  assign committed = (OutCountWidth + 1)'(out_count) + (OutCountWidth + 1)'(d1_valid_q) +
+      (OutCountWidth + 1)'(d2_valid_q);
+  assign issue = found && (committed < (OutCountWidth + 1)'(TexOutDepth));
+  assign sel = head_i[pick];
+
+  always_comb begin
+    head_pop_o = '0;
+    head_pop_o[pick] = issue;
+  end
+
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      unpin_valid_o[b] = issue && sel.line_valid[b];
+      unpin_slot_o[b]  = {sel.set_hi[b], sel.way[b]};
+    end
+  end
+
+  // DATA ARRAY
+  // Each bank holds its lines in one memory per bus beat.
+  logic [TexBanks-1:0][LineBits-1:0] line_rdata;
+
+  for (genvar b = 0; b < TexBanks; b++) begin : g_bank
+    for (genvar k = 0; k < BeatsPerLine; k++) begin : g_beat
+      logic we;
+
+      assign we = fill_we_i && (fill_bank_i == BankWidth'(b)) && (fill_beat_i == BeatWidth'(k));
+
+      chr_ram_1r1w #(
+          .Width(AxiDataWidth),
+          .Depth(TexLinesPerBank)
+      ) u_ram (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .re_i   (unpin_valid_o[b]),
+          .raddr_i(unpin_slot_o[b]),
+          .rdata_o(line_rdata[b][k*AxiDataWidth+:AxiDataWidth]),
+          .we_i   (we),
+          .waddr_i(fill_slot_i),
+          .wdata_i(fill_data_i)
+      );
+    end
+  end
+
+  // D1: MEMORY READ
+  logic d1_valid_d;
+  ctx_t d1_ctx_d;
+  ctx_t d1_ctx_q;
+  tex_ref_t d1_ref_d;
+  tex_ref_t d1_ref_q;
+
+  assign d1_valid_d = issue;
+  assign d1_ctx_d   = ctx_t'(pick);
+  assign d1_ref_d   = sel;
+
+  // D2: REGISTERED LINES
+  logic d2_valid_d;
+  ctx_t d2_ctx_d;
+  ctx_t d2_ctx_q;
+  tex_ref_t d2_ref_d;
+  tex_ref_t d2_ref_q;
+  logic [TexBanks-1:0][LineBits-1:0] d2_lines_d;
+  logic [TexBanks-1:0][LineBits-1:0] d2_lines_q;
+
+  assign d2_valid_d = d1_valid_q;
+  assign d2_ctx_d   = d1_ctx_q;
+  assign d2_ref_d   = d1_ref_q;
+  assign d2_lines_d = d1_valid_q ? line_rdata : d2_lines_q;
+
+  // TEXEL SELECTION AND ASSEMBLY
+  // Parts of a level step from other contexts may come in between, so each
+  // context keeps its own partly assembled step.
+  logic [NumContexts-1:0][TexTexels-1:0][31:0] asm_d;
+  logic [NumContexts-1:0][TexTexels-1:0][31:0] asm_q;
+  logic [TexTexels-1:0][31:0] merged;
+
+  always_comb begin
+    for (int i = 0; i < TexTexels; i++) begin
+      logic [LineBits-1:0] line;
+      line = d2_lines_q[d2_ref_q.texel_bank[i]];
+      merged[i] = d2_ref_q.use_texel[i] ? line[32*d2_ref_q.offset[i]+:32] : asm_q[d2_ctx_q][i];
+    end
+  end
+
+  always_comb begin
+    asm_d = asm_q;
+    if (d2_valid_q) begin
+      asm_d[d2_ctx_q] = merged;
+    end
+  end
+
+  logic out_push;
+  logic out_push_ready;
+  tex_data_t out_data;
+
+  assign out_push = d2_valid_q && d2_ref_q.last;
+  assign out_data.ctx = d2_ctx_q;
+  assign out_data.meta = d2_ref_q.meta;
+  assign out_data.texel = merged;
+
+  chr_fifo #(
+      .Width ($bits(tex_data_t)),
+      .Depth (TexOutDepth),
+      .UseRam(1'b0)
+  ) u_out (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(out_push),
+      .push_ready_o(out_push_ready),
+      .push_data_i (out_data),
+      .pop_valid_o (out_valid_o),
+      .pop_ready_i (out_ready_i),
+      .pop_data_o  (out_o),
+      .count_o     (out_count),
+      /* verilator lint_off PINCONNECTEMPTY */  // fullness is tracked by credit
+      .full_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      d1_valid_q <= 1'b0;
+      d2_valid_q <= 1'b0;
+    end else begin
+      d1_valid_q <= d1_valid_d;
+      d2_valid_q <= d2_valid_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    d1_ctx_q   <= d1_ctx_d;
+    d1_ref_q   <= d1_ref_d;
+    d2_ctx_q   <= d2_ctx_d;
+    d2_ref_q   <= d2_ref_d;
+    d2_lines_q <= d2_lines_d;
+    asm_q      <= asm_d;
+  end
+
+  // ASSERTIONS
+  `CHR_ASSERT(out_never_full_on_push, out_push |-> out_push_ready)
+  `CHR_ASSERT(read_only_present_lines, issue |-> ready[pick])
+  `CHR_ASSERT(
+      fill_not_read_same_line,
+      fill_we_i |-> !(unpin_valid_o[fill_bank_i] && (unpin_slot_o[fill_bank_i] == fill_slot_i)))
+  `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
+  `CHR_ASSERT_KNOWN(out_ready_known, out_ready_i)
+
+endmodule

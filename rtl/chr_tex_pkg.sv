@@ -1,0 +1,152 @@
+// Types and constants private to the texture path.
+package chr_tex_pkg;
+
+  import chr_pkg::*;
+
+  // Every unit reads only some of the constants.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // CACHE GEOMETRY
+  localparam int unsigned TexBanks = 4;  // set[1:0] selects the bank
+  localparam int unsigned TexSetsPerBank = 16;
+  localparam int unsigned TexWays = 8;
+  localparam int unsigned TexLinesPerBank = TexSetsPerBank * TexWays;
+  localparam int unsigned TexTexels = 16;  // texels of one level step
+  localparam int unsigned LineAddrWidth = AddrWidth - 6;
+  localparam int unsigned BankWidth = $clog2(TexBanks);
+  localparam int unsigned SetHiWidth = $clog2(TexSetsPerBank);
+  localparam int unsigned WayWidth = $clog2(TexWays);
+  localparam int unsigned LineIdxWidth = $clog2(TexLinesPerBank);
+  localparam int unsigned BeatsPerLine = LineBits / AxiDataWidth;
+  localparam int unsigned BeatWidth = (BeatsPerLine > 1) ? $clog2(BeatsPerLine) : 1;
+
+  // QUEUES
+  localparam int unsigned TexInDepth = 4;  // split steps per context ahead of the tag stage
+  localparam int unsigned TexStepDepth = 8;  // tagged steps per context ahead of the data stage
+  localparam int unsigned TexOutDepth = 4;
+  localparam int unsigned PinWidth = $clog2(NumContexts * TexStepDepth + 4) + 1;
+  localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 2;
+
+  // MISS TRACKER
+  localparam int unsigned MissPerBank = TexMissEntries / TexBanks;
+  localparam int unsigned MissCountWidth = $clog2(TexMissEntries + 1);
+
+  // DESCRIPTORS
+  localparam int unsigned DescEntries = 8;
+  localparam int unsigned DescIdxWidth = $clog2(DescEntries);
+  localparam int unsigned MaxLevels = 16;
+  localparam int unsigned LevelWidth = 4;
+  localparam int unsigned LevelOffWidth = 22;  // level start, in lines from BASE
+  localparam int unsigned DescBeats = (32 + AxiBeatBytes - 1) / AxiBeatBytes;
+
+  typedef logic [LineAddrWidth-1:0] line_addr_t;
+
+  // DESCRIPTOR
+  typedef struct packed {
+    line_addr_t  base;
+    logic [12:0] width;
+    logic [12:0] height;
+    wrap_e       wrap_s;
+    wrap_e       wrap_t;
+    logic        mag_linear;
+    logic        min_linear;
+    mip_mode_e   mip;
+    logic [3:0]  levels;
+    logic [7:0]  min_lod;
+    logic [7:0]  max_lod;
+  } tex_desc_t;
+
+  // LEVEL CHOICE OF A REQUEST
+  typedef struct packed {
+    logic                  linear;
+    logic                  two_level;
+    logic [LevelWidth-1:0] l0;
+    logic [LevelWidth-1:0] l1;
+    logic [7:0]            mip_w;
+  } tex_lod_t;
+
+  // REQUEST WAITING FOR ITS LEVEL CHOICE
+  typedef struct packed {
+    ctx_t                    ctx;
+    logic [TexTagWidth-1:0]  tag;
+    logic                    zero;
+    logic [DescIdxWidth-1:0] entry;
+    tex_desc_t               desc;
+    logic [3:0][31:0]        s;      // signed 16.16
+    logic [3:0][31:0]        t;
+  } tex_coord_t;
+
+  // LEVEL STEP, ADDRESS UNIT TO CACHE
+  // Texel 4p+k of pixel p: k = 0 (x0, y0), 1 (x1, y0), 2 (x0, y1), 3 (x1, y1).
+  typedef struct packed {
+    line_addr_t            line;
+    logic [BankWidth-1:0]  bank;
+    logic [SetHiWidth-1:0] set_hi;
+    logic [3:0]            offset;
+  } tex_texel_t;
+
+  // Fields that ride with a step to the filter.
+  typedef struct packed {
+    logic [TexTagWidth-1:0] tag;
+    logic                   zero;       // answer with zero texels
+    logic                   two_level;  // one of two mip levels
+    logic                   second;     // the second level
+    logic [7:0]             mip_w;
+    logic [3:0][7:0]        fu;
+    logic [3:0][7:0]        fv;
+  } tex_meta_t;
+
+  typedef struct packed {
+    ctx_t                       ctx;
+    logic                       zero;   // no lines
+    tex_texel_t [TexTexels-1:0] texel;
+    tex_meta_t                  meta;
+  } tex_step_t;
+
+  // SPLIT STEP, AT MOST ONE LINE PER BANK
+  typedef struct packed {
+    logic                  valid;
+    line_addr_t            line;
+    logic [SetHiWidth-1:0] set_hi;
+    logic [TexTexels-1:0]  mask;
+  } tex_sub_line_t;
+
+  typedef struct packed {
+    logic                         last;    // last part of the level step
+    tex_sub_line_t [TexBanks-1:0] lines;
+    logic [TexTexels-1:0][3:0]    offset;
+    tex_meta_t                    meta;
+  } tex_sub_t;
+
+  // TAGGED STEP, TAG STAGE TO DATA STAGE
+  typedef struct packed {
+    logic                                last;
+    logic [TexBanks-1:0]                 line_valid;
+    logic [TexBanks-1:0][SetHiWidth-1:0] set_hi;
+    logic [TexBanks-1:0][WayWidth-1:0]   way;
+    logic [TexTexels-1:0]                use_texel;
+    logic [TexTexels-1:0][BankWidth-1:0] texel_bank;
+    logic [TexTexels-1:0][3:0]           offset;
+    logic [AgeWidth-1:0]                 age;
+    tex_meta_t                           meta;
+  } tex_ref_t;
+
+  // TEXELS, CACHE TO FILTER
+  typedef struct packed {
+    ctx_t                       ctx;
+    tex_meta_t                  meta;
+    logic [TexTexels-1:0][31:0] texel;
+  } tex_data_t;
+
+  // SET HASH
+  // Neighbouring block columns and rows differ in the bank, and the block row
+  // is folded into the column bits so a column of blocks spreads over sets.
+  // Set of a block, bank in the low bits.
+  function automatic logic [SetHiWidth+BankWidth-1:0] block_set(input logic [4:0] bx,
+                                                                input logic [4:0] by);
+    return {bx[4:1] ^ by[4:1], by[0], bx[0]};
+  endfunction
+
+  /* verilator lint_on UNUSEDPARAM */
+
+endpackage
