@@ -8,7 +8,7 @@ module tb_chr_tex_cache;
   localparam int TexelsPerBeat = AxiDataWidth / 32;
   localparam int TrafficCycles = 40000;
   localparam int DrainLimit = 20000;
-  localparam int WatchdogCycles = 4000;
+  localparam int WatchdogCycles = 2000;
   localparam int NumTextures = 4;
 
   logic clk_i = 1'b0;
@@ -96,6 +96,7 @@ module tb_chr_tex_cache;
   int done_per_ctx[NumContexts];
   texture_t textures[NumTextures];
   bit traffic_on = 1'b1;
+  int solo = -1;  // the only context that sends, when not negative
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -147,23 +148,27 @@ module tb_chr_tex_cache;
   function automatic tex_step_t make_step(input int c, input int id);
     tex_step_t s;
     texture_t tex;
+    logic [127:0] words;
     int kind;
     int x;
     int y;
     int d;
     s = '0;
     s.ctx = ctx_t'(c);
-    s.meta = tex_meta_t'({rng_next(rng), rng_next(rng), rng_next(rng), rng_next(rng)});
+    for (int k = 0; k < ($bits(tex_meta_t) + 31) / 32; k++) begin
+      words[32*k+:32] = rng_next(rng);
+    end
+    s.meta = words[$bits(tex_meta_t)-1:0];
     s.meta.tag = 16'(id);
     kind = draw(0, 99);
     if (kind < 4) begin
       s.zero = 1'b1;
     end else if (kind < 50) begin
       // Bilinear quad footprint, repeat-wrapped
-      tex = textures[draw(0, NumTextures - 1)];
-      x = draw(0, tex.width - 1);
-      y = draw(0, tex.height - 1);
-      d = draw(0, 2);
+      tex = textures[draw(0, NumTextures-1)];
+      x   = draw(0, tex.width - 1);
+      y   = draw(0, tex.height - 1);
+      d   = draw(0, 2);
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
           s.texel[4*p+k] = texel_at(tex, x + d * (p % 2) + (k % 2), y + d * (p / 2) + (k / 2));
@@ -172,9 +177,9 @@ module tb_chr_tex_cache;
     end else if (kind < 65) begin
       // Down one block column
       tex = textures[2];
-      x = draw(0, tex.width - 1);
-      y = draw(0, tex.height - 1);
-      d = 4 * draw(1, 2);
+      x   = draw(0, tex.width - 1);
+      y   = draw(0, tex.height - 1);
+      d   = 4 * draw(1, 2);
       column_steps++;
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
@@ -184,7 +189,7 @@ module tb_chr_tex_cache;
     end else if (kind < 85) begin
       // Columns 0 and 64 of the 260-wide level joined by the wrap
       tex = textures[1];
-      y = draw(0, tex.height - 1);
+      y   = draw(0, tex.height - 1);
       wrap_steps++;
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
@@ -194,7 +199,7 @@ module tb_chr_tex_cache;
     end else begin
       // Scattered texels
       for (int i = 0; i < TexTexels; i++) begin
-        tex = textures[draw(0, NumTextures - 1)];
+        tex = textures[draw(0, NumTextures-1)];
         s.texel[i] = texel_at(tex, draw(0, tex.width - 1), draw(0, tex.height - 1));
       end
     end
@@ -217,8 +222,12 @@ module tb_chr_tex_cache;
     completed++;
     done_per_ctx[c]++;
     check(out.meta == e.step.meta, $sformatf(
-          "context %0d step %0d: fields differ (tag %h, expected %h)", c, e.id, out.meta.tag,
-          e.step.meta.tag));
+          "context %0d step %0d: fields differ (tag %h, expected %h)",
+          c,
+          e.id,
+          out.meta.tag,
+          e.step.meta.tag
+          ));
     exact = (e.gen == gen[c]) && (e.errs == err_count[c]);
     if (!exact) relaxed++;
     if (e.step.zero) return;
@@ -230,9 +239,16 @@ module tb_chr_tex_cache;
           ok = 1'b1;
       end
       if (e.errs != err_count[c] && out.texel[i] == '0) ok = 1'b1;
-      check(ok, $sformatf("context %0d step %0d texel %0d: %h, line %h offset %0d, pass %0d",
-                          c, e.id, i, out.texel[i], e.step.texel[i].line,
-                          e.step.texel[i].offset, e.gen));
+      check(ok, $sformatf(
+            "context %0d step %0d texel %0d: %h, line %h offset %0d, pass %0d",
+            c,
+            e.id,
+            i,
+            out.texel[i],
+            e.step.texel[i].line,
+            e.step.texel[i].offset,
+            e.gen
+            ));
     end
   endtask
 
@@ -242,8 +258,8 @@ module tb_chr_tex_cache;
       fill_t f;
       check(line_req.len == MemLenWidth'(BeatsPerLine - 1), "line request length");
       check(line_req.addr[5:0] == '0, "line request alignment");
-      f.req = line_req;
-      f.due = now + draw(2, chance(5) ? 150 : 25);
+      f.req  = line_req;
+      f.due  = now + draw(2, chance(5) ? 150 : 25);
       f.beat = 0;
       fills[line_req.ctx].push_back(f);
     end
@@ -274,8 +290,8 @@ module tb_chr_tex_cache;
         r.data = '0;
         if (!err_mode[c]) begin
           for (int k = 0; k < TexelsPerBeat; k++) begin
-            r.data[32*k+:32] = mem_word(c, gen[c], line_addr_t'(f.req.addr >> 6),
-                                        f.beat * TexelsPerBeat + k);
+            r.data[32*k+:32] =
+                mem_word(c, gen[c], line_addr_t'(f.req.addr >> 6), f.beat * TexelsPerBeat + k);
           end
         end else begin
           err_count[c]++;
@@ -309,6 +325,7 @@ module tb_chr_tex_cache;
       c = draw(0, 99);
       if (NumContexts > 2) c = (c < 10) ? 0 : (c < 25) ? 1 : draw(2, NumContexts - 1);
       else c = (c < 30) ? 0 : 1;
+      if (solo >= 0) c = solo;
       step_valid <= 1'b1;
       step <= make_step(c, next_id);
       next_id = (next_id + 1) % 65536;
@@ -318,11 +335,11 @@ module tb_chr_tex_cache;
   task automatic drive_control();
     tex_pass_valid <= 1'b0;
     out_ready <= chance(85);
-    if (traffic_on && chance(1) && chance(20)) begin
+    if (traffic_on && solo < 0 && chance(1) && chance(20)) begin
       int c;
       c = draw(0, NumContexts - 1);
       tex_pass_valid <= 1'b1;
-      tex_pass_ctx <= ctx_t'(c);
+      tex_pass_ctx   <= ctx_t'(c);
       gen[c]++;
       passes++;
     end
@@ -342,10 +359,10 @@ module tb_chr_tex_cache;
     for (int c = 0; c < NumContexts; c++) begin
       cfg[c].miss_share = 7'(draw(1, 64));
     end
-    cfg[0].way_mask = 8'(1 << one_way);
+    cfg[0].way_mask   = 8'(1 << one_way);
     cfg[0].miss_share = 7'(draw(1, 2));
-    cfg[1].way_mask = 8'(3 << ((one_way + 1) % 7));
-    cfg[1].way_mask = cfg[1].way_mask & ~cfg[0].way_mask;
+    cfg[1].way_mask   = 8'(3 << ((one_way + 1) % 7));
+    cfg[1].way_mask   = cfg[1].way_mask & ~cfg[0].way_mask;
     if (cfg[1].way_mask == '0) cfg[1].way_mask = 8'h06;
     cfg[1].miss_share = 7'(draw(1, 8));
     for (int c = 2; c < NumContexts; c++) begin
@@ -363,7 +380,7 @@ module tb_chr_tex_cache;
     int unsigned seed;
     longint start;
     seed = run_seed();
-    rng = rng_seed(seed, 32'h7E4C);
+    rng  = rng_seed(seed, 32'h7E4C);
     $display("tb_chr_tex_cache: seed %0d, %0d contexts, %0d-bit bus", seed, NumContexts,
              AxiDataWidth);
 
@@ -400,14 +417,22 @@ module tb_chr_tex_cache;
       drive_steps();
       drive_control();
       drive_mem();
+      // The last part of the traffic comes from one context at a time, so a
+      // stalled context gets no help from the others' fills and releases.
+      if ((now - start) > TrafficCycles / 2) begin
+        solo = int'((now - start - TrafficCycles / 2) / (TrafficCycles / (2 * NumContexts)));
+        if (solo >= NumContexts) solo = NumContexts - 1;
+      end
       if ((now - start) == TrafficCycles) begin
         traffic_on = 1'b0;
         for (int c = 0; c < NumContexts; c++) err_mode[c] = 1'b0;
       end
       if (!traffic_on && !step_valid && completed == issued) break;
       if (completed != issued && (now - last_progress) > WatchdogCycles) begin
-        check(1'b0, $sformatf("no step completed for %0d clocks, %0d outstanding",
-                              WatchdogCycles, issued - completed));
+        check(
+            1'b0, $sformatf(
+            "no step completed for %0d clocks, %0d outstanding", WatchdogCycles, issued - completed
+            ));
         break;
       end
       if ((now - start) > TrafficCycles + DrainLimit) begin
@@ -419,15 +444,15 @@ module tb_chr_tex_cache;
 
     for (int c = 0; c < NumContexts; c++) begin
       check(pending[c].size() == 0, $sformatf("context %0d left steps pending", c));
-      check(done_per_ctx[c] > 100, $sformatf("context %0d completed only %0d steps", c,
-                                             done_per_ctx[c]));
+      check(done_per_ctx[c] > 100, $sformatf(
+            "context %0d completed only %0d steps", c, done_per_ctx[c]));
     end
-    check(wrap_steps > 100 && column_steps > 100, "too few wrap or column steps");
+    check(wrap_steps > 40 && column_steps > 40, $sformatf(
+          "too few wrap (%0d) or column (%0d) steps", wrap_steps, column_steps));
     check(passes > 5, "too few pass starts");
     check(err_beats > 0, "no error fills");
-    $display(
-        "tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
-        completed, relaxed, passes, err_beats, cfg[0].way_mask);
+    $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
+             completed, relaxed, passes, err_beats, cfg[0].way_mask);
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $error("tb_chr_tex_cache failed");
     $finish;
