@@ -116,7 +116,18 @@ module chr_tex_addr
   assign halted = ctx_halt_i[f0_req_q.ctx];
   assign credit = (32'(coord_count) + 32'(f1_valid_q)) < CoordDepth;
   assign go = f0_valid_q && (halted || hit) && credit;
-  assign req_ready_o = !f0_valid_q || go;
+  // Requests are refused in reset and in the first clock after it.
+  logic accepting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accepting_q <= 1'b0;
+    end else begin
+      accepting_q <= 1'b1;
+    end
+  end
+
+  assign req_ready_o = accepting_q && (!f0_valid_q || go);
 
   always_comb begin
     f0_valid_d = f0_valid_q;
