@@ -6,27 +6,28 @@ OUT    := build
 include tools/tools.mk
 include dv/unit/regs/regs.mk
 
-.PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean \
-        $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean
 
 all: lint elab test
 
 # LINT
-lint: $(addprefix lint-,$(BUILDS))
-
-lint-%:
-	verilator --lint-only -Wall --top-module chr_rbe rtl/lint/waivers.vlt -f rtl/chr_$*.f
-	slang --quiet --top chr_rbe -f rtl/chr_$*.f
+lint:
+	for build in $(BUILDS); do \
+	  verilator --lint-only -Wall --top-module chr_rbe rtl/lint/waivers.vlt -f rtl/chr_$$build.f || exit 1; \
+	  slang --quiet --top chr_rbe -f rtl/chr_$$build.f || exit 1; \
+	done
 
 # SYNTHESIS LINT
-elab: $(addprefix elab-,$(BUILDS))
-
-elab-%:
-	$(call elab_cmd,rtl/chr_$*.f)
+elab:
+	for build in $(BUILDS); do $(call elab_cmd,rtl/chr_$$build.f) || exit 1; done
 
 # TESTS
 test: regs-header
 	$(sim_tests) dv/tests/tests.list $(OUT)/sim
+
+# SYNTHESIS (outside CI)
+synth:
+	$(call synth_cmd,rtl/chr_large.f,$(OUT)/synth/large)
 
 # GENERATED TABLES
 tables:
