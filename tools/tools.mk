@@ -12,3 +12,6 @@ sim_run = $(SIM) sim -f $(1) --top $(2) --seed $(3) $(4) > $(5) 2>&1
 elab_cmd = $(SYNTH) lint --top chr_rbe --rules chip --no-latches -f $(1)
 
 sim_tests = tools/sim_tests.sh
+
+# Synthesis of one build: $(call synth_cmd,FILELIST,OUTDIR)
+synth_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) $(shell nproc)

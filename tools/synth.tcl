@@ -1,0 +1,47 @@
+# Synthesis of one build for ASAP7 at the slow corner, with timing reports per unit.
+# Words: FILE_LIST OUT_DIR THREADS
+lassign $argv file_list out_dir threads
+file mkdir $out_dir
+
+set platform $::env(FLOW_HOME)/platforms/asap7
+set libs [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]
+set macro_libs [glob -nocomplain $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib \
+                $platform/lib/fakeram7_*.lib $platform/lib/fakeregfile_*.lib]
+
+set_thread_count $threads
+read_liberty -dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*} [concat $libs $macro_libs]
+
+# File list words: +incdir+, +define+ and sources
+set sources {}
+set defines {CHR_USE_MACROS}
+set includes {}
+foreach word [split [string trim [read [open $file_list]]] "\n"] {
+  set word [string trim $word]
+  if {$word eq ""} continue
+  if {[string match "+incdir+*" $word]} {
+    lappend includes [string range $word 8 end]
+  } elseif {[string match "+define+*" $word]} {
+    lappend defines [string range $word 8 end]
+  } else {
+    lappend sources $word
+  }
+}
+set read_args [list -top chr_rbe -ignore_assertions]
+foreach include $includes { lappend read_args -include $include }
+foreach define $defines { lappend read_args -define $define }
+read_rtl {*}$read_args {*}$sources
+
+set_keep_hierarchy -min_size 2000
+set_design_rules -same_polarity
+link_design chr_rbe
+read_sdc syn/chr_rbe.sdc
+synthesize -effort medium
+
+write_verilog $out_dir/chr_rbe.v
+report_design_area > $out_dir/area.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_wns -max > $out_dir/wns.rpt
+report_tns -max > $out_dir/tns.rpt
+report_checks -path_delay max -group_path_count 40 -format end > $out_dir/endpoints.rpt
+report_checks -path_delay max -path_count 5 > $out_dir/paths.rpt
+report_memories > $out_dir/memories.rpt
