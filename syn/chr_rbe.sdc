@@ -7,7 +7,7 @@ create_clock -name core_clk -period $clock_period [get_ports clk_i]
 set_clock_uncertainty 50 [get_clocks core_clk]
 
 # DATA PORTS
-set data_inputs [remove_from_collection [all_inputs] [get_ports {clk_i rst_ni}]]
+set data_inputs [all_inputs -no_clocks]
 set_input_delay -clock core_clk -max $io_max $data_inputs
 set_input_delay -clock core_clk -min $io_min $data_inputs
 set_output_delay -clock core_clk -max $io_max [all_outputs]
