@@ -1,0 +1,15 @@
+--timescale 1ns/1ps
++define+CHR_SMALL
+-f rtl/chr_small.f
++incdir+rtl
++incdir+dv/tb
++incdir+dv/tests
+dv/tb/chr_tb_pkg.sv
+dv/tb/chr_reg_model_pkg.sv
+dv/tb/chr_shader_pkg.sv
+dv/model/chr_ref_pkg.sv
+dv/model/chr_scene_pkg.sv
+dv/tb/chr_axi_mem.sv
+dv/tb/chr_axil_drv.sv
+dv/tb/chr_shader_model.sv
+dv/tb/tb_top.sv
