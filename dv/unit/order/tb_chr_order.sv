@@ -10,7 +10,7 @@ module tb_chr_order;
 
   // PHASES
   typedef enum int {
-    PH_REVIEW,
+    PH_DISCARD_FIRST,
     PH_RANDOM,
     PH_CONGESTED,
     PH_HALT,
@@ -186,13 +186,13 @@ module tb_chr_order;
     index = draw(0, pc.num_positions - 1);
     x = lane + NumLanes * (index % 2);
     y = index / 2;
-    if (phase == PH_REVIEW) begin
+    if (phase == PH_DISCARD_FIRST) begin
       x = lane;
       y = 0;
     end
     q.slot = slot_t'(draw(0, NumSlots - 1));
     q.ctx  = ctx_t'(draw(0, NumContexts - 1));
-    if (phase == PH_REVIEW) q.ctx = '0;
+    if (phase == PH_DISCARD_FIRST) q.ctx = '0;
     q.tx = 8'(draw(0, 255));
     q.ty = 8'(draw(0, 255));
     q.qx = 4'(x);
@@ -219,8 +219,8 @@ module tb_chr_order;
         default: q.st.shader.early_z_off = 1'b1;
       endcase
     end
-    // Review case: a discarding quad followed by early quads at the same position
-    if (phase == PH_REVIEW) begin
+    // Discarding quads alternate with early quads at one position
+    if (phase == PH_DISCARD_FIRST) begin
       q.st.shader.discards = (id % 2 == 1);
       q.slot = '0;
     end
@@ -568,7 +568,7 @@ module tb_chr_order;
         cycles: 20000
     };
     case (ph)
-      PH_REVIEW: begin
+      PH_DISCARD_FIRST: begin
         c.quad_percent = 100;
         c.ret_lat_max = 3;
         c.ezs_delay_max = 1;
@@ -656,14 +656,14 @@ module tb_chr_order;
       quad_held[l] = 0;
     end
 
-    phase = PH_REVIEW;
+    phase = PH_DISCARD_FIRST;
     pc = phase_config(phase);
     set_quotas();
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     @(posedge clk_i);
 
-    for (int ph = PH_REVIEW; ph <= PH_DRAIN; ph++) begin
+    for (int ph = PH_DISCARD_FIRST; ph <= PH_DRAIN; ph++) begin
       phase = phase_e'(ph);
       if (phase != PH_DRAIN) pc = phase_config(phase);
       stop_traffic = (phase == PH_DRAIN);
@@ -680,7 +680,7 @@ module tb_chr_order;
           ctx_halt[c] <= !ctx_halt[c];
           halt_change[c] = now;
         end
-        if (phase != PH_REVIEW && phase != PH_DRAIN && chance(1) && chance(20)) set_quotas();
+        if (phase != PH_DISCARD_FIRST && phase != PH_DRAIN && chance(1) && chance(20)) set_quotas();
         drive();
         if (phase == PH_DRAIN) begin
           if (retired_count == submitted && quad_held.sum() == 0 &&

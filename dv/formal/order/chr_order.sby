@@ -1,0 +1,35 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 16
+cover: mode cover
+cover: depth 14
+multiclock off
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=8
+prep -flatten -top chr_order_formal
+memory_map
+opt -full
+# Payload storage starts at zero so that the unused payload bits fold away.
+# Pointers, tags and flags keep arbitrary or reset start values.
+setundef -init -zero w:*u_meta* w:*u_result* w:*u_cov* w:*u_early* w:*u_out* w:*u_in.* w:*d2_meta_q* w:*d2_result_q* w:*d2_cov_q*
+opt -full
+opt_clean -purge
+
+[files]
+../../../rtl/chr_assert.svh
+../../../rtl/chr_pkg.sv
+../../../rtl/common/chr_ram_1r1w.sv
+../../../rtl/common/chr_fifo.sv
+../../../rtl/chr_order_tagq.sv
+../../../rtl/chr_order_lane.sv
+../../../rtl/chr_order.sv
+chr_order_formal.sv
