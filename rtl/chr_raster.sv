@@ -1,0 +1,486 @@
+// Rasterizer: walks the blocks of each triangle, asks HiZ and sends covered quads per lane.
+module chr_raster
+  import chr_pkg::*;
+  import chr_raster_pkg::*;
+(
+    input logic        clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input logic        rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input global_cfg_t gcfg_i,
+
+    // TRIANGLES
+    input  logic tri_valid_i,
+    output logic tri_ready_o,
+    input  tri_t tri_i,
+
+    // QUADS
+    output logic  [NumLanes-1:0] quad_valid_o,
+    input  logic  [NumLanes-1:0] quad_ready_i,
+    output quad_t [NumLanes-1:0] quad_o,
+    output logic                 raster_done_o,
+    output slot_t                raster_done_slot_o,
+
+    // HIZ
+    output logic                           hiz_qry_valid_o,
+    output slot_t                          hiz_qry_slot_o,
+    output block_t                         hiz_qry_block_o,
+    output depth_t                         hiz_qry_zmin_o,
+    output depth_t                         hiz_qry_zmax_o,
+    output cmp_func_e                      hiz_qry_func_o,
+    output logic                           hiz_qry_allow_o,
+    output logic      [QuadCountWidth-1:0] hiz_qry_raise_o,
+    output logic      [QuadCountWidth-1:0] hiz_qry_lower_o,
+    input  logic                           hiz_reject_i
+);
+
+  `include "chr_assert.svh"
+
+  localparam int unsigned IntakeDepth = 2;
+  localparam int unsigned EndCountWidth = $clog2(LaneDepth + 1);
+
+  // INTAKE
+  logic in_valid;
+  logic in_ready;
+  tri_t in_tri;
+  logic in_is_end;
+  logic in_room;
+
+  chr_fifo #(
+      .Width($bits(tri_t)),
+      .Depth(IntakeDepth)
+  ) u_intake (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(tri_valid_i),
+      .push_ready_o(tri_ready_o),
+      .push_data_i (tri_i),
+      .pop_valid_o (in_valid),
+      .pop_ready_i (in_ready),
+      .pop_data_o  (in_tri),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count_o     (),
+      .full_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // TRIANGLE TABLE
+  // Entries are taken in order at the intake and freed once the walk has passed the
+  // triangle and every lane entry that names it has been sent.
+  tri_attr_t [TriEntries-1:0] attr_q;
+  logic [TriEntries-1:0] busy_d;
+  logic [TriEntries-1:0] busy_q;
+  logic [TriEntries-1:0] open_d;  // walk not finished
+  logic [TriEntries-1:0] open_q;
+  logic [TriEntries-1:0][TriRefWidth-1:0] refs_d;  // lane entries queued
+  logic [TriEntries-1:0][TriRefWidth-1:0] refs_q;
+  tri_idx_t wptr_d;
+  tri_idx_t wptr_q;
+  logic alloc;
+
+  // STAGE CONTROL
+  logic p1_valid_d;
+  logic p1_valid_q;
+  logic p2_valid_d;
+  logic p2_valid_q;
+  logic p3_valid_d;
+  logic p3_valid_q;
+  logic p3_load;
+  logic p1_load;
+  logic p2_load;
+  logic w_valid_d;
+  logic w_valid_q;
+  logic w_load;
+  logic w_emit;
+  logic w_done;
+  logic [NumBlocks-1:0] w_rem_d;
+  logic [NumBlocks-1:0] w_rem_q;
+  walk_tri_t walk_next;
+  walk_tri_t w_q;
+  walk_item_t item;
+  logic [NumBlocks-1:0] pick;
+  logic b1_valid_d;
+  logic b1_valid_q;
+  logic b2_valid_d;
+  logic b2_valid_q;
+  logic b3_valid_d;
+  logic b3_valid_q;
+  logic b1_load;
+  logic b2_load;
+  logic b3_load;
+  logic b3_adv;
+  block_cov_t blk;
+
+  // LANES
+  logic [QuadsPerBlock-1:0] quad_nonzero;
+  logic [NumLanes-1:0] lane_need;
+  logic [NumLanes-1:0] lane_want;
+  logic [NumLanes-1:0] lane_push;
+  logic [NumLanes-1:0] lane_push_ready;
+  lane_entry_t [NumLanes-1:0] lane_push_data;
+  logic [NumLanes-1:0] lane_head_valid;
+  lane_entry_t [NumLanes-1:0] lane_head;
+  logic [NumLanes-1:0] lane_pop;
+  logic [NumLanes-1:0] lane_head_done;
+  logic [NumLanes-1:0] lane_at_end;
+  logic [NumLanes-1:0] pushed_d;  // parts of the push-stage block already queued
+  logic [NumLanes-1:0] pushed_q;
+  logic asked_d;  // HiZ answered for the push-stage block
+  logic asked_q;
+  logic rejected_d;
+  logic rejected_q;
+  logic is_block;
+  logic is_end;
+  logic reject;
+  logic all_end;
+  logic done_d;
+  logic done_q;
+  slot_t done_slot_q;
+  logic end_slot_push;
+  logic end_slot_ready;
+  logic end_slot_valid;
+  slot_t end_slot;
+  logic [NumLanes-1:0][EndCountWidth-1:0] ends_d;  // end marks passed, per lane
+  logic [NumLanes-1:0][EndCountWidth-1:0] ends_q;
+  logic [QuadCountWidth-1:0] quad_count;
+  logic [TriEntries-1:0][TriRefWidth-1:0] ref_inc;
+  logic [TriEntries-1:0][TriRefWidth-1:0] ref_dec;
+
+  // INTAKE TO THE PREPARATION STAGES
+  assign in_is_end = (in_tri.kind == PRIM_END);
+  assign in_room = in_is_end || !busy_q[wptr_q];
+  assign p1_load = in_valid && in_room && (!p1_valid_q || p2_load);
+  assign in_ready = p1_load;
+  assign alloc = p1_load && !in_is_end;
+  assign wptr_d = alloc ? wptr_q + 1'b1 : wptr_q;
+
+  assign p2_load = p1_valid_q && (!p2_valid_q || p3_load);
+  assign p3_load = p2_valid_q && (!p3_valid_q || w_load);
+  assign p1_valid_d = p1_load || (p1_valid_q && !p2_load);
+  assign p2_valid_d = p2_load || (p2_valid_q && !p3_load);
+  assign p3_valid_d = p3_load || (p3_valid_q && !w_load);
+
+  chr_raster_prep u_prep (
+      .clk_i        (clk_i),
+      .hiz_disable_i(gcfg_i.hiz_disable),
+      .p1_load_i    (p1_load),
+      .tri_i        (in_tri),
+      .idx_i        (wptr_q),
+      .p2_load_i    (p2_load),
+      .p3_load_i    (p3_load),
+      .walk_o       (walk_next)
+  );
+
+  // BLOCK WALK
+  always_comb begin
+    pick = '0;
+    for (int k = NumBlocks - 1; k >= 0; k--) begin
+      if (w_rem_q[k]) begin
+        pick = '0;
+        pick[k] = 1'b1;
+      end
+    end
+
+    item.slot = w_q.slot;
+    item.idx  = w_q.idx;
+    item.hiz  = w_q.hiz;
+    item.bx   = '0;
+    item.by   = '0;
+    for (int k = 0; k < NumBlocks; k++) begin
+      if (pick[k]) begin
+        item.bx = 2'(k % BlocksPerSide);
+        item.by = 2'(k / BlocksPerSide);
+      end
+    end
+    if (w_q.end_mark) begin
+      item.kind = ITEM_END;
+    end else if (w_rem_q != '0) begin
+      item.kind = ITEM_BLOCK;
+    end else begin
+      item.kind = ITEM_NULL;
+    end
+    item.last = ((w_rem_q & ~pick) == '0);
+  end
+
+  assign w_emit = w_valid_q && (!b1_valid_q || b2_load);
+  assign w_done = w_emit && item.last;
+  assign w_load = p3_valid_q && (!w_valid_q || w_done);
+  assign w_valid_d = w_load || (w_valid_q && !w_done);
+
+  always_comb begin
+    w_rem_d = w_rem_q;
+    if (w_load) begin
+      w_rem_d = walk_next.blocks;
+    end else if (w_emit) begin
+      w_rem_d = w_rem_q & ~pick;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_load) begin
+      w_q <= walk_next;
+    end
+  end
+
+  // COVERAGE
+  assign b1_load = w_emit;
+  assign b2_load = b1_valid_q && (!b2_valid_q || b3_load);
+  assign b3_load = b2_valid_q && (!b3_valid_q || b3_adv);
+  assign b1_valid_d = b1_load || (b1_valid_q && !b2_load);
+  assign b2_valid_d = b2_load || (b2_valid_q && !b3_load);
+  assign b3_valid_d = b3_load || (b3_valid_q && !b3_adv);
+
+  chr_raster_cover u_cover (
+      .clk_i    (clk_i),
+      .b1_load_i(b1_load),
+      .walk_i   (w_q),
+      .item_i   (item),
+      .b2_load_i(b2_load),
+      .b3_load_i(b3_load),
+      .block_o  (blk)
+  );
+
+  // PUSH STAGE
+  // The HiZ answer comes back in the same clock, and the block's pending writers are
+  // counted in the clock of its query, so every later query sees them.
+  always_comb begin
+    for (int q = 0; q < QuadsPerBlock; q++) begin
+      quad_nonzero[q] = |blk.coverage[q];
+    end
+    quad_count = QuadCountWidth'($countones(quad_nonzero));
+
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_need[l] = 1'b0;
+      lane_push_data[l].end_mark = is_end;
+      lane_push_data[l].slot = blk.item.slot;
+      lane_push_data[l].idx = blk.item.idx;
+      lane_push_data[l].bx = blk.item.bx;
+      lane_push_data[l].by = blk.item.by;
+      for (int i = 0; i < CandPerLane; i++) begin
+        int qx;
+        int qy;
+        qx = l + NumLanes * (i % ColsPerLane);
+        qy = i / ColsPerLane;
+        lane_push_data[l].coverage[i] = blk.coverage[4*qy+qx];
+        lane_need[l] = lane_need[l] || quad_nonzero[4*qy+qx];
+      end
+    end
+  end
+
+  assign is_block = (blk.item.kind == ITEM_BLOCK);
+  assign is_end = (blk.item.kind == ITEM_END);
+
+  // The block is asked once, in its first clock here. Its lane parts then leave
+  // independently, so one full lane queue does not starve the other.
+  assign reject = is_block && (asked_q ? rejected_q : hiz_reject_i);
+  assign lane_want = (is_end ? '1 : ((is_block && !reject) ? lane_need : '0)) & ~pushed_q;
+  assign lane_push = b3_valid_q ? (lane_want & lane_push_ready) : '0;
+  assign end_slot_push = b3_adv && is_end;
+  assign b3_adv = b3_valid_q && ((lane_want & ~lane_push_ready) == '0) &&
+      (!is_end || end_slot_ready);
+  assign pushed_d = b3_adv ? '0 : (pushed_q | lane_push);
+  assign asked_d = b3_valid_q && !b3_adv;
+  assign rejected_d = reject;
+
+  assign hiz_qry_valid_o = b3_valid_q && is_block && !asked_q;
+  assign hiz_qry_slot_o = blk.item.slot;
+  assign hiz_qry_block_o = {blk.item.by, blk.item.bx};
+  assign hiz_qry_zmin_o = blk.zmin;
+  assign hiz_qry_zmax_o = blk.zmax;
+  assign hiz_qry_func_o = blk.item.hiz.func;
+  assign hiz_qry_allow_o = blk.item.hiz.allow;
+  assign hiz_qry_raise_o = blk.item.hiz.may_raise ? quad_count : '0;
+  assign hiz_qry_lower_o = blk.item.hiz.may_lower ? quad_count : '0;
+
+  // LANE QUEUES AND OUTPUTS
+  // A lane passes an end mark once its quads ahead of it are accepted. The tile is
+  // done when every lane has passed it.
+  always_comb begin
+    all_end = 1'b1;
+    for (int l = 0; l < NumLanes; l++) begin
+      all_end = all_end && (ends_q[l] != '0);
+    end
+    for (int l = 0; l < NumLanes; l++) begin
+      ends_d[l] = ends_q[l] + EndCountWidth'(lane_at_end[l]) - EndCountWidth'(all_end);
+    end
+  end
+
+  chr_fifo #(
+      .Width($bits(slot_t)),
+      .Depth(LaneDepth)
+  ) u_end_slots (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(end_slot_push),
+      .push_ready_o(end_slot_ready),
+      .push_data_i (blk.item.slot),
+      .pop_valid_o (end_slot_valid),
+      .pop_ready_i (all_end),
+      .pop_data_o  (end_slot),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count_o     (),
+      .full_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_lane
+    chr_fifo #(
+        .Width ($bits(lane_entry_t)),
+        .Depth (LaneDepth),
+        .UseRam(1'b1)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(lane_push[l]),
+        .push_ready_o(lane_push_ready[l]),
+        .push_data_i (lane_push_data[l]),
+        .pop_valid_o (lane_head_valid[l]),
+        .pop_ready_i (lane_pop[l]),
+        .pop_data_o  (lane_head[l]),
+        /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+        .count_o     (),
+        .full_o      ()
+        /* verilator lint_on PINCONNECTEMPTY */
+    );
+
+    chr_raster_lane #(
+        .Lane(l)
+    ) u_lane (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .head_valid_i(lane_head_valid[l]),
+        .head_i      (lane_head[l]),
+        .attr_i      (attr_q[lane_head[l].idx]),
+        .head_done_o (lane_head_done[l]),
+        .at_end_o    (lane_at_end[l]),
+        .quad_valid_o(quad_valid_o[l]),
+        .quad_ready_i(quad_ready_i[l]),
+        .quad_o      (quad_o[l])
+    );
+
+    assign lane_pop[l] = lane_head_done[l] || lane_at_end[l];
+  end
+
+  // TABLE BOOKKEEPING
+  always_comb begin
+    busy_d = busy_q;
+    open_d = open_q;
+    for (int e = 0; e < TriEntries; e++) begin
+      ref_inc[e] = '0;
+      ref_dec[e] = '0;
+      if (is_block && (blk.item.idx == tri_idx_t'(e))) begin
+        ref_inc[e] = TriRefWidth'($countones(lane_push));
+      end
+      for (int l = 0; l < NumLanes; l++) begin
+        if (lane_head_done[l] && (lane_head[l].idx == tri_idx_t'(e))) begin
+          ref_dec[e] = ref_dec[e] + 1'b1;
+        end
+      end
+      refs_d[e] = refs_q[e] + ref_inc[e] - ref_dec[e];
+
+      if (b3_adv && !is_end && blk.item.last && (blk.item.idx == tri_idx_t'(e))) begin
+        open_d[e] = 1'b0;
+      end
+      if (busy_q[e] && !open_q[e] && (refs_q[e] == '0)) begin
+        busy_d[e] = 1'b0;
+      end
+      if (alloc && (wptr_q == tri_idx_t'(e))) begin
+        busy_d[e] = 1'b1;
+        open_d[e] = 1'b1;
+        refs_d[e] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc) begin
+      attr_q[wptr_q].slot <= in_tri.slot;
+      attr_q[wptr_q].ctx <= in_tri.ctx;
+      attr_q[wptr_q].tx <= in_tri.tx;
+      attr_q[wptr_q].ty <= in_tri.ty;
+      attr_q[wptr_q].prim_id <= in_tri.prim_id;
+      attr_q[wptr_q].z <= in_tri.z;
+      attr_q[wptr_q].iw <= in_tri.iw;
+      attr_q[wptr_q].p1 <= in_tri.p1;
+      attr_q[wptr_q].p2 <= in_tri.p2;
+      attr_q[wptr_q].iw_exp <= in_tri.iw_exp;
+      attr_q[wptr_q].st <= in_tri.st;
+    end
+  end
+
+  // TILE END
+  assign done_d = all_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= '0;
+      open_q <= '0;
+      refs_q <= '0;
+      wptr_q <= '0;
+      p1_valid_q <= 1'b0;
+      p2_valid_q <= 1'b0;
+      p3_valid_q <= 1'b0;
+      w_valid_q <= 1'b0;
+      w_rem_q <= '0;
+      b1_valid_q <= 1'b0;
+      b2_valid_q <= 1'b0;
+      b3_valid_q <= 1'b0;
+      done_q <= 1'b0;
+      pushed_q <= '0;
+      asked_q <= 1'b0;
+      rejected_q <= 1'b0;
+      ends_q <= '0;
+    end else begin
+      busy_q <= busy_d;
+      open_q <= open_d;
+      refs_q <= refs_d;
+      wptr_q <= wptr_d;
+      p1_valid_q <= p1_valid_d;
+      p2_valid_q <= p2_valid_d;
+      p3_valid_q <= p3_valid_d;
+      w_valid_q <= w_valid_d;
+      w_rem_q <= w_rem_d;
+      b1_valid_q <= b1_valid_d;
+      b2_valid_q <= b2_valid_d;
+      b3_valid_q <= b3_valid_d;
+      done_q <= done_d;
+      pushed_q <= pushed_d;
+      asked_q <= asked_d;
+      rejected_q <= rejected_d;
+      ends_q <= ends_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (all_end) begin
+      done_slot_q <= end_slot;
+    end
+  end
+
+  assign raster_done_o = done_q;
+  assign raster_done_slot_o = done_slot_q;
+
+  // ASSERTIONS
+  `CHR_ASSERT(tri_kind_legal, tri_valid_i |-> tri_i.kind inside {PRIM_TRI, PRIM_END})
+  `CHR_ASSERT(tri_stable, tri_valid_i && !tri_ready_o |=> tri_valid_i && $stable(tri_i))
+  `CHR_ASSERT(alloc_free_entry, alloc |-> !busy_q[wptr_q])
+  `CHR_ASSERT(end_slot_known, all_end |-> end_slot_valid)
+  `CHR_ASSERT(hiz_asked_once, hiz_qry_valid_o |-> !asked_q)
+  `CHR_ASSERT(push_once, (lane_push & pushed_q) == '0)
+  `CHR_ASSERT(block_pushes_counted, (lane_push != '0) && is_block |-> open_q[blk.item.idx])
+  `CHR_ASSERT_KNOWN(tri_valid_known, tri_valid_i)
+  `CHR_ASSERT(hiz_reject_known, b3_valid_q && is_block |-> !$isunknown(hiz_reject_i))
+  `CHR_ASSERT_KNOWN(done_known, raster_done_o)
+
+  for (genvar l = 0; l < NumLanes; l++) begin : g_end_check
+    `CHR_ASSERT(ends_bounded, 32'(ends_q[l]) + 32'(lane_at_end[l]) <= LaneDepth)
+  end
+
+  for (genvar e = 0; e < TriEntries; e++) begin : g_table_check
+    `CHR_ASSERT(refs_no_underflow, 32'(refs_q[e]) + 32'(ref_inc[e]) >= 32'(ref_dec[e]))
+    `CHR_ASSERT(refs_no_overflow, 32'(refs_q[e]) + 32'(ref_inc[e]) < (1 << TriRefWidth))
+    `CHR_ASSERT(refs_only_busy, !busy_q[e] |-> (refs_q[e] == '0) && (ref_inc[e] == '0))
+  end
+
+endmodule

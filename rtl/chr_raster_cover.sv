@@ -1,0 +1,195 @@
+// Exact sample coverage and z range of one 8x8 block per clock, in three stages.
+module chr_raster_cover
+  import chr_pkg::*;
+  import chr_raster_pkg::*;
+(
+    input  logic       clk_i,
+    input  logic       b1_load_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // walk control fields travel in the item
+    input  walk_tri_t  walk_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  walk_item_t item_i,
+    input  logic       b2_load_i,
+    input  logic       b3_load_i,
+    output block_cov_t block_o
+);
+
+  localparam int unsigned BlockSize = TileSize / BlocksPerSide;
+  localparam logic signed [WalkWidth-1:0] EdgeMax = WalkWidth'((64'd1 << (EdgeWidth - 2)) - 1);
+  localparam logic signed [WalkWidth-1:0] EdgeMin = -WalkWidth'(64'd1 << (EdgeWidth - 2));
+  localparam logic signed [ZSumWidth-17:0] DepthMax = (ZSumWidth - 16)'(24'hFF_FFFF);
+  // Rounding to the nearest unit, then one unit of margin on each side
+  localparam logic signed [ZSumWidth-1:0] RoundDown = -ZSumWidth'(1 << 15);
+  localparam logic signed [ZSumWidth-1:0] RoundUp = ZSumWidth'(3 << 15);
+
+  typedef struct packed {
+    walk_item_t                       item;
+    logic [2:0][EdgeWidth-1:0]        edge_val;  // clamped, at the block origin
+    coef_mul_t [2:0]                  a;
+    coef_mul_t [2:0]                  b;
+    logic [2:0][3:0][OffsetWidth-1:0] offset;
+    zsum_t                            zlo;
+    zsum_t                            zhi;
+    logic [BlockSize-1:0]             cols;
+    logic [BlockSize-1:0]             rows;
+  } b1_t;
+
+  typedef struct packed {
+    walk_item_t                          item;
+    logic [2:0][3:0][EdgeWidth-1:0]      neg_sample;  // minus the value at sample s of pixel (0, 0)
+    coef_mul_t [2:0]                     a;
+    coef_mul_t [2:0]                     b;
+    depth_t                              zmin;
+    depth_t                              zmax;
+    logic [BlockSize-1:0][BlockSize-1:0] pixels;      // [y][x] inside the clip rectangle
+  } b2_t;
+
+  function automatic coef_t times_small(input coef_mul_t m, input logic [2:0] k);
+    case (k)
+      3'd0: return '0;
+      3'd1: return m.m1;
+      3'd2: return m.m1 << 1;
+      3'd3: return m.m3;
+      3'd4: return m.m1 << 2;
+      3'd5: return m.m5;
+      3'd6: return m.m3 << 1;
+      default: return m.m7;
+    endcase
+  endfunction
+
+  function automatic zcoef_t ztimes(input zcoef_t one, input zcoef_t three, input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
+  endfunction
+
+  function automatic depth_t depth_clamp(input zsum_t value, input zsum_t round);
+    logic signed [ZSumWidth-17:0] t;
+    t = (ZSumWidth - 16)'(($signed(value) + $signed(round)) >>> 16);
+    if (t < 0) begin
+      return '0;
+    end else if (t > DepthMax) begin
+      return '1;
+    end
+    return depth_t'(t);
+  endfunction
+
+  b1_t b1_d;
+  b1_t b1_q;
+  b2_t b2_d;
+  b2_t b2_q;
+  block_cov_t b3_d;
+  block_cov_t b3_q;
+
+  // STAGE 1: EDGES AT THE BLOCK ORIGIN
+  always_comb begin
+    logic signed [ZSumWidth-1:0] zstep;
+
+    b1_d.item = item_i;
+    for (int e = 0; e < 3; e++) begin
+      logic signed [WalkWidth-1:0] value;
+      value = $signed(walk_i.edges[e].c) +
+          (WalkWidth'($signed(times_small(walk_i.edges[e].a, {1'b0, item_i.bx}))) <<< 11) +
+          (WalkWidth'($signed(times_small(walk_i.edges[e].b, {1'b0, item_i.by}))) <<< 11);
+      // Offsets inside a block stay below 2^38, so saturating keeps every sign
+      if (value > EdgeMax) begin
+        value = EdgeMax;
+      end else if (value < EdgeMin) begin
+        value = EdgeMin;
+      end
+      b1_d.edge_val[e] = EdgeWidth'(value);
+      b1_d.a[e] = walk_i.edges[e].a;
+      b1_d.b[e] = walk_i.edges[e].b;
+      b1_d.offset[e] = walk_i.edges[e].offset;
+    end
+
+    zstep = (ZSumWidth'($signed(ztimes(walk_i.zx1, walk_i.zx3, item_i.bx))) <<< 7) +
+        (ZSumWidth'($signed(ztimes(walk_i.zy1, walk_i.zy3, item_i.by))) <<< 7);
+    b1_d.zlo = walk_i.zlo + zstep;
+    b1_d.zhi = walk_i.zhi + zstep;
+    b1_d.cols = walk_i.cols[item_i.bx*BlockSize+:BlockSize];
+    b1_d.rows = walk_i.rows[item_i.by*BlockSize+:BlockSize];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b1_load_i) begin
+      b1_q <= b1_d;
+    end
+  end
+
+  // STAGE 2: SAMPLE OFFSETS AND Z RANGE
+  always_comb begin
+    b2_d.item = b1_q.item;
+    for (int e = 0; e < 3; e++) begin
+      for (int s = 0; s < 4; s++) begin
+        b2_d.neg_sample[e][s] = -(b1_q.edge_val[e] + EdgeWidth'($signed(b1_q.offset[e][s])));
+      end
+    end
+    b2_d.a = b1_q.a;
+    b2_d.b = b1_q.b;
+    b2_d.zmin = depth_clamp(b1_q.zlo, RoundDown);
+    b2_d.zmax = depth_clamp(b1_q.zhi, RoundUp);
+    for (int y = 0; y < BlockSize; y++) begin
+      for (int x = 0; x < BlockSize; x++) begin
+        b2_d.pixels[y][x] = b1_q.rows[y] && b1_q.cols[x];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b2_load_i) begin
+      b2_q <= b2_d;
+    end
+  end
+
+  // STAGE 3: SAMPLE TESTS
+  // A sample is inside an edge when a*x + b*y + c, with the top-left bias already
+  // in c, is positive. Each sample row compares the column term against the row's
+  // negated remainder.
+  logic [2:0][BlockSize-1:0][EdgeWidth-1:0] column;  // [edge][x]
+  logic [2:0][BlockSize-1:0][3:0][EdgeWidth-1:0] row;  // [edge][y][sample]
+  logic [2:0][BlockSize-1:0][3:0][BlockSize-1:0] hit;  // [edge][y][sample][x]
+
+  for (genvar e = 0; e < 3; e++) begin : g_edge
+    for (genvar x = 0; x < BlockSize; x++) begin : g_column
+      assign column[e][x] = EdgeWidth'($signed(times_small(b2_q.a[e], 3'(x)))) << 8;
+    end
+    for (genvar y = 0; y < BlockSize; y++) begin : g_row
+      for (genvar s = 0; s < 4; s++) begin : g_sample
+        assign row[e][y][s] = b2_q.neg_sample[e][s] - (EdgeWidth'($signed(
+            times_small(b2_q.b[e], 3'(y))
+        )) << 8);
+        for (genvar x = 0; x < BlockSize; x++) begin : g_test
+          assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(row[e][y][s]);
+        end
+      end
+    end
+  end
+
+  assign b3_d.item = b2_q.item;
+  assign b3_d.zmin = b2_q.zmin;
+  assign b3_d.zmax = b2_q.zmax;
+
+  for (genvar q = 0; q < QuadsPerBlock; q++) begin : g_quad
+    for (genvar p = 0; p < 4; p++) begin : g_pixel
+      localparam int unsigned X = 2 * (q % 4) + (p % 2);
+      localparam int unsigned Y = 2 * (q / 4) + (p / 2);
+      for (genvar s = 0; s < 4; s++) begin : g_sample
+        assign b3_d.coverage[q][4*p+s] = (b2_q.item.kind == ITEM_BLOCK) && b2_q.pixels[Y][X] &&
+            hit[0][Y][s][X] && hit[1][Y][s][X] && hit[2][Y][s][X];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b3_load_i) begin
+      b3_q <= b3_d;
+    end
+  end
+
+  assign block_o = b3_q;
+
+endmodule

@@ -1,0 +1,251 @@
+// Per-triangle constants of the block walk, three stages from the intake queue.
+module chr_raster_prep
+  import chr_pkg::*;
+  import chr_raster_pkg::*;
+(
+    input  logic      clk_i,
+    input  logic      hiz_disable_i,
+    input  logic      p1_load_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // quad attributes go to the triangle table instead
+    input  tri_t      tri_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  tri_idx_t  idx_i,
+    input  logic      p2_load_i,
+    input  logic      p3_load_i,
+    output walk_tri_t walk_o
+);
+
+  localparam int unsigned BlockSize = TileSize / BlocksPerSide;
+
+  typedef struct packed {
+    logic                       end_mark;
+    slot_t                      slot;
+    tri_idx_t                   idx;
+    logic [2:0][ConstWidth-1:0] c;
+    logic [2:0][ConstWidth-1:0] corner;     // largest a*x + b*y over a block
+    coef_mul_t [2:0]            a;
+    coef_mul_t [2:0]            b;
+    zsum_t                      zlo;
+    zsum_t                      zhi;
+    zcoef_t                     zx1;
+    zcoef_t                     zx3;
+    zcoef_t                     zy1;
+    zcoef_t                     zy3;
+    logic [TileSize-1:0]        cols;
+    logic [TileSize-1:0]        rows;
+    logic [TileSize-1:0]        walk_cols;  // clip and bounding box
+    logic [TileSize-1:0]        walk_rows;
+    hiz_state_t                 hiz;
+  } p1_t;
+
+  typedef struct packed {
+    logic                      end_mark;
+    slot_t                     slot;
+    tri_idx_t                  idx;
+    edge_walk_t [2:0]          edges;
+    logic [2:0][WalkWidth-1:0] base;        // corner value at the tile origin block
+    zsum_t                     zlo;
+    zsum_t                     zhi;
+    zcoef_t                    zx1;
+    zcoef_t                    zx3;
+    zcoef_t                    zy1;
+    zcoef_t                    zy3;
+    logic [TileSize-1:0]       cols;
+    logic [TileSize-1:0]       rows;
+    logic [BlocksPerSide-1:0]  block_cols;
+    logic [BlocksPerSide-1:0]  block_rows;
+    hiz_state_t                hiz;
+  } p2_t;
+
+  function automatic coef_mul_t multiples(input logic signed [25:0] value);
+    logic signed [CoefWidth-1:0] v;
+    coef_mul_t m;
+    v = CoefWidth'(value);
+    m.m1 = v;
+    m.m3 = (v <<< 1) + v;
+    m.m5 = (v <<< 2) + v;
+    m.m7 = (v <<< 3) - v;
+    return m;
+  endfunction
+
+  // Largest product over a block's extent of 2048, in 1/256 pixel
+  function automatic logic [ConstWidth-1:0] corner(input logic signed [25:0] value);
+    logic signed [ConstWidth-1:0] v;
+    v = ConstWidth'(value);
+    return (v > 0) ? (v <<< 11) : '0;
+  endfunction
+
+  // Block steps stay below 2^39, so saturating at 2^42 keeps every sign in the walk
+  function automatic logic [WalkWidth-1:0] saturate(input logic signed [ConstWidth-1:0] value);
+    localparam logic signed [ConstWidth-1:0] Max = ConstWidth'((64'd1 << (WalkWidth - 2)) - 1);
+    localparam logic signed [ConstWidth-1:0] Min = -ConstWidth'(64'd1 << (WalkWidth - 2));
+    if (value > Max) begin
+      return WalkWidth'(Max);
+    end else if (value < Min) begin
+      return WalkWidth'(Min);
+    end
+    return WalkWidth'(value);
+  endfunction
+
+  function automatic coef_t coef_times(input coef_t one, input coef_t three, input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
+  endfunction
+
+  p1_t p1_d;
+  p1_t p1_q;
+  p2_t p2_d;
+  p2_t p2_q;
+  walk_tri_t p3_d;
+  walk_tri_t p3_q;
+
+  // STAGE 1
+  always_comb begin
+    logic signed [ZCoefWidth-1:0] zx;
+    logic signed [ZCoefWidth-1:0] zy;
+    logic signed [ZSumWidth-1:0] zc;
+    logic stencil_writes;
+
+    p1_d.end_mark = (tri_i.kind == PRIM_END);
+    p1_d.slot = tri_i.slot;
+    p1_d.idx = idx_i;
+
+    for (int e = 0; e < 3; e++) begin
+      p1_d.c[e] = ConstWidth'($signed(tri_i.edges[e].c)) + ConstWidth'(tri_i.edges[e].top_left);
+      p1_d.corner[e] = corner(tri_i.edges[e].a) + corner(tri_i.edges[e].b);
+      p1_d.a[e] = multiples(tri_i.edges[e].a);
+      p1_d.b[e] = multiples(tri_i.edges[e].b);
+    end
+
+    zx = ZCoefWidth'($signed(tri_i.z.x));
+    zy = ZCoefWidth'($signed(tri_i.z.y));
+    zc = ZSumWidth'($signed(tri_i.z.c));
+    p1_d.zx1 = zx;
+    p1_d.zx3 = (zx <<< 1) + zx;
+    p1_d.zy1 = zy;
+    p1_d.zy3 = (zy <<< 1) + zy;
+    p1_d.zlo = zc + ((zx < 0) ? ZSumWidth'(zx) <<< 7 : '0);
+    p1_d.zhi = zc + ((zx > 0) ? ZSumWidth'(zx) <<< 7 : '0);
+
+    // Pixel masks
+    for (int x = 0; x < TileSize; x++) begin
+      p1_d.cols[x] = (16'(x) >= tri_i.clip_x0) && (16'(x) <= tri_i.clip_x1);
+      p1_d.rows[x] = (16'(x) >= tri_i.clip_y0) && (16'(x) <= tri_i.clip_y1);
+      p1_d.walk_cols[x] = p1_d.cols[x] && (5'(x) >= tri_i.bbox_x0) && (5'(x) <= tri_i.bbox_x1);
+      p1_d.walk_rows[x] = p1_d.rows[x] && (5'(x) >= tri_i.bbox_y0) && (5'(x) <= tri_i.bbox_y1);
+    end
+
+    // HiZ permissions
+    stencil_writes = tri_i.st.zs.stencil_test && (tri_i.st.zs.face.write_mask != '0) &&
+        ((tri_i.st.zs.face.sfail != SOP_KEEP) || (tri_i.st.zs.face.zfail != SOP_KEEP));
+    p1_d.hiz.func = tri_i.st.zs.z_func;
+    p1_d.hiz.allow = !hiz_disable_i && tri_i.st.zs.z_test && !tri_i.st.shader.writes_depth &&
+        !stencil_writes;
+    p1_d.hiz.may_raise = depth_may_raise(tri_i.st);
+    p1_d.hiz.may_lower = depth_may_lower(tri_i.st);
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p1_load_i) begin
+      p1_q <= p1_d;
+    end
+  end
+
+  // STAGE 2
+  always_comb begin
+    logic signed [ZSumWidth-1:0] zy;
+
+    p2_d.end_mark = p1_q.end_mark;
+    p2_d.slot = p1_q.slot;
+    p2_d.idx = p1_q.idx;
+
+    for (int e = 0; e < 3; e++) begin
+      coef_t ax[4];
+      coef_t by[4];
+      p2_d.edges[e].c = saturate(p1_q.c[e]);
+      p2_d.edges[e].a = p1_q.a[e];
+      p2_d.edges[e].b = p1_q.b[e];
+      p2_d.base[e] = saturate(p1_q.c[e] + p1_q.corner[e]);
+
+      // Sample s sits at x = 6, 14, 2, 10 and y = 2, 6, 10, 14 in 1/16 pixel
+      ax = '{p1_q.a[e].m3, p1_q.a[e].m7, p1_q.a[e].m1, p1_q.a[e].m5};
+      by = '{p1_q.b[e].m1, p1_q.b[e].m3, p1_q.b[e].m5, p1_q.b[e].m7};
+      for (int s = 0; s < 4; s++) begin
+        p2_d.edges[e].offset[s] = (OffsetWidth'($signed(ax[s])) + OffsetWidth'($signed(by[s]))) <<
+            5;
+      end
+    end
+
+    zy = ZSumWidth'($signed(p1_q.zy1));
+    p2_d.zlo = p1_q.zlo + ((zy < 0) ? zy <<< 7 : '0);
+    p2_d.zhi = p1_q.zhi + ((zy > 0) ? zy <<< 7 : '0);
+    p2_d.zx1 = p1_q.zx1;
+    p2_d.zx3 = p1_q.zx3;
+    p2_d.zy1 = p1_q.zy1;
+    p2_d.zy3 = p1_q.zy3;
+    p2_d.cols = p1_q.cols;
+    p2_d.rows = p1_q.rows;
+
+    for (int k = 0; k < BlocksPerSide; k++) begin
+      p2_d.block_cols[k] = |p1_q.walk_cols[k*BlockSize+:BlockSize];
+      p2_d.block_rows[k] = |p1_q.walk_rows[k*BlockSize+:BlockSize];
+    end
+
+    p2_d.hiz = p1_q.hiz;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p2_load_i) begin
+      p2_q <= p2_d;
+    end
+  end
+
+  // STAGE 3: BLOCK CORNER TESTS
+  always_comb begin
+    p3_d.end_mark = p2_q.end_mark;
+    p3_d.slot = p2_q.slot;
+    p3_d.idx = p2_q.idx;
+    p3_d.edges = p2_q.edges;
+    p3_d.zlo = p2_q.zlo;
+    p3_d.zhi = p2_q.zhi;
+    p3_d.zx1 = p2_q.zx1;
+    p3_d.zx3 = p2_q.zx3;
+    p3_d.zy1 = p2_q.zy1;
+    p3_d.zy3 = p2_q.zy3;
+    p3_d.cols = p2_q.cols;
+    p3_d.rows = p2_q.rows;
+    p3_d.hiz = p2_q.hiz;
+
+    for (int by = 0; by < BlocksPerSide; by++) begin
+      for (int bx = 0; bx < BlocksPerSide; bx++) begin
+        logic touched;
+        touched = p2_q.block_cols[bx] && p2_q.block_rows[by];
+        for (int e = 0; e < 3; e++) begin
+          logic signed [WalkWidth-1:0] step_x;
+          logic signed [WalkWidth-1:0] step_y;
+          logic signed [WalkWidth-1:0] best;
+          step_x = WalkWidth
+              '($signed(coef_times(p2_q.edges[e].a.m1, p2_q.edges[e].a.m3, 2'(bx)))) <<< 11;
+          step_y = WalkWidth
+              '($signed(coef_times(p2_q.edges[e].b.m1, p2_q.edges[e].b.m3, 2'(by)))) <<< 11;
+          best = $signed(p2_q.base[e]) + step_x + step_y;
+          touched = touched && (best > 0);
+        end
+        p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (p3_load_i) begin
+      p3_q <= p3_d;
+    end
+  end
+
+  assign walk_o = p3_q;
+
+endmodule
