@@ -350,7 +350,8 @@ The full chain length is ``floor(log2(max(WIDTH, HEIGHT))) + 1``. A misaligned b
 or level count out of range, a wrap mode of 3, a mip mode of 3, a MAX_ANISO that is not a
 power of two up to 16, or a format other than RGBA8 faults the context with BAD_DESC, and the
 request is answered with zero texels. A MAX_ANISO above the build's ``MaxAniso`` is limited to
-it.
+it. A descriptor read that gets an error response answers the request with zero texels and
+raises no BAD_DESC, because the memory port has already faulted the context.
 
 Texture layout
 --------------
@@ -531,7 +532,8 @@ each reduced to ``sat24(d >>> 8)`` (1/256 texel, signed 24-bit saturation). Then
   ``N = 2^min(k, log2 MAX_ANISO)``, and ``lambda = ((log2(rmax) - 4096) >>> 1) - 256*log2(N)``.
   Otherwise N is 1.
 - With ``explicit_lod`` the LOD is ``lod``, and N is 1. Otherwise ``lambda + lod``.
-- The LOD is clamped to ``[16*MIN_LOD, 16*MAX_LOD]``.
+- The LOD is clamped to ``16*MIN_LOD`` from below, then to ``16*MAX_LOD`` from above, so
+  MAX_LOD wins when MIN_LOD is larger.
 
 A LOD of 0 or below is magnification: one level (0), filtered by MAG_LINEAR. Above 0 it is
 minification, filtered by MIN_LINEAR, and the levels are: level 0 for MIP_NONE; level
@@ -750,7 +752,7 @@ A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``
 cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``
 and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read faulted or
 got an error response. Responses to one client return in request order within a context, and
-in any order across contexts. A write request is followed by ``len + 1`` data beats of that
+in any order across contexts. Write requests may cross 4 KiB boundaries too. A write request is followed by ``len + 1`` data beats of that
 client in request order, and gets one response, with ``err`` when it faulted or any of its
 bursts got an error response. Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
 descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
@@ -800,6 +802,7 @@ store_*_o/i            slot_t with store_discard_o            store or release t
 store_sent_i       in  pulse, with store_sent_slot_i          last write beat accepted
 store_acked_i      in  pulse, with store_acked_ctx_i          all write responses returned
 slot_idle_i        in  [NumSlots]                             no quad or plane write pending
+ctx_busy_i         in  [NumContexts]                          chr_mem_port's ctx_busy_o
 slot_state_o       out slot_state_e [NumSlots]
 slot_job_o         out tile_job_t [NumSlots]                  job held by each slot
 tex_pass_valid_o   out pulse                                  a pass starts for ...
@@ -829,7 +832,9 @@ fault_o            out fault_evt_t pulse                      BAD_RECORD
 ================== === ====================================== ==============================
 
 For each job it sends a PRIM_STATE with state index 0, then the tile's records in stream
-order (a STATE record as PRIM_STATE with the decoded state), then PRIM_END. It prefetches the
+order (a STATE record as PRIM_STATE with the decoded state), then PRIM_END. An empty tile
+sends PRIM_END alone. A state record with an invalid field faults with the state record's
+address. It prefetches the
 next job's stream but sends a job's primitives only while ``raster_go_i`` is high and
 ``raster_slot_i`` is the job's slot. A halted context's job ends at once with PRIM_END.
 
@@ -850,9 +855,17 @@ next on every lane.
 
 chr_hiz takes ``hiz_upd_valid_i`` / ``hiz_upd_i`` (``hiz_upd_t``, two per lane: early then
 late, index ``2l + path``) from chr_zs, and ``hiz_clr_valid_i``, ``hiz_clr_slot_i``,
-``hiz_clr_z_i`` and ``hiz_set_valid_i`` / ``hiz_set_i`` from chr_tile_buf. The raster to HiZ
-interface is internal to that pair. Every quad counted as a pending writer (by
-``depth_may_raise`` and ``depth_may_lower``) is released exactly once by chr_zs.
+``hiz_clr_z_i`` and ``hiz_set_valid_i`` / ``hiz_set_i`` from chr_tile_buf. Every quad counted
+as a pending writer (by ``depth_may_raise`` and ``depth_may_lower``) is released exactly once
+by chr_zs.
+
+chr_raster asks chr_hiz about one block per clock with ``hiz_qry_slot``, ``hiz_qry_block``,
+the triangle's conservative depth range over the block (``hiz_qry_zmin``, ``hiz_qry_zmax``),
+``hiz_qry_func``, ``hiz_qry_allow`` and the number of the block's covered quads that may raise
+or lower depth (``hiz_qry_raise``, ``hiz_qry_lower``, 0 to 16). chr_hiz answers on
+``hiz_reject`` in the same clock. In the clock of ``hiz_qry_valid`` the rasterizer commits to
+the answer, and chr_hiz adds both counts to the block's pending counters unless it rejects.
+Bounds start at the full range after reset, so nothing is rejected before a clear or load.
 
 chr_order
 ---------
@@ -898,7 +911,8 @@ hiz_upd_valid_o    out [2] pulse, with hiz_upd_o [2]          early, late
 ================== === ====================================== ==============================
 
 Late quads pass the early stage untouched. For every early quad, chr_zs reports the coverage
-left after the early test on ``ezs_*``. A quad left with none is not passed to chr_dispatch.
+left after the early test on ``ezs_*``, no later than the quad's dispatch. Every late quad,
+killed or not, gets exactly one ``late_done`` pulse. A quad left with none is not passed to chr_dispatch.
 chr_order blends an early quad's samples only where that coverage and the shader's discard
 mask allow. chr_zs orders every access to one word: it
 forwards or waits for any write to the same (slot, word) still in its pipeline.
@@ -922,7 +936,8 @@ chr_tile_buf
 ``prep_*`` and ``store_*`` from chr_ctx_sched with ``prep_done_o``, ``store_sent_o`` and
 ``store_acked_o`` back; per lane ``zrd_*``, ``zwr_*``, ``crd_*`` and ``cwr_*``; the
 ``RdTileBuf`` and ``WrTileBuf`` clients; and ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz. A
-read of a plane word returns its data ``PlaneRdLatency`` clocks after the request, the clear
+store, discarding or not, gets exactly one ``store_acked`` pulse. A read of a plane word
+returns its data ``PlaneRdLatency`` clocks after the request, the clear
 value while the word's clear flag is set. A write clears the flag. A lane's plane ports serve
 both slots, one read and one write per clock in all.
 
