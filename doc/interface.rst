@@ -626,8 +626,37 @@ each window of 64 grants gives each context its weight share.
 
 A priority context (CTRL.PRIORITY) has a time bucket that fills by its weight share each
 clock up to PRIO_BURST and is charged one per clock while its tile is in RASTER. While its
-bucket is positive it is granted ahead of the round-robin order. Preemption by a priority
-doorbell is not built in this release (Known issues).
+bucket is positive it is granted ahead of the round-robin order.
+
+Preemption
+----------
+
+Preemption by a priority doorbell is specified here and not built in this release
+(doc/known_issues.rst). A priority context's doorbell preempts every non-priority tile that
+holds a slot it could use:
+
+- A tile in PREPARE is dropped and its slot goes to the priority context at once. No further
+  load reads are issued for it. Every load read carries the slot's generation, which a drop
+  advances, and the tile buffer discards returning beats of an older generation without
+  writing the bank or its clear flags.
+- A tile in RASTER stops at the end of its current 8x8 block. Its quads in flight drain
+  normally, and the bank is saved to SAVE_BASE with its record.
+- A tile in DRAIN or STORE completes normally.
+
+A saved tile is restored before any other tile of its context, and only after every write
+response of its save has returned. A tile that has been dropped or preempted cannot be
+preempted again at its next grant until it has rasterized one block, and the priority context
+takes the other slot meanwhile. The drain and save of a preempted context are not throttled by
+its regulator, and their bytes are charged to its bucket afterwards, which may go into debt.
+
+Regulators
+----------
+
+Each context has a token bucket in bytes that fills by REG_RATE each clock up to REG_BURST and
+is charged by every read and write of the context. Requests wait at their client, queued per
+context, while their context's bucket is empty, and arbitration takes only contexts that have
+tokens, so a throttled context never holds a channel that another context needs. Regulators
+are not built in this release.
 
 Ordering
 ========
