@@ -1,0 +1,650 @@
+// Checks the reference model against hand-computed cases.
+module tb_chr_ref;
+
+  import chr_pkg::*;
+  import chr_tb_pkg::*;
+  import chr_shader_pkg::*;
+  import chr_ref_pkg::*;
+  import chr_scene_pkg::*;
+
+  /* verilator lint_off WIDTHEXPAND */
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  int unsigned passed_count;
+  int unsigned failed_count;
+
+  function automatic void check(input bit condition, input string text);
+    if (condition) passed_count++;
+    else begin
+      failed_count++;
+      $display("ERROR: %s", text);
+    end
+  endfunction
+
+  function automatic longint absolute(input longint value);
+    return (value < 0) ? -value : value;
+  endfunction
+
+  // Renders a one-pass scene and returns the model's result.
+  function automatic ref_result_t render(ref image_t image, inout scene_t scene);
+    ref_ctx_t ring;
+    ring = build_scene(image, scene, 0);
+    return run_context(image, ring);
+  endfunction
+
+  function automatic logic [31:0] pixel(const ref image_t image, input scene_pass_t pass, input int x,
+                                        input int y);
+    return image_word(image, pass.color_base + addr_t'(y) * pass.color_pitch + addr_t'(4 * x));
+  endfunction
+
+  function automatic logic [31:0] depth_word(const ref image_t image, input scene_pass_t pass,
+                                             input int x, input int y, input int sample);
+    int tile;
+    tile = (y / 32) * ((int'(pass.width) + 31) / 32) + x / 32;
+    return image_word(image, pass.depth_base + addr_t'(TileBytesDepth * tile +
+                                                       depth_offset(x % 32, y % 32, sample)));
+  endfunction
+
+  // LOOKUP TABLES
+  task automatic test_tables();
+    longint mant;
+    int exponent;
+    check(recip_table(0) == 64'd16777215, "T[0]");
+    check(recip_table(1) == 64'd16760847, "T[1]");
+    check(recip_table(1024) == 64'd8388608, "T[1024]");
+    recip(64'd1, mant, exponent);
+    check(mant == 64'd16777215 && exponent == 0, $sformatf("recip(1) = %0d, %0d", mant, exponent));
+    recip(64'd3, mant, exponent);
+    check(mant == 64'd11184810 && exponent == 1, $sformatf("recip(3) = %0d, %0d", mant, exponent));
+    recip(64'd1 << 40, mant, exponent);
+    check(mant == 64'd16777215 && exponent == 40, "recip(2^40)");
+    // 1025 = 2^10 + 1: index 1 and no fraction
+    recip(64'd1025, mant, exponent);
+    check(mant == 64'd16760847 && exponent == 10, $sformatf("recip(1025) = %0d", mant));
+    // 2049 = 2^11 + 1: index 0 and f = 2048, so m = T0 - (D0 * 2048 >> 12)
+    recip(64'd2049, mant, exponent);
+    check(mant == 64'd16777215 - ((64'd16777215 - 64'd16760847) * 2048 >> 12),
+          $sformatf("recip(2049) = %0d", mant));
+    check(log_table(0) == 0 && log_table(128) == 150 && log_table(255) == 255, "log table");
+    check(log2_fixed(64'd1) == 0, "log2(1)");
+    check(log2_fixed(64'd2) == 256, "log2(2)");
+    check(log2_fixed(64'd3) == 406, "log2(3)");
+    check(log2_fixed(64'd65536) == 4096, "log2(2^16)");
+    check(log2_fixed(64'd393216) == 18 * 256 + 150, "log2(3 * 2^17)");
+    check(div255(255 * 255) == 255 && div255(0) == 0 && div255(7650) == 30, "div255");
+    check(fp32_to_fixed(32'h3F00_0000) == 32768, "0.5 to fixed");
+    check(fp32_to_fixed(32'hBF00_0000) == -32768, "-0.5 to fixed");
+    check(fp32_to_fixed(32'h2EDB_E6FF) == 0, "1e-10 to fixed");
+    check(fp32_to_fixed(32'hAEDB_E6FF) == -1, "-1e-10 to fixed");
+    check(fp32_to_fixed(32'h501502F9) == 64'sd2147483647, "1e10 to fixed");
+    check(fp32_to_fixed(32'hD01502F9) == -64'sd2147483648, "-1e10 to fixed");
+    check(fp32_to_fixed(32'h7FC0_0000) == 0, "NaN to fixed");
+    check(fp32_to_fixed(32'h0000_0001) == 0, "denormal to fixed");
+    check(fp32_to_fixed(32'h3FC0_0000) == 98304, "1.5 to fixed");
+    check(fp32_to_fixed(32'h3EAA_AAAB) == 21845, "1/3 to fixed");
+    check(fp32_to_fixed(32'hBEAA_AAAB) == -21846, "-1/3 to fixed");
+    check(iw_to_fp32(64'h80_0000, 127) == 32'h3F80_0000, "iw 2^23 at e 127 is 1.0");
+    check(iw_to_fp32(64'h40_0000, 127) == 32'h3F00_0000, "iw 2^22 at e 127 is 0.5");
+    check(iw_to_fp32(64'd1, 10) == 32'h0, "iw underflow to zero");
+  endtask
+
+  // BLENDING, DEPTH AND STENCIL
+  task automatic test_blend_units();
+    blend_t state;
+    logic [31:0] stored;
+    zs_state_t zs;
+    state = state_default(0).blend;
+    check(blend(state, 32'h11223344, 32'h55667788) == 32'h11223344, "blend off");
+    state.write_mask = 4'b0101;
+    check(blend(state, 32'h11223344, 32'h55667788) == 32'h55227744, "color mask");
+    state = state_default(0).blend;
+    state.enable = 1'b1;
+    state.src_rgb = BF_SRC_ALPHA;
+    state.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+    state.src_alpha = BF_ONE;
+    state.dst_alpha = BF_ZERO;
+    check(blend(state, 32'h8000_00C8, 32'h0000_0064) == 32'h8000_0096, "alpha blend 150");
+    state.eq_rgb = BEQ_SUB;
+    state.src_rgb = BF_ONE;
+    state.dst_rgb = BF_ONE;
+    check(blend(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8000_1064, "subtract");
+    state.eq_rgb = BEQ_REV_SUB;
+    check(blend(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8010_0000, "reverse subtract");
+    state.eq_rgb = BEQ_MIN;
+    state.eq_alpha = BEQ_MAX;
+    check(blend(state, 32'h8010_20C8, 32'h9020_1064) == 32'h9010_1064, "min and max");
+    state.eq_rgb = BEQ_ADD;
+    state.eq_alpha = BEQ_ADD;
+    state.src_rgb = BF_SRC_ALPHA_SATURATE;
+    state.src_alpha = BF_SRC_ALPHA_SATURATE;
+    state.dst_rgb = BF_ZERO;
+    state.dst_alpha = BF_ZERO;
+    // f = min(0xC0, 255 - 0x80) = 0x7F for RGB, 255 for A
+    check(blend(state, 32'hC0FF_FFFF, 32'h8000_0000) == {8'hC0, {3{8'(div255(255 * 127))}}},
+          "alpha saturate");
+    state.src_rgb = BF_CONSTANT_COLOR;
+    state.src_alpha = BF_ONE_MINUS_CONSTANT_ALPHA;
+    state.constant = 32'h4000_FF80;
+    check(blend(state, 32'hFF10_FFFF, 32'h0) == {8'(div255(255 * 191)), 8'h00, 8'hFF, 8'h80},
+          "constant factors");
+
+    zs.z_test = 1'b1;
+    zs.z_write = 1'b1;
+    zs.z_func = CMP_LESS;
+    zs.stencil_test = 1'b1;
+    zs.face = face_default();
+    zs.face.func = CMP_EQUAL;
+    zs.face.ref_value = 8'h05;
+    zs.face.read_mask = 8'h0F;
+    zs.face.write_mask = 8'hF0;
+    zs.face.sfail = SOP_INVERT;
+    zs.face.zfail = SOP_INCR;
+    zs.face.zpass = SOP_REPLACE;
+    zs.face.write_mask = 8'h0F;
+    stored = {8'h35, 24'h000100};
+    check(!depth_stencil(zs, 24'h000200, stored) && stored == {8'h36, 24'h000100},
+          $sformatf("zfail incr under write mask: %08h", stored));
+    stored = {8'h36, 24'h000100};
+    check(!depth_stencil(zs, 24'h000050, stored) && stored == {8'h39, 24'h000100},
+          $sformatf("sfail invert under write mask: %08h", stored));
+    zs.face.write_mask = 8'hF0;
+    stored = {8'hF5, 24'h000100};
+    check(depth_stencil(zs, 24'h000050, stored) && stored == {8'h05, 24'h000050},
+          $sformatf("zpass replace: %08h", stored));
+    zs.face.write_mask = 8'hFF;
+    zs.face.zfail = SOP_INCR;
+    stored = {8'hFF, 24'h000100};
+    zs.face.read_mask = 8'h00;
+    check(!depth_stencil(zs, 24'h000200, stored) && stored == {8'hFF, 24'h000100}, "incr saturates");
+    zs.face.zfail = SOP_INCR_WRAP;
+    check(!depth_stencil(zs, 24'h000200, stored) && stored == {8'h00, 24'h000100}, "incr wraps");
+    zs.face.zfail = SOP_DECR;
+    check(!depth_stencil(zs, 24'h000200, stored) && stored == {8'h00, 24'h000100}, "decr saturates");
+    zs.face.zfail = SOP_DECR_WRAP;
+    check(!depth_stencil(zs, 24'h000200, stored) && stored == {8'hFF, 24'h000100}, "decr wraps");
+    zs.stencil_test = 1'b0;
+    zs.z_write = 1'b0;
+    stored = {8'h12, 24'h000100};
+    check(depth_stencil(zs, 24'h000050, stored) && stored == {8'h12, 24'h000100}, "no z write");
+    zs.z_test = 1'b0;
+    zs.z_write = 1'b1;
+    check(depth_stencil(zs, 24'h000500, stored) && stored == {8'h12, 24'h000100},
+          "z write needs z test");
+  endtask
+
+  // COVERAGE
+  task automatic test_coverage();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    ref_result_t result;
+    int errors;
+
+    // Right triangle of 32 pixels: 28 full pixels and 8 with samples 0 and 2
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    pass.clear_color = 32'h0;
+    pass.states.push_back(state_additive(32'h4040_4040));
+    add_triangle(pass, triangle(0, 0, 256 * 8, 0, 0, 256 * 8, 24'h100, 0));
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    check(result.samples_covered == 128, $sformatf("right triangle covers %0d samples",
+                                                   result.samples_covered));
+    check(result.quad_count_min == 10 && result.quad_count_max == 10,
+          $sformatf("right triangle quads %0d", result.quad_count_min));
+    check(result.tile_count == 1 && result.passes == 1 && result.irq_status == 2'b01 &&
+          result.ring_tail == 1, "right triangle pass");
+    errors = 0;
+    for (int y = 0; y < 32; y++) begin
+      for (int x = 0; x < 32; x++) begin
+        logic [31:0] expected;
+        expected = (x + y <= 6) ? 32'h4040_4040 : (x + y == 7) ? 32'h2020_2020 : 32'h0;
+        if (pixel(image, scene.passes[0], x, y) != expected) errors++;
+      end
+    end
+    check(errors == 0, $sformatf("right triangle image: %0d pixels wrong", errors));
+
+    // The same with the other winding
+    image.delete();
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    pass.states.push_back(state_additive(32'h4040_4040));
+    add_triangle(pass, triangle(0, 0, 0, 256 * 8, 256 * 8, 0, 24'h100, 0));
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    check(result.samples_covered == 128, "right triangle, other winding");
+
+    // A pixel-sized square whose edges pass through samples, in both windings and splits
+    for (int variant = 0; variant < 4; variant++) begin
+      int x0;
+      int y0;
+      int x1;
+      int y1;
+      image.delete();
+      scene = scene_new(32'h1000_0000, 2);
+      pass = pass_default(32, 32);
+      pass.clear_color = 32'h0;
+      pass.states.push_back(state_additive(32'h4040_4040));
+      x0 = 6 * 16;
+      y0 = 2 * 16;
+      x1 = x0 + 256;
+      y1 = y0 + 256;
+      case (variant)
+        0: begin
+          add_triangle(pass, triangle(x0, y0, x1, y0, x1, y1, 1, 0));
+          add_triangle(pass, triangle(x0, y0, x1, y1, x0, y1, 1, 0));
+        end
+        1: begin
+          add_triangle(pass, triangle(x0, y0, x1, y1, x1, y0, 1, 0));
+          add_triangle(pass, triangle(x0, y0, x0, y1, x1, y1, 1, 0));
+        end
+        2: begin
+          add_triangle(pass, triangle(x0, y0, x1, y0, x0, y1, 1, 0));
+          add_triangle(pass, triangle(x1, y0, x1, y1, x0, y1, 1, 0));
+        end
+        default: begin
+          add_triangle(pass, triangle(x1, y0, x0, y0, x0, y1, 1, 0));
+          add_triangle(pass, triangle(x1, y1, x1, y0, x0, y1, 1, 0));
+        end
+      endcase
+      scene.passes.push_back(pass);
+      result = render(image, scene);
+      check(result.samples_covered == 4, $sformatf("sample-edge square %0d covers %0d", variant,
+                                                   result.samples_covered));
+      // Pixel (0,0) has samples 0, 1 and 3 at 0x40: (3 * 0x40 + 2) >> 2 = 0x30
+      check(pixel(image, scene.passes[0], 0, 0) == 32'h3030_3030 &&
+            pixel(image, scene.passes[0], 1, 0) == 32'h1010_1010 &&
+            pixel(image, scene.passes[0], 0, 1) == 32'h0 &&
+            pixel(image, scene.passes[0], 1, 1) == 32'h0,
+            $sformatf("sample-edge square %0d image %08h %08h", variant,
+                      pixel(image, scene.passes[0], 0, 0), pixel(image, scene.passes[0], 1, 0)));
+    end
+
+    // A jittered mesh over the whole target covers every sample exactly once
+    for (int variant = 0; variant < 2; variant++) begin
+      rng_t rng;
+      int grid_x[9][9];
+      int grid_y[9][9];
+      image.delete();
+      rng = rng_seed(variant, 77);
+      scene = scene_new(32'h1000_0000, 2);
+      pass = pass_default(40, 36);
+      pass.clear_color = 32'h0;
+      pass.states.push_back(state_additive(32'h4040_4040));
+      for (int j = 0; j < 9; j++) begin
+        for (int i = 0; i < 9; i++) begin
+          grid_x[j][i] = 256 * (8 * i - 12);
+          grid_y[j][i] = 256 * (8 * j - 12);
+          if (i > 0 && i < 8) begin
+            grid_x[j][i] += (variant == 0) ? int'(rng_range(rng, 0, 1023)) - 512
+                                           : 16 * int'(2 + 4 * rng_range(rng, 0, 3));
+          end
+          if (j > 0 && j < 8) begin
+            grid_y[j][i] += (variant == 0) ? int'(rng_range(rng, 0, 1023)) - 512
+                                           : 16 * int'(2 + 4 * rng_range(rng, 0, 3));
+          end
+        end
+      end
+      for (int j = 0; j < 8; j++) begin
+        for (int i = 0; i < 8; i++) begin
+          if (((i + j) & 1) == 0) begin
+            add_triangle(pass, triangle(grid_x[j][i], grid_y[j][i], grid_x[j][i+1],
+                                        grid_y[j][i+1], grid_x[j+1][i+1], grid_y[j+1][i+1], 1, 0));
+            add_triangle(pass, triangle(grid_x[j][i], grid_y[j][i], grid_x[j+1][i+1],
+                                        grid_y[j+1][i+1], grid_x[j+1][i], grid_y[j+1][i], 1, 0));
+          end else begin
+            add_triangle(pass, triangle(grid_x[j][i+1], grid_y[j][i+1], grid_x[j+1][i+1],
+                                        grid_y[j+1][i+1], grid_x[j+1][i], grid_y[j+1][i], 1, 0));
+            add_triangle(pass, triangle(grid_x[j+1][i], grid_y[j+1][i], grid_x[j][i],
+                                        grid_y[j][i], grid_x[j][i+1], grid_y[j][i+1], 1, 0));
+          end
+        end
+      end
+      scene.passes.push_back(pass);
+      result = render(image, scene);
+      errors = 0;
+      for (int y = 0; y < 36; y++) begin
+        for (int x = 0; x < 40; x++) begin
+          if (pixel(image, scene.passes[0], x, y) != 32'h4040_4040) errors++;
+        end
+      end
+      check(errors == 0 && result.samples_covered == 40 * 36 * 4,
+            $sformatf("mesh %0d: %0d pixels wrong, %0d samples", variant, errors,
+                      result.samples_covered));
+      check(result.tile_count == 4, "mesh tile count");
+    end
+  endtask
+
+  // DEPTH, STENCIL AND PROGRAMS THROUGH A PASS
+  task automatic test_pass_features();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    ref_result_t result;
+    rstate_t state;
+    logic [31:0] value;
+
+    // Nearer rectangle drawn second wins with LESS, loses when drawn first
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    pass.states.push_back(state_depth(32'hFF00_00FF, CMP_LESS, 1'b1));
+    pass.states.push_back(state_depth(32'hFF00_FF00, CMP_LESS, 1'b1));
+    add_rect(pass, 0, 0, 8, 8, 24'h80_0000, 0);
+    add_rect(pass, 4, 4, 12, 12, 24'h40_0000, 1);
+    add_rect(pass, 16, 16, 24, 24, 24'h40_0000, 0);
+    add_rect(pass, 20, 20, 28, 28, 24'h80_0000, 1);
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    check(pixel(image, scene.passes[0], 5, 5) == 32'hFF00_FF00 &&
+          pixel(image, scene.passes[0], 1, 1) == 32'hFF00_00FF &&
+          pixel(image, scene.passes[0], 21, 21) == 32'hFF00_00FF &&
+          pixel(image, scene.passes[0], 25, 25) == 32'hFF00_FF00, "depth LESS order");
+    check(depth_word(image, scene.passes[0], 5, 5, 2) == 32'h0040_0000 &&
+          depth_word(image, scene.passes[0], 30, 30, 1) == 32'h00FF_FFFF, "depth store");
+    // 20 quads per rect, 10 per triangle, and the last rect loses 3 quads of each triangle
+    check(result.quad_count_min == 74 && result.quad_count_max == 74,
+          $sformatf("early-Z quads %0d", result.quad_count_min));
+
+    // Stencil counts overlaps, then a test passes only where the count is 2
+    image.delete();
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    state = state_default(32'hFF11_1111);
+    state.stencil_test = 1'b1;
+    state.front.zpass = SOP_INCR;
+    state.back.zpass = SOP_INCR;
+    pass.states.push_back(state);
+    state = state_default(32'hFF22_2222);
+    state.stencil_test = 1'b1;
+    state.front.func = CMP_EQUAL;
+    state.front.ref_value = 8'd2;
+    state.back = state.front;
+    pass.states.push_back(state);
+    add_rect(pass, 0, 0, 10, 10, 1, 0);
+    add_rect(pass, 5, 5, 15, 15, 1, 0);
+    add_rect(pass, 0, 0, 20, 20, 1, 1);
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    check(pixel(image, scene.passes[0], 7, 7) == 32'hFF22_2222 &&
+          pixel(image, scene.passes[0], 2, 2) == 32'hFF11_1111 &&
+          pixel(image, scene.passes[0], 17, 17) == 32'hFF20_1008, "stencil equal 2");
+    check(depth_word(image, scene.passes[0], 7, 7, 0) == 32'h02FF_FFFF &&
+          depth_word(image, scene.passes[0], 2, 2, 3) == 32'h01FF_FFFF, "stencil store");
+
+    // BARY at pixel centers on the vertices and on an edge midpoint
+    image.delete();
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    state = state_default(32'h7F00_0000);
+    state.shader.program_id = ProgBary;
+    pass.states.push_back(state);
+    add_triangle(pass, triangle(128, 128, 256 * 40 + 128, 128, 128, 256 * 40 + 128, 1, 0));
+    pass.tris[0].v[1].inv_w = 32'h3F00_0000;
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    // Pixel (1,1): screen weights 0.025 for vertices 1 and 2, 1/w of vertex 1 is 0.5
+    value = pixel(image, scene.passes[0], 1, 1);
+    check(absolute(longint'(value[7:0]) - 246) <= 1 && absolute(longint'(value[15:8]) - 3) <= 1 &&
+          absolute(longint'(value[23:16]) - 6) <= 1 && value[31:24] == 8'h7F,
+          $sformatf("bary near vertex 0: %08h", value));
+    // Pixel (20,1): screen weights 0.5 and 0.025, so b1 = 0.25 / 0.75 and b2 = 0.025 / 0.75
+    value = pixel(image, scene.passes[0], 20, 1);
+    check(absolute(longint'(value[7:0]) - 162) <= 1 && absolute(longint'(value[15:8]) - 85) <= 1 &&
+          absolute(longint'(value[23:16]) - 8) <= 1,
+          $sformatf("perspective bary: %08h", value));
+
+    // DISCARD drops the samples of its pattern, DEPTH writes the shader's depth
+    image.delete();
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(32, 32);
+    pass.clear_color = 32'h0;
+    state = state_default(32'hFF00_0000 | 32'h0000_0040);
+    state.shader.program_id = ProgDiscard;
+    state.shader.constant = 32'h0F00_0040;
+    state.shader.discards = 1'b1;
+    pass.states.push_back(state);
+    state = state_depth(32'h0, CMP_ALWAYS, 1'b1);
+    state.shader.program_id = ProgDepth;
+    state.shader.constant = 32'h1000_1000;
+    state.shader.writes_depth = 1'b1;
+    pass.states.push_back(state);
+    add_rect(pass, 0, 0, 2, 2, 1, 0);
+    add_rect(pass, 4, 0, 6, 2, 1, 1);
+    scene.passes.push_back(pass);
+    result = render(image, scene);
+    // Quad (0,0): samples 0..3 and 8..11 are discarded, so pixels 0 and 2 keep none
+    check(pixel(image, scene.passes[0], 0, 0) == 32'h0 &&
+          pixel(image, scene.passes[0], 1, 0) == 32'hFF00_0040 &&
+          pixel(image, scene.passes[0], 0, 1) == 32'h0 &&
+          pixel(image, scene.passes[0], 1, 1) == 32'hFF00_0040,
+          $sformatf("discard pattern %08h %08h", pixel(image, scene.passes[0], 0, 0),
+                    pixel(image, scene.passes[0], 1, 0)));
+    check(depth_word(image, scene.passes[0], 5, 1, 2) == 32'h0000_1030 &&
+          depth_word(image, scene.passes[0], 4, 0, 0) == 32'h0000_1000, "shader depth");
+    check(result.quad_count_min == 4 && result.quad_count_max == 4, "late quads dispatched");
+  endtask
+
+  // TEXTURES
+  task automatic test_textures();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    tex_desc_t desc;
+    tex_trace_t trace;
+    logic [3:0][31:0] s;
+    logic [3:0][31:0] t;
+    logic [3:0][31:0] texel;
+    addr_t desc_base;
+    bit valid;
+
+    scene = scene_new(32'h2000_0000, 2);
+    pass = pass_default(32, 32);
+    pass.textures.push_back(texture_default(4, 4));
+    pass.textures.push_back(texture_default(16, 8));
+    pass.textures[1].levels = 0;
+    pass.textures[1].mip_mode = MIP_LINEAR;
+    scene.passes.push_back(pass);
+    void'(build_scene(image, scene, 0));
+    desc_base = scene.passes[0].tex_desc_base;
+    valid = tex_desc_decode(image, desc_base, 0, desc);
+    check(valid && desc.width == 4 && desc.levels == 1, "descriptor decode");
+
+    // One texel per pixel at texel centers: bilinear returns the texels
+    for (int p = 0; p < 4; p++) begin
+      s[p] = half_texel_fp32(16'(1 + (p & 1)), 4'd2, 1'b0);
+      t[p] = half_texel_fp32(16'(2 + (p >> 1)), 4'd2, 1'b0);
+    end
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    check(trace.lod == 0 && !trace.minify && trace.texels == 16, "unit LOD");
+    for (int p = 0; p < 4; p++) begin
+      check(texel[p] == fetch_texel(image, desc, 0, 1 + (p & 1), 2 + (p >> 1)),
+            $sformatf("bilinear at texel center, pixel %0d", p));
+    end
+
+    // Halfway between texels 3 and 0 across the repeat seam
+    for (int p = 0; p < 4; p++) begin
+      s[p] = 32'h0000_0000;
+      t[p] = half_texel_fp32(16'd0, 4'd2, 1'b0);
+    end
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    for (int channel = 0; channel < 4; channel++) begin
+      int left;
+      int right;
+      left = int'(fetch_texel(image, desc, 0, 3, 0) >> (8 * channel)) & 255;
+      right = int'(fetch_texel(image, desc, 0, 0, 0) >> (8 * channel)) & 255;
+      check(int'(texel[0][8*channel+:8]) == (left * 128 * 256 + right * 128 * 256 + 32768) >> 16,
+            "repeat seam");
+    end
+
+    // Two texels per pixel on a 16x8 chain: LOD 1.0, levels 1 and 2 with weight 0
+    valid = tex_desc_decode(image, desc_base, 1, desc);
+    check(valid && desc.levels == 5, "full chain of 16x8");
+    for (int p = 0; p < 4; p++) begin
+      s[p] = half_texel_fp32(16'(4 + (p & 1)), 4'd3, 1'b0);
+      t[p] = half_texel_fp32(16'(2 + (p >> 1)), 4'd2, 1'b0);
+    end
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    check(trace.lod == 256 && trace.minify && trace.level0 == 1 && trace.level1 == 2 &&
+          trace.mip_weight == 0 && trace.texels == 32,
+          $sformatf("LOD 1: lod %0d levels %0d %0d", trace.lod, trace.level0, trace.level1));
+    // Bias of -0.5 gives LOD 0.5 and weight 128 between levels 0 and 1
+    tex_filter(image, desc, 1'b0, -16'sd128, s, t, texel, trace);
+    check(trace.lod == 128 && trace.level0 == 0 && trace.level1 == 1 && trace.mip_weight == 128,
+          "bias");
+    // Explicit LOD far beyond the chain clamps at the 1x1 level
+    tex_filter(image, desc, 1'b1, 16'sd2000, s, t, texel, trace);
+    check(trace.level0 == 4 && trace.level1 == 4 && trace.mip_weight == 0, "LOD clamped at 1x1");
+    check(level_size(16, 4) == 1 && level_size(8, 4) == 1, "level sizes");
+    check(texel[0] == fetch_texel(image, desc, 4, 0, 0), "1x1 level texel");
+  endtask
+
+  // FAULTS
+  task automatic test_faults();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    ref_ctx_t ring;
+    ref_result_t result;
+    addr_t record;
+    logic [31:0] value;
+
+    scene = scene_new(32'h3000_0000, 3);
+    pass = pass_default(64, 32);
+    pass.nops_before = 1;
+    add_rect(pass, 0, 0, 40, 8, 1, 0);
+    scene.passes.push_back(pass);
+    scene.passes.push_back(pass);
+    ring = build_scene(image, scene, 1);
+    result = run_context(image, ring);
+    check(result.ring_tail == 4 && result.passes == 2 && result.tile_count == 4 &&
+          result.fault_cause == FAULT_NONE,
+          $sformatf("two passes with NOPs: tail %0d, %0d passes, %0d tiles, fault %0d at %08h",
+                    result.ring_tail, result.passes, result.tile_count, result.fault_cause,
+                    result.fault_addr));
+
+    // Opcode 7 in the second pass command
+    image_write_word(image, ring.ring_base + 64 * 3, 32'h0000_0007);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_BAD_COMMAND && result.fault_addr == ring.ring_base + 192 &&
+          result.irq_status == 2'b11 && result.ring_tail == 3, "bad opcode");
+
+    // Pitch of 64
+    value = image_word(image, ring.ring_base + 64);
+    image_write_word(image, ring.ring_base + 64 * 3, value);
+    image_write_word(image, ring.ring_base + 64 * 3 + 24, 32'd64);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_BAD_COMMAND, "bad pitch");
+    value = image_word(image, ring.ring_base + 88);
+    image_write_word(image, ring.ring_base + 64 * 3 + 24, value);
+
+    // Negative INV_W in the first triangle of the first tile
+    record = image_word(image, scene.passes[0].tile_table);
+    image_write_word(image, record + 16, 32'hBF80_0000);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_BAD_RECORD && result.fault_addr == record &&
+          result.passes == 0, "negative INV_W");
+    image_write_word(image, record + 16, 32'h3F80_0000);
+
+    // A factor of 15 in state record 0
+    image_write_word(image, scene.passes[0].state_base + 20, 32'h0000_F000);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_BAD_RECORD &&
+          result.fault_addr == scene.passes[0].state_base, "invalid state");
+  endtask
+
+  // PLANES AGAINST REAL ARITHMETIC
+  task automatic test_planes();
+    rng_t rng;
+    int worst;
+    rng = rng_seed(5, 99);
+    worst = 0;
+    for (int n = 0; n < 300; n++) begin
+      longint x[3];
+      longint y[3];
+      longint z[3];
+      longint area;
+      int tx;
+      int ty;
+      chr_ref_pkg::ref_plane_t plane;
+      for (int i = 0; i < 3; i++) begin
+        x[i] = longint'(rng_range(rng, 0, 256 * 400));
+        y[i] = longint'(rng_range(rng, 0, 256 * 400));
+        z[i] = longint'(rng_next(rng) & 32'hFF_FFFF);
+      end
+      area = (x[1] - x[0]) * (y[2] - y[0]) - (x[2] - x[0]) * (y[1] - y[0]);
+      if (area == 0 || (area < 0 ? -area : area) < 256 * 256 * 4) continue;
+      tx = int'(rng_range(rng, 0, 11));
+      ty = int'(rng_range(rng, 0, 11));
+      plane = chr_ref_pkg::plane_setup(z[0], z[1], z[2], x[1] - x[0], y[1] - y[0], x[2] - x[0],
+                                       y[2] - y[0], area, x[0] - 8192 * tx, y[0] - 8192 * ty);
+      for (int k = 0; k < 20; k++) begin
+        longint u;
+        longint v;
+        real px;
+        real py;
+        real l1;
+        real l2;
+        real expected;
+        longint value;
+        int error;
+        u = longint'(rng_range(rng, 0, 511));
+        v = longint'(rng_range(rng, 0, 511));
+        px = real'(8192 * tx + 16 * u);
+        py = real'(8192 * ty + 16 * v);
+        l1 = ((px - x[0]) * (y[2] - y[0]) - (py - y[0]) * (x[2] - x[0])) / real'(area);
+        l2 = ((py - y[0]) * (x[1] - x[0]) - (px - x[0]) * (y[1] - y[0])) / real'(area);
+        if (l1 < 0.0 || l2 < 0.0 || l1 + l2 > 1.0) continue;
+        expected = z[0] + l1 * (z[1] - z[0]) + l2 * (z[2] - z[0]);
+        value = chr_ref_pkg::plane_eval(plane, u, v);
+        error = int'(value) - int'(expected + 0.5);
+        if (error < 0) error = -error;
+        if (error > worst) worst = error;
+      end
+    end
+    check(worst <= 2, $sformatf("z plane differs from real interpolation by %0d", worst));
+    $display("z plane: worst difference from real interpolation %0d", worst);
+  endtask
+
+  // RANDOM SCENES
+  task automatic test_random();
+    for (int seed = 1; seed <= 6; seed++) begin
+      image_t image;
+      scene_t scene;
+      random_options_t options;
+      ref_result_t result;
+      options = random_options_default();
+      options.use_textures = seed > 3;
+      scene = scene_new(32'h4000_0000, 3);
+      scene.passes.push_back(random_pass(seed, 70 + seed, 50, options));
+      result = render(image, scene);
+      check(result.fault_cause == FAULT_NONE && result.tile_count == 6 &&
+            result.samples_blended > 0 && result.quad_count_min <= result.quad_count_max,
+            $sformatf("random scene %0d: %0d drawn, %0d culled, %0d quads, %0d samples", seed,
+                      result.triangles_drawn, result.triangles_culled, result.quad_count_min,
+                      result.samples_blended));
+      $display("random scene %0d: %0d drawn, %0d culled, quads %0d..%0d, texels %0d, %0d samples",
+               seed, result.triangles_drawn, result.triangles_culled, result.quad_count_min,
+               result.quad_count_max, result.texel_count_max, result.samples_blended);
+    end
+  endtask
+
+  initial begin
+    passed_count = 0;
+    failed_count = 0;
+    test_tables();
+    test_blend_units();
+    test_coverage();
+    test_pass_features();
+    test_textures();
+    test_planes();
+    test_faults();
+    test_random();
+    $display("%0d passed, %0d failed", passed_count, failed_count);
+    if (failed_count != 0) $fatal(1, "reference model checks failed");
+    $finish;
+  end
+
+  /* verilator lint_on UNUSEDSIGNAL */
+  /* verilator lint_on WIDTHEXPAND */
+
+endmodule
