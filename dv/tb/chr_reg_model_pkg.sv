@@ -114,8 +114,16 @@ package chr_reg_model_pkg;
       REG_RATE: begin desc.name = "REG_RATE"; desc.mask = 32'h0000_FFFF; end
       REG_BURST: begin desc.name = "REG_BURST"; desc.mask = 32'h0000_FFFF; end
       TEX_WAYS: begin desc.name = "TEX_WAYS"; desc.mask = 32'h0000_00FF; desc.reset = 32'hFF; end
-      MISS_SHARE: begin desc.name = "MISS_SHARE"; desc.mask = 32'h0000_007F; desc.reset = 32'd64; end
-      QUAD_QUOTA: begin desc.name = "QUAD_QUOTA"; desc.mask = 32'h0000_01FF; desc.reset = 32'd256; end
+      MISS_SHARE: begin
+        desc.name = "MISS_SHARE";
+        desc.mask = 32'h0000_007F;
+        desc.reset = 32'd64;
+      end
+      QUAD_QUOTA: begin
+        desc.name = "QUAD_QUOTA";
+        desc.mask = 32'h0000_01FF;
+        desc.reset = 32'd256;
+      end
       SAVE_BASE: begin desc.name = "SAVE_BASE"; desc.mask = 32'hFFFF_FFC0; end
       IRQ_STATUS: begin
         desc.name = "IRQ_STATUS";

@@ -337,7 +337,7 @@ module chr_shader_model
                                       unit, tag));
               end else begin
                 check(tex_order_q[unit][ctx][0] == tag,
-                      $sformatf("texture unit %0d ctx %0d: response tag %0d, request order gives %0d",
+                      $sformatf("texture unit %0d ctx %0d: response tag %0d, expected %0d",
                                 unit, ctx, tag, tex_order_q[unit][ctx][0]));
                 for (int i = 0; i < tex_order_q[unit][ctx].size(); i++) begin
                   if (tex_order_q[unit][ctx][i] == tag) begin

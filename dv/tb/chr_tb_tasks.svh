@@ -384,7 +384,7 @@ endtask
 // EXPECTED IMAGES
 // Color images are width * 4 bytes a row, rows packed. Depth images are in the memory layout.
 function automatic bytes_t color_fill(input int unsigned width, input int unsigned height,
-                                             input logic [31:0] color);
+                                      input logic [31:0] color);
   /* verilator no_inline_task */  // pure, called from many places
   bytes_t bytes;
   for (int unsigned pixel = 0; pixel < width * height; pixel++) begin
@@ -394,7 +394,7 @@ function automatic bytes_t color_fill(input int unsigned width, input int unsign
 endfunction
 
 function automatic bytes_t depth_fill(input int unsigned tiles, input depth_t depth,
-                                             input logic [7:0] stencil);
+                                      input logic [7:0] stencil);
   /* verilator no_inline_task */  // pure, called from many places
   bytes_t bytes;
   logic [31:0] value;
@@ -427,11 +427,9 @@ task automatic check_bytes(input string name, input addr_t base, input bytes_t e
   if (!ok) fail($sformatf("%s: %0d of %0d bytes differ", name, mismatches, expected.size()));
 endtask
 
-// Compares a color target with the expected packed rows and names the first mismatches by
-// pixel and channel.
 task automatic do_check_color_image(input string name, input addr_t base, input addr_t pitch,
-                                 input int unsigned width, input int unsigned height,
-                                 input bytes_t expected, output bit ok);
+                                    input int unsigned width, input int unsigned height,
+                                    input bytes_t expected, output bit ok);
   int unsigned mismatches;
   byte_t actual;
   string channels;
@@ -463,11 +461,9 @@ task automatic do_check_color_image(input string name, input addr_t base, input 
   if (!ok) fail($sformatf("%s: %0d color bytes differ", name, mismatches));
 endtask
 
-// Compares the depth tiles of a pass with the expected bytes of the memory layout, over the
-// pixels inside the render area, and names mismatches by pixel, sample and field.
-task automatic do_check_depth_image(input string name, input addr_t base, input int unsigned width,
-                                 input int unsigned height, input bytes_t expected,
-                                 output bit ok);
+task automatic do_check_depth_image(input string name, input addr_t base,
+                                    input int unsigned width, input int unsigned height,
+                                    input bytes_t expected, output bit ok);
   int unsigned tiles_x;
   int unsigned tiles_y;
   int unsigned mismatches;
@@ -497,9 +493,9 @@ task automatic do_check_depth_image(input string name, input addr_t base, input 
           wanted = {expected[offset+3], expected[offset+2], expected[offset+1], expected[offset]};
           if (actual !== wanted) begin
             if (mismatches < MaxReported) begin
-              $display("[%0t] %s: pixel (%0d, %0d) sample %0d: depth %06h stencil %02h, expected depth %06h stencil %02h",
-                       $time, name, x, y, sample, actual[23:0], actual[31:24], wanted[23:0],
-                       wanted[31:24]);
+              $display({"[%0t] %s: pixel (%0d, %0d) sample %0d: depth %06h stencil %02h, ",
+                        "expected depth %06h stencil %02h"}, $time, name, x, y, sample,
+                       actual[23:0], actual[31:24], wanted[23:0], wanted[31:24]);
             end
             mismatches++;
           end
@@ -571,7 +567,7 @@ task automatic check_color_image(input string name, input addr_t base, input add
 endtask
 
 // Compares the depth tiles of a pass with the expected bytes of the memory layout, over the
-// pixels inside the render area.
+// pixels inside the render area, and names mismatches by pixel, sample and field.
 task automatic check_depth_image(input string name, input addr_t base, input int unsigned width,
                                  input int unsigned height, input bytes_t expected,
                                  output bit ok);
@@ -605,7 +601,9 @@ endtask
 task automatic wait_ring_tail(input int unsigned ctx, input int unsigned tail,
                               input longint unsigned timeout, output bit ok);
   wait_reg(ctx_reg(ctx, RING_TAIL), 32'hFFFF, 32'(tail), timeout, ok);
-  if (!ok) fail($sformatf("ctx %0d: RING_TAIL did not reach %0d in %0d cycles", ctx, tail, timeout));
+  if (!ok) begin
+    fail($sformatf("ctx %0d: RING_TAIL did not reach %0d in %0d cycles", ctx, tail, timeout));
+  end
 endtask
 
 task automatic wait_irq(input int unsigned ctx, input longint unsigned timeout, output bit ok);

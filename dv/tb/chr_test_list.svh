@@ -3,8 +3,54 @@
 `include "test_mem.sv"
 `include "test_render_list.sv"
 
-task automatic all_test_names(output string names[$]);
-  string render_names[$];
+// TEST PROCESSES
+// Each test runs in a process of its own, started by name from the main process. The coverage
+// build expands every task at its call, so one process per test keeps each generated function
+// small enough to compile quickly.
+string test_request;     // test to run, empty when none
+bit    test_passed;
+string render_request;   // the same for the render tests, which share one dispatcher
+bit    render_found;
+bit    render_passed;
+
+`define CHR_TEST(NAME, TASK) \
+  initial begin \
+    forever begin \
+      while (test_request != NAME) @(posedge clk); \
+      test_passed = 1'b0; \
+      TASK(test_passed); \
+      test_request = ""; \
+    end \
+  end
+
+`CHR_TEST("regs_reset_values", test_regs_reset_values)
+`CHR_TEST("regs_access", test_regs_access)
+`CHR_TEST("regs_random", test_regs_random)
+`CHR_TEST("regs_irq", test_regs_irq)
+`CHR_TEST("reset_ports_quiet", test_reset_ports_quiet)
+`CHR_TEST("reset_first_cycle", test_reset_first_cycle)
+`CHR_TEST("reset_mid_traffic", test_reset_mid_traffic)
+`CHR_TEST("reset_ctx", test_reset_ctx)
+`CHR_TEST("reset_ctx_refused", test_reset_ctx_refused)
+`CHR_TEST("reset_ctx_mid_traffic", test_reset_ctx_mid_traffic)
+`CHR_TEST("mem_ring_window_fault", test_mem_ring_window_fault)
+`CHR_TEST("mem_ring_axi_error", test_mem_ring_axi_error)
+`CHR_TEST("mem_store_window_fault", test_mem_store_window_fault)
+`CHR_TEST("mem_store_axi_error", test_mem_store_axi_error)
+`CHR_TEST("mem_bad_command", test_mem_bad_command)
+`CHR_TEST("mem_passes_random", test_mem_passes_random)
+`CHR_TEST("mem_ring_wrap", test_mem_ring_wrap)
+
+initial begin
+  render_request = "";
+  forever begin
+    while (render_request == "") @(posedge clk);
+    run_render_test(render_request, render_found, render_passed);
+    render_request = "";
+  end
+end
+
+function automatic void own_test_names(output string names[$]);
   names = '{
     "regs_reset_values",
     "regs_access",
@@ -24,31 +70,28 @@ task automatic all_test_names(output string names[$]);
     "mem_passes_random",
     "mem_ring_wrap"
   };
+endfunction
+
+task automatic all_test_names(output string names[$]);
+  string render_names[$];
+  own_test_names(names);
   render_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
 task automatic run_test(input string name, output bit found, output bit passed);
-  found = 1'b1;
-  passed = 1'b0;
-  case (name)
-    "regs_reset_values": test_regs_reset_values(passed);
-    "regs_access": test_regs_access(passed);
-    "regs_random": test_regs_random(passed);
-    "regs_irq": test_regs_irq(passed);
-    "reset_ports_quiet": test_reset_ports_quiet(passed);
-    "reset_first_cycle": test_reset_first_cycle(passed);
-    "reset_mid_traffic": test_reset_mid_traffic(passed);
-    "reset_ctx": test_reset_ctx(passed);
-    "reset_ctx_refused": test_reset_ctx_refused(passed);
-    "reset_ctx_mid_traffic": test_reset_ctx_mid_traffic(passed);
-    "mem_ring_window_fault": test_mem_ring_window_fault(passed);
-    "mem_ring_axi_error": test_mem_ring_axi_error(passed);
-    "mem_store_window_fault": test_mem_store_window_fault(passed);
-    "mem_store_axi_error": test_mem_store_axi_error(passed);
-    "mem_bad_command": test_mem_bad_command(passed);
-    "mem_passes_random": test_mem_passes_random(passed);
-    "mem_ring_wrap": test_mem_ring_wrap(passed);
-    default: run_render_test(name, found, passed);
-  endcase
+  string names[$];
+  own_test_names(names);
+  found = 1'b0;
+  foreach (names[i]) if (names[i] == name) found = 1'b1;
+  if (found) begin
+    test_request = name;
+    while (test_request != "") @(posedge clk);
+    passed = test_passed;
+  end else begin
+    render_request = name;
+    while (render_request != "") @(posedge clk);
+    found = render_found;
+    passed = render_passed;
+  end
 endtask
