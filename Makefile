@@ -5,6 +5,7 @@ OUT    := build
 
 include tools/tools.mk
 include dv/unit/regs/regs.mk
+include dv/model/model.mk
 
 .PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean
 

@@ -941,7 +941,9 @@ hiz_upd_valid_o    out [2] pulse, with hiz_upd_o [2]          early, late
 
 Late quads pass the early stage untouched. For every early quad, chr_zs reports the coverage
 left after the early test on ``ezs_*``, no later than the quad's dispatch. Every late quad,
-killed or not, gets exactly one ``late_done`` pulse. A quad left with none is not passed to chr_dispatch.
+killed or not and whether or not it writes, gets exactly one ``late_done`` pulse. chr_zs
+passes a late quad to chr_rop no earlier than its depth write, so the quad's commit always
+follows that write. A quad left with none is not passed to chr_dispatch.
 chr_order blends an early quad's samples only where that coverage and the shader's discard
 mask allow. chr_zs orders every access to one word: it
 forwards or waits for any write to the same (slot, word) still in its pipeline.
@@ -967,7 +969,8 @@ chr_tile_buf
 ``RdTileBuf`` and ``WrTileBuf`` clients; and ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz. A
 store, discarding or not, gets exactly one ``store_acked`` pulse. A read of a plane word
 returns its data ``PlaneRdLatency`` clocks after the request, the clear
-value while the word's clear flag is set. A write clears the flag. A lane's plane ports serve
+value while the word's clear flag is set. A write clears the flag. A read in the clock of a write to the same word returns the old
+data, so the writers forward their own writes. A lane's plane ports serve
 both slots, one read and one write per clock in all.
 
 Texture units
