@@ -111,7 +111,8 @@ module chr_rop
   assign entry_op.blend = in_i.st.blend;
   assign entry_op.color = in_i.color;
 
-  assign hazard = s1_valid_q && s1_op_q.access && entry_op.access && (s1_op_q.key == entry_op.key);
+  assign hazard = in_valid_i && s1_valid_q && s1_op_q.access && entry_op.access &&
+      (s1_op_q.key == entry_op.key);
   assign in_ready_o = !hazard;
 
   // PIPELINE
