@@ -372,17 +372,17 @@ module tb_top;
   // Reads +test=NAME[,NAME...], where a name ending in * matches by prefix and "all" runs
   // every test.
   task automatic select_tests(output string selected[$]);
-    string spec;
+    string request;
     string names[$];
     string item;
     int start;
     all_test_names(names);
     selected.delete();
-    if (!$value$plusargs("test=%s", spec)) spec = "all";
+    if (!$value$plusargs("test=%s", request)) request = "all";
     start = 0;
-    for (int i = 0; i <= spec.len(); i++) begin
-      if (i == spec.len() || spec[i] == ",") begin
-        item = spec.substr(start, i - 1);
+    for (int i = 0; i <= request.len(); i++) begin
+      if (i == request.len() || request[i] == ",") begin
+        item = request.substr(start, i - 1);
         start = i + 1;
         if (item == "all") begin
           foreach (names[n]) selected.push_back(names[n]);
@@ -399,6 +399,15 @@ module tb_top;
       end
     end
   endtask
+
+  // A test's seed depends on the run's seed and its name only, so that a test that failed in
+  // a list repeats alone.
+  function automatic int unsigned test_seed_of(input string name);
+    logic [31:0] hash;
+    hash = 32'h811C_9DC5 ^ base_seed;
+    for (int i = 0; i < name.len(); i++) hash = (hash ^ 32'(name[i])) * 32'h0100_0193;
+    return hash;
+  endfunction
 
   initial begin : main
     string selected[$];
@@ -423,7 +432,7 @@ module tb_top;
 
     foreach (selected[i]) begin
       test_name = selected[i];
-      test_seed = base_seed ^ (32'h9E37_79B9 * (i + 1));
+      test_seed = test_seed_of(test_name);
       test_failures = 0;
       errors_before = model_errors();
       prepare_test();

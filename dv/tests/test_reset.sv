@@ -60,8 +60,11 @@ task automatic test_reset_first_cycle(output bit passed);
     wait_cycles(tb_random(2, 10));
     fork
       begin
-        if (round % 3 != 1) u_axil.reg_write(32'(ctx_reg(ctx, PRIO_BURST)), value, 4'hF, write_resp);
-        else write_resp = RespOkay;
+        if (round % 3 != 1) begin
+          u_axil.reg_write(32'(ctx_reg(ctx, PRIO_BURST)), value, 4'hF, write_resp);
+        end else begin
+          write_resp = RespOkay;
+        end
       end
       begin
         if (round % 3 != 2) u_axil.reg_read(32'(ctx_reg(ctx, WEIGHT)), data, read_resp);
@@ -213,8 +216,10 @@ task automatic head_writes_across_reset(input int unsigned ctx, input longint un
     if (value == 0) value = 1;
     u_axil.reg_write(32'(ctx_reg(ctx, RING_HEAD)), value, 4'hF, resp);
     if (resp == RespOkay) begin
-      if (accepted == 0) check(u_mem.outstanding_reads(ctx) == 0 && u_mem.outstanding_writes(ctx) == 0,
-                               "context reset ended with memory requests outstanding");
+      if (accepted == 0) begin
+        check(u_mem.outstanding_reads(ctx) == 0 && u_mem.outstanding_writes(ctx) == 0,
+              "context reset ended with memory requests outstanding");
+      end
       accepted++;
       last_accepted = value;
     end else if (resp == RespSlvErr) begin
@@ -296,9 +301,9 @@ task automatic test_reset_ctx(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// A context reset held open by a ring read with a long memory latency. Every write to the
-// context is refused while CTRL.RESET reads 1, reads and other contexts are served, and the
-// first writes after the reset ends are accepted.
+// A context reset held open by a request with a long memory latency, first a ring read, then a
+// tile store. Every write to the context is refused while CTRL.RESET reads 1, reads and other
+// contexts are served, and the first writes after the reset ends are accepted.
 task automatic test_reset_ctx_refused(output bit passed);
   logic [11:0] addrs[$];
   reg_desc_t desc;
@@ -311,58 +316,77 @@ task automatic test_reset_ctx_refused(output bit passed);
   bit ok;
   pass_t pass;
 
-  set_budget(400_000);
-  victim = tb_random(0, NumContexts - 1);
-  other = (victim + 1) % NumContexts;
-  setup_context(victim, 4);
-  program_context_registers(victim);
-  u_mem.set_latency(6000, 6000, 1, 100);
-  ring_put(victim, 0, nop_words());
-  ring_doorbell(victim, 1);
-  start = cycle;
-  while (u_mem.outstanding_reads(victim) == 0 && cycle - start < 5000) @(posedge clk);
-  check(u_mem.outstanding_reads(victim) != 0, "no ring read after the doorbell");
-
-  write_reg(ctx_reg(victim, CTRL), 32'h4);
-  expect_reg(ctx_reg(victim, CTRL), 32'h4, 32'h4);
-
-  // Every register of the context refuses writes
+  set_budget(800_000);
   all_addresses(addrs);
-  foreach (addrs[i]) begin
-    void'(decode(addrs[i], desc, ctx));
-    if (ctx != int'(victim)) continue;
-    write_reg_expect(addrs[i], (desc.offset == RING_HEAD) ? 32'h0 : desc.reset | 32'h1, 4'hF,
-                     RespSlvErr);
+  for (int round = 0; round < 2; round++) begin
+    victim = tb_random(0, NumContexts - 1);
+    other = (victim + 1) % NumContexts;
+    setup_context(victim, 4);
+    program_context_registers(victim);
+    if (round == 0) begin
+      u_mem.set_latency(6000, 6000, 1, 100);
+      ring_put(victim, 0, nop_words());
+    end else begin
+      u_mem.set_latency(1, 100, 6000, 6000);
+      pass = default_pass(victim, 32, 32);
+      pass.depth_store = 1'b0;
+      put_empty_tiles(pass, 1'b0);
+      ring_put(victim, 0, pass_words(pass));
+    end
+    ring_doorbell(victim, 1);
+    start = cycle;
+    while ((round == 0 ? u_mem.outstanding_reads(victim) : u_mem.outstanding_writes(victim)) == 0
+           && cycle - start < 20_000) begin
+      @(posedge clk);
+    end
+    check((round == 0 ? u_mem.outstanding_reads(victim) : u_mem.outstanding_writes(victim)) != 0,
+          $sformatf("round %0d: no memory request to hold the reset open", round));
+
+    write_reg(ctx_reg(victim, CTRL), 32'h4);
+    expect_reg(ctx_reg(victim, CTRL), 32'h4, 32'h4);
+
+    // Every register of the context refuses writes
+    foreach (addrs[i]) begin
+      void'(decode(addrs[i], desc, ctx));
+      if (ctx != int'(victim)) continue;
+      write_reg_expect(addrs[i], (desc.offset == RING_HEAD) ? 32'h0 : desc.reset | 32'h1, 4'hF,
+                       RespSlvErr);
+    end
+    read_reg(ctx_reg(victim, CTRL), data);
+    check(data[2] == 1'b1, "CTRL.RESET ended during the refused writes; the test lost its window");
+
+    // Reads are served and nothing changed
+    foreach (addrs[i]) begin
+      void'(decode(addrs[i], desc, ctx));
+      if (ctx == int'(victim)) check_reg(addrs[i]);
+    end
+
+    // Other contexts and the global page accept writes
+    write_reg(ctx_reg(other, PRIO_BURST), 32'h1234);
+    check_reg(ctx_reg(other, PRIO_BURST));
+    write_reg(GCTRL, 32'h1);
+    check_reg(GCTRL);
+    write_reg(GCTRL, 32'h0);
+
+    // The reset ends once the request has completed
+    head_writes_across_reset(victim, 30_000, refused);
+    check(refused > 0, $sformatf("round %0d: no write was refused before the reset ended",
+                                 round));
+    expect_ctx_cleared(victim);
+    check_all_registers();
+
+    // The context runs again
+    u_mem.set_latency(1, 400, 1, 400);
+    write_reg(ctx_reg(victim, RING_HEAD), 32'h0);
+    write_reg(ctx_reg(victim, CTRL), 32'h1);
+    pass = default_pass(victim, tb_random(1, 64), tb_random(1, 64));
+    pass.color_base = region(victim) + ColorOffset + 32'h20_0000;
+    run_empty_pass(victim, 0, pass, 200_000, ok);
+    check(ok, $sformatf("round %0d: pass after the context reset", round));
+    hw_reset(tb_random(2, 10));
+    u_mem.clear_windows();
+    u_mem.clear_log();
   end
-  read_reg(ctx_reg(victim, CTRL), data);
-  check(data[2] == 1'b1, "CTRL.RESET ended during the refused writes; the test lost its window");
-
-  // Reads are served and nothing changed
-  foreach (addrs[i]) begin
-    void'(decode(addrs[i], desc, ctx));
-    if (ctx == int'(victim)) check_reg(addrs[i]);
-  end
-
-  // Other contexts and the global page accept writes
-  write_reg(ctx_reg(other, PRIO_BURST), 32'h1234);
-  check_reg(ctx_reg(other, PRIO_BURST));
-  write_reg(GCTRL, 32'h1);
-  check_reg(GCTRL);
-  write_reg(GCTRL, 32'h0);
-
-  // The reset ends once the ring read has returned
-  head_writes_across_reset(victim, 30_000, refused);
-  check(refused > 0, "no write was refused before the reset ended");
-  expect_ctx_cleared(victim);
-  check_all_registers();
-
-  // The context runs again
-  u_mem.set_latency(1, 400, 1, 400);
-  write_reg(ctx_reg(victim, RING_HEAD), 32'h0);
-  write_reg(ctx_reg(victim, CTRL), 32'h1);
-  pass = default_pass(victim, tb_random(1, 64), tb_random(1, 64));
-  run_empty_pass(victim, 0, pass, 200_000, ok);
-  check(ok, "pass after the context reset");
   passed = (test_failures == 0);
 endtask
 
