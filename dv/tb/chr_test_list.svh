@@ -2,6 +2,8 @@
 `include "test_reset.sv"
 `include "test_mem.sv"
 `include "test_render_list.sv"
+`include "test_review.sv"
+`include "test_sched.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -12,6 +14,9 @@ bit    test_passed;
 string render_request;   // the same for the render tests, which share one dispatcher
 bit    render_found;
 bit    render_passed;
+string review_request;   // review and scheduling tests
+bit    review_found;
+bit    review_passed;
 
 `define CHR_TEST(NAME, TASK) \
   initial begin \
@@ -50,6 +55,16 @@ initial begin
   end
 end
 
+initial begin
+  review_request = "";
+  forever begin
+    while (review_request == "") @(posedge clk);
+    run_review_test(review_request, review_found, review_passed);
+    if (!review_found) run_sched_test(review_request, review_found, review_passed);
+    review_request = "";
+  end
+end
+
 function automatic void own_test_names(output string names[$]);
   names = '{
     "regs_reset_values",
@@ -77,6 +92,10 @@ task automatic all_test_names(output string names[$]);
   own_test_names(names);
   render_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
+  review_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  sched_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
 task automatic run_test(input string name, output bit found, output bit passed);
@@ -88,10 +107,15 @@ task automatic run_test(input string name, output bit found, output bit passed);
     test_request = name;
     while (test_request != "") @(posedge clk);
     passed = test_passed;
-  end else begin
+  end else if (name.substr(0, 6) == "render_" || name == "fill_rate") begin
     render_request = name;
     while (render_request != "") @(posedge clk);
     found = render_found;
     passed = render_passed;
+  end else begin
+    review_request = name;
+    while (review_request != "") @(posedge clk);
+    found = review_found;
+    passed = review_passed;
   end
 endtask
