@@ -1,0 +1,115 @@
+=========
+Test plan
+=========
+
+We check the block at its ports against the reference model (``dv/model/chr_ref_pkg.sv``),
+a transaction-level renderer written from ``doc/interface.rst``. A render test builds a memory
+image of rings, tile lists, states, descriptors and textures, runs the model on it, renders the
+same image on the block and compares the render targets and depth stores byte for byte. The
+shader-core model returns quads out of order and sends the texture requests of textured
+programs to the block, and every texel return is checked against the model's filter. Register,
+reset and memory-port tests use the register model and the AXI memory model's protocol checks.
+
+Only the scoreboard (``chr_order``) and the texture cache have unit testbenches of their own,
+together with the common library and the register block, which are checked against the C
+header. Every test runs in the simulator with assertions on, both builds where the test applies.
+``dv/tests/tests.list`` lists every run and its seed.
+
+Test groups
+===========
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - group
+     - what it checks
+     - tests
+   * - registers
+     - reset values, access outcomes and SLVERR cases of every register, W1C, interrupts,
+       random traffic with backpressure on every channel
+     - ``regs_*``, ``tb_chr_regs``
+   * - resets
+     - ports quiet in reset, an access in the first cycle after reset, hardware reset in
+       mid-traffic, context reset alone and in mid-traffic, writes refused during a context
+       reset
+     - ``reset_*``
+   * - memory port
+     - window and permission faults on ring reads and stores, AXI error responses, malformed
+       commands, random passes, ring wrap
+     - ``mem_*``, ``fault_mid_tile``, ``axi_error_mid_tile``
+   * - coverage and edges
+     - one triangle, shared edges and vertices covered exactly once (additive blending shows
+       double coverage), edges through sample points in every orientation, culling, scissor,
+       huge triangles crossing negative coordinates, render areas not a multiple of 32
+     - ``render_flat_one_tile``, ``render_shared_edges``, ``render_sample_edges``,
+       ``render_cull``, ``render_scissor``, ``render_large_negative``, ``render_odd_sizes``
+   * - depth and stencil
+     - every depth function, every stencil function and operation on both faces, state changes
+       in mid-tile, HiZ on and off with the same image, HiZ with shader depth and stencil side
+       effects
+     - ``render_depth_funcs``, ``render_stencil``, ``render_state_changes``,
+       ``render_hiz_both``, ``review_hiz_*``
+   * - ordering
+     - discard and depth-writing shaders mixed with early quads at the same pixels, return
+       latency 0 to 500 in any order, the last quads of a tile late, a discarding quad followed
+       at once by an early quad
+     - ``render_late_early_mix``, ``render_shader_latency``, ``review_last_late``,
+       ``review_discard_then_early``, ``tb_chr_order``
+   * - blending and tiles
+     - every blend equation and factor and color mask, clear, load and store ops for color and
+       depth, empty tiles, back-to-back passes
+     - ``render_blend``, ``render_load_store``, ``render_empty_tiles``,
+       ``render_back_to_back``
+   * - texturing
+     - magnification, minification, every wrap mode on both axes, non-power-of-two textures with
+       the LOD clamped at their 1x1 level, bias and explicit LOD, nearest and linear mip
+       selection, malformed descriptors
+     - ``render_texture_*``, ``render_bad_desc``, ``tb_chr_tex_cache``
+   * - malformed input
+     - bad records, bad state records, bad commands fault their context alone
+     - ``render_bad_record``, ``render_bad_state``, ``mem_bad_command``
+   * - random scenes
+     - random triangles and states on fixed seeds under random memory latency and backpressure
+     - ``render_random_*``, ``render_cases``, ``render_multi_context``
+   * - scheduling
+     - tile share of saturated contexts in every 64-grant window (4:2:1:1, and 3:1 on the small
+       build), passes of a few tiles
+     - ``sched_fairness``, ``sched_weights_small``
+   * - fill rate
+     - the benchmark of the architecture's budget table, both builds
+     - ``fill_rate``
+
+Cover points
+============
+
+The following conditions must be seen by the suite. The review tests check that their own
+stimulus reached their case and fail otherwise. For the rest, the RTL carries ``CHR_COVER``
+properties, but their hits are not yet collected into a report (``doc/known_issues.rst``).
+
+- A sample exactly on an edge, for a top-left and for another edge.
+- A quad retired as a no-op after failing every sample in the early test.
+- A late quad whose pending write holds a younger quad at its position late.
+- A read of a word with a write to it one and two stages ahead (forwarding).
+- A tile store of a render area that ends inside the tile.
+- A texture footprint that wraps around a repeat texture.
+- A context fault while another context renders.
+
+Planned tests
+=============
+
+These are entered for parts that are not built yet. They are listed in ``doc/known_issues.rst``.
+
+- Preemption: a priority doorbell landing at random points of a victim tile with 500-clock
+  shader latency, measuring the delay to the priority tile's RASTER (target 6,000 clocks).
+- Preemption of a tile in PREPARE with load reads outstanding, checking that the late load
+  beats never reach the priority context's bank.
+- Restore of a preempted tile whose save writes are still unanswered, with a memory model that
+  delays write responses.
+- Priority doorbells every 1,000 clocks against a victim that must still make progress.
+- A 260-texel-wide repeat-wrapped texture with a one-way context mask (two lines of one set in
+  one footprint). The cache testbench covers the split of such a step.
+- The isolation run: a cluster context with half the ways and bandwidth against a thrashing
+  context, measuring its pass time ratio (target 90%).
+- A context out of miss entries or tokens beside a context that hits.
+- Anisotropic filtering at 2x to 16x, RGBA16F render targets and the rarer texture formats.

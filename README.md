@@ -1,0 +1,76 @@
+# Cheonan-RBE
+
+Cheonan-RBE is the tile-based raster back end of an automotive cockpit GPU. It takes render
+passes from per-context command rings, renders each 32x32 tile with 4x MSAA into an on-chip
+tile buffer, and stores the resolved tile to memory through an AXI4 master. Shader cores sit
+outside the block: it dispatches covered quads to them, takes their results back in any order
+and blends them in submission order per sample. Its texture units serve the shader cores'
+texture requests.
+
+The block is written in SystemVerilog for one 384 MHz clock (2.6 ns) on ASAP7. The
+specification at the ports, registers and between units is `doc/interface.rst`.
+
+## Block diagram
+
+```
+ AXI4-Lite --> chr_regs --------------------------------------------+--> irq_o
+                  |                                                  |
+ doorbell ---> chr_cmd ---> chr_ctx_sched ---> chr_tile_fetch ---> chr_setup ---> chr_raster <--> chr_hiz
+                  ^              |  slots            ^                               |
+                  |              v                   |                               v  quads
+                  |         chr_tile_buf <-----------|------- planes ------+    chr_order (scoreboard)
+                  |          |   ^  clear/load/      |                     |     |        ^       |
+                  |          |   |  resolve/store    |                     |     v        |       v
+                  |          |   |                   |                   chr_zs (early) | chr_zs (late)
+                  |          |   |                   |                     |            |       |
+                  |          v   |                   |               chr_dispatch   returns   chr_rop
+                  +------ chr_mem_port (AXI4 master, ID per context, window checks)
+                                 ^                                         |            ^
+                                 |                                         v            |
+                        chr_tex_unit x N  <---- texture requests ----  shader cores (outside)
+                  (chr_tex_addr, chr_tex_cache, chr_tex_filter) ---- texels ---->
+```
+
+## Builds
+
+| build | quad lanes | texture units | contexts | AXI data | file list |
+|---|---|---|---|---|---|
+| large | 2 | 2 | 4 | 256 bits | `rtl/chr_large.f` |
+| small | 1 | 1 | 2 | 128 bits | `rtl/chr_small.f` (defines `CHR_SMALL`) |
+
+## Features
+
+- Command rings with doorbells, render-pass decode and prefetch of the next pass.
+- Two tile slots with preparation overlapped with rasterization, smooth weighted round-robin of
+  tile grants over the contexts, and a time bucket for a priority context.
+- Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
+  1/w planes, back-face and zero-area culling, scissor.
+- 8x8 coarse rasterization with two quads per clock, exact top-left coverage at the 4x sample
+  pattern, and hierarchical Z with direction-aware pending-write counts.
+- Early and late depth/stencil testing with every ES depth function and stencil operation.
+- A 256-entry scoreboard with per-position lists and retirement in submission order per pixel.
+- ES blending for RGBA8 targets, clear, load, 4x resolve and store of color and depth.
+- Texture units with a descriptor cache, LOD through the log2 table, wrap modes, a 32 KiB
+  set-associative cache with per-context way masks and miss shares, and bilinear and
+  trilinear filtering of RGBA8 textures.
+- AXI4 master with per-context IDs, window and permission checks and fault containment.
+
+What is not built yet is listed in `doc/known_issues.rst`.
+
+## Running
+
+```
+make test        # unit and top-level tests (the CI test command)
+make lint        # Verilator -Wall and slang on both builds
+make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
+make synth       # synthesis of the large build (outside CI)
+make model       # Murphi model of the ordering protocol (outside CI)
+make tables      # regenerates the lookup tables
+```
+
+`.ci/run` runs lint, elab, the mutants of the units whose tests pass, and the tests. The tools
+and their versions are in `tools/README.rst`.
+
+## Measured results
+
+Results are in `doc/results.rst`, each with the make target that measured it.
