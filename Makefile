@@ -6,6 +6,8 @@ OUT    := build
 include tools/tools.mk
 include dv/unit/regs/regs.mk
 include dv/model/model.mk
+include dv/cov/coverage.mk
+include dv/formal/formal.mk
 
 .PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean
 
