@@ -1,0 +1,165 @@
+#!/usr/bin/env bash
+# Runs the planted-fault mutants of dv/mutants/mutants.tsv, each on its own copy of rtl/.
+# Usage: tools/mutants.sh [--ci] [--only ID[,ID...]] [TABLE] [OUTDIR]
+# RTL_SOURCE names another RTL folder to copy instead of rtl/.
+set -u
+cd "$(dirname "$0")/.."
+
+ci_only=0
+only=""
+args=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --ci) ci_only=1 ;;
+    --only) only=$2; shift ;;
+    *) args+=("$1") ;;
+  esac
+  shift
+done
+table=${args[0]:-dv/mutants/mutants.tsv}
+out=${args[1]:-build/mutants}
+jobs=${JOBS:-$(nproc)}
+limit=${MUTANT_TIMEOUT:-600}
+sim=${SIM:-poppy}
+mkdir -p "$out"
+[ -f "$table" ] || { echo "no table $table"; echo "0 passed, 1 failed"; exit 1; }
+
+# FILE LISTS ON THE COPY
+# Copies a file list and the lists it pulls in with -f, so that rtl/ paths name the copy.
+copy_list() {
+  local list=$1 dir=$2 dest line
+  dest="$dir/lists/$list"
+  [ -f "$dest" ] && return 0
+  mkdir -p "$(dirname "$dest")"
+  : >"$dest"
+  while IFS= read -r line || [ -n "$line" ]; do
+    case $line in
+      -f\ *)
+        copy_list "${line#-f }" "$dir" || return 1
+        printf -- '-f %s\n' "$dir/lists/${line#-f }" >>"$dest" ;;
+      +incdir+rtl*) printf '+incdir+%s\n' "$dir/${line#+incdir+}" >>"$dest" ;;
+      rtl/*) printf '%s\n' "$dir/$line" >>"$dest" ;;
+      *) printf '%s\n' "$line" >>"$dest" ;;
+    esac
+  done <"$list"
+}
+
+# One simulation, then its class from the exit code and the log
+simulate() {
+  local flist=$1 top=$2 test=$3 seed=$4 log=$5 status
+  timeout --kill-after=10 "$limit" "$sim" sim -f "$flist" --top "$top" --seed "$seed" \
+    "+test=$test" >"$log" 2>&1
+  status=$?
+  if [ $status -eq 124 ] || [ $status -eq 137 ]; then
+    echo timeout
+  elif [ $status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
+    echo pass
+  elif grep -Eq '^[0-9]+ passed, [0-9]+ failed|^(ERROR|FATAL): |^ +Time: |^seed [0-9]+, ' "$log"; then
+    echo fail
+  else
+    echo build
+  fi
+}
+
+run_mutant() {
+  local id=$1 file=$2 line=$3 flist=$4 top=$5 test=$6 seed=$7 old=$8 new=$9
+  local dir="$out/$id" result actual
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r "$out/snapshot/rtl" "$dir/rtl"
+
+  # Apply the fault to the copy
+  actual=$(sed -n "${line}p" "$dir/$file" 2>/dev/null)
+  if [ "$actual" != "$old" ]; then
+    result="LINE-GONE"
+  else
+    NEW_TEXT=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
+      "$out/snapshot/$file" >"$dir/$file"
+    copy_list "$flist" "$dir"
+    case $(simulate "$dir/lists/$flist" "$top" "$test" "$seed" "$dir/sim.log") in
+      fail) result=KILLED ;;
+      pass) result=SURVIVED ;;
+      timeout) result=TIMEOUT ;;
+      *) result=BUILD-ERROR ;;
+    esac
+  fi
+  rm -rf "$dir/rtl"
+  printf '%s %s %s:%s %s\n' "$result" "$id" "$file" "$line" "$test"
+}
+
+baseline() {
+  local flist=$1 top=$2 test=$3 seed=$4 name
+  name="$(basename "$flist" .f)-$test-$seed"
+  printf '%s %s\n' "$(simulate "$out/snapshot/lists/$flist" "$top" "$test" "$seed" \
+    "$out/baseline/$name.log")" "$flist:$top:$test:$seed"
+}
+export -f copy_list simulate run_mutant baseline
+export out limit sim
+
+# SNAPSHOT
+# Baselines and mutants all start from one copy of the RTL, taken here.
+rm -rf "$out/snapshot"
+mkdir -p "$out/snapshot"
+cp -r "${RTL_SOURCE:-rtl}" "$out/snapshot/rtl"
+
+# ROWS TO RUN
+rows="$out/rows.tsv"
+awk -F'\t' -v ci="$ci_only" -v only=",$only," '
+  /^#/ || $1 == "id" || NF < 15 { next }
+  ci == 1 && $7 != "yes" { next }
+  only != ",," && index(only, "," $1 ",") == 0 { next }
+  { print }' "$table" >"$rows"
+
+if [ "$(awk -F'\t' '!/^#/ && $1 != "id" && $8 != "-" && $8 != "" { n++ } END { print n + 0 }' "$table")" -gt 2 ]; then
+  echo "more than two waived rows in $table"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# BASELINE
+# Every test must pass on the unchanged RTL, or its failures would count as kills.
+mkdir -p "$out/baseline"
+for flist in $(awk -F'\t' '{ print $10 }' "$rows" | sort -u); do
+  copy_list "$flist" "$out/snapshot"
+done
+awk -F'\t' '$9 !~ /^equivalent/ { print $10, $11, $12, $13 }' "$rows" | sort -u |
+  xargs -P "$jobs" -L 1 bash -c 'baseline "$@"' _ >"$out/baseline.txt"
+
+# MUTANTS
+: >"$out/results.txt"
+while IFS=$'\t' read -r id unit file line kind op ci waiver note flist top test seed old new; do
+  if [ "${note#equivalent}" != "$note" ]; then
+    printf 'EQUIVALENT %s %s:%s %s\n' "$id" "$file" "$line" "$test" >>"$out/results.txt"
+  elif grep -qx "pass $flist:$top:$test:$seed" "$out/baseline.txt"; then
+    printf '%s\0' "$id" "$file" "$line" "$flist" "$top" "$test" "$seed" "$old" "$new"
+  else
+    printf 'BASELINE-FAILS %s %s:%s %s\n' "$id" "$file" "$line" "$test" >>"$out/results.txt"
+  fi
+done <"$rows" |
+  xargs -0 -r -P "$jobs" -n 9 bash -c 'run_mutant "$@"' _ >>"$out/results.txt"
+
+# SUMMARY
+sort -k2 -o "$out/results.txt" "$out/results.txt"
+passed=0
+failed=0
+waived_failed=0
+equivalent=0
+while read -r result id rest; do
+  reason=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$rows")
+  note=""
+  if [ "$result" = KILLED ]; then
+    passed=$((passed + 1))
+  elif [ "$result" = EQUIVALENT ]; then
+    equivalent=$((equivalent + 1))
+  elif [ -n "$reason" ] && [ "$reason" != "-" ]; then
+    waived_failed=$((waived_failed + 1))
+    note=" (waived: $reason)"
+  else
+    failed=$((failed + 1))
+  fi
+  printf '%s %s %s%s\n' "$result" "$id" "$rest" "$note"
+done <"$out/results.txt"
+[ "$equivalent" -gt 0 ] && echo "proved equivalent, not run: $equivalent"
+[ "$waived_failed" -gt 0 ] && echo "waived survivors: $waived_failed"
+echo "$passed passed, $((failed + waived_failed)) failed"
+[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
