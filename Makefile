@@ -8,6 +8,7 @@ include dv/unit/regs/regs.mk
 include dv/model/model.mk
 include dv/cov/coverage.mk
 include dv/formal/formal.mk
+include dv/mutants/mutants.mk
 
 .PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean
 

@@ -4,6 +4,7 @@
 `include "test_render_list.sv"
 `include "test_review.sv"
 `include "test_sched.sv"
+`include "test_mutants.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -45,6 +46,8 @@ bit    review_passed;
 `CHR_TEST("mem_bad_command", test_mem_bad_command)
 `CHR_TEST("mem_passes_random", test_mem_passes_random)
 `CHR_TEST("mem_ring_wrap", test_mem_ring_wrap)
+`CHR_TEST("mutants_bad_src_factor", test_mutants_bad_src_factor)
+`CHR_TEST("mutants_depth_slope", test_mutants_depth_slope)
 
 initial begin
   render_request = "";
@@ -83,7 +86,9 @@ function automatic void own_test_names(output string names[$]);
     "mem_store_axi_error",
     "mem_bad_command",
     "mem_passes_random",
-    "mem_ring_wrap"
+    "mem_ring_wrap",
+    "mutants_bad_src_factor",
+    "mutants_depth_slope"
   };
 endfunction
 
