@@ -1,0 +1,94 @@
+=======
+Results
+=======
+
+Each figure names the make target that measured it. Targets are those of the requirements and
+are not changed by these results. Misses stand in ``doc/known_issues.rst``.
+
+Performance
+===========
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - large build
+     - small build
+     - target
+     - measured by
+   * - fill, pixels per clock (four times quads retired)
+     - 4.91
+     - 3.04
+     - 7.2 and 3.6
+     - ``make test`` (``fill_rate``)
+   * - fill, covered pixels per clock
+     - 3.85
+     - 2.37
+     - reported only
+     - ``make test`` (``fill_rate``)
+   * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
+     - 32, 16, 8, 8 in all 139 windows
+     - 48, 16 in all 143 windows
+     - weight share within 5%
+     - ``make test`` (``sched_fairness``)
+
+Verification
+============
+
+.. list-table::
+   :header-rows: 1
+
+   * - check
+     - result
+     - measured by
+   * - lint, both builds
+     - no warning from Verilator ``-Wall`` or slang
+     - ``make lint``
+   * - synthesis lint, both builds
+     - no latch, loop, undriven or multiply driven net
+     - ``make elab``
+   * - ordering model
+     - no violation, 120,262 states
+     - ``make model``
+   * - proofs
+     - texture miss tracker proved (induction depth 8); retirement order per position bounded
+       at 16 steps on 8 entries
+     - ``make formal``
+   * - mutants
+     - 23 of 30 killed, 2 proved equivalent, 1 waived, 4 survive
+     - ``make mutants``
+   * - line and branch coverage
+     - lines 96.0%, branches 77.5% (target 90%)
+     - ``make coverage``
+
+Synthesis
+=========
+
+The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
+(``make synth``). Worst slack per unit of the last run:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - worst slack (ps)
+   * - chr_order
+     - -1605
+   * - texture unit
+     - -926
+   * - chr_dispatch
+     - -336
+   * - chr_setup
+     - -276
+   * - chr_zs
+     - -235
+   * - chr_ctx_sched
+     - -214
+   * - chr_raster
+     - -190
+   * - chr_hiz
+     - -183
+   * - every other unit
+     - met
+
+Cell area of that run is 281,297 um2.

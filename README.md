@@ -63,12 +63,15 @@ What is not built yet is listed in `doc/known_issues.rst`.
 make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
+make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
+make mutants     # the 30 planted faults, each against its test (mutants-ci: the CI subset)
+make coverage    # line and branch coverage in Verilator (outside CI)
 make synth       # synthesis of the large build (outside CI)
-make model       # Murphi model of the ordering protocol (outside CI)
+make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
 make tables      # regenerates the lookup tables
 ```
 
-`.ci/run` runs lint, elab, the mutants of the units whose tests pass, and the tests. The tools
+`.ci/run` runs lint, elab, the proofs, the mutants of the units whose tests pass, and the tests. The tools
 and their versions are in `tools/README.rst`.
 
 ## Measured results
