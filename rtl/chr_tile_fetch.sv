@@ -533,16 +533,12 @@ module chr_tile_fetch
       logic [ChunkWidth-1:0] total;
       logic [15:0] left;
       logic [ChunkShift:0] recs;
-      logic [15:0] ahead;
-      // A job not yet in RASTER fills only half its buffer, because its reads
-      // would otherwise delay the refills of the job in RASTER.
-      ahead = (raster_go_i && (act == slot_t'(s))) ? 16'(ChunksPerBuf) : 16'(ChunksPerBuf / 2);
       total = ChunkWidth'(({1'b0, count_q[s]} + 17'(RecsPerChunk - 1)) >> ChunkShift);
       left = count_q[s] - 16'({chunks_q[s], {ChunkShift{1'b0}}});
       recs = (left >= 16'(RecsPerChunk)) ? (ChunkShift + 1)'(RecsPerChunk) : left[ChunkShift:0];
       stream_want[s] = open_q[s] && known_q[s] && !killed_q[s] && !halt_q[ctx_q[s]] &&
           !err_q[s] && !bad_q[s] && (chunks_q[s] < total) &&
-          (16'(chunks_q[s]) < 16'(committed_q[s] >> ChunkShift) + ahead);
+          (16'(chunks_q[s]) < 16'(committed_q[s] >> ChunkShift) + 16'(ChunksPerBuf));
       stream_req[s].ctx = ctx_q[s];
       stream_req[s].addr = {stream_q[s] + line_t'({chunks_q[s], {ChunkShift{1'b0}}}), 6'b0};
       stream_req[s].len = MemLenWidth'(recs) * MemLenWidth'(BeatsPerRec) - 1'b1;
@@ -556,7 +552,9 @@ module chr_tile_fetch
   end
 
   // Fixed priority: state records, table lines, then the stream of the slot
-  // in RASTER ahead of the other.
+  // in RASTER ahead of the other. A job waiting for RASTER fills its whole buffer,
+  // because a tile's first records last fewer clocks than one memory latency, and
+  // the priority keeps its reads from delaying the refills of the job in RASTER.
   always_comb begin
     state_grant = 1'b0;
     table_grant = 1'b0;
