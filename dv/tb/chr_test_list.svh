@@ -5,6 +5,7 @@
 `include "test_review.sv"
 `include "test_sched.sv"
 `include "test_mutants.sv"
+`include "test_texture.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -64,6 +65,7 @@ initial begin
     while (review_request == "") @(posedge clk);
     run_review_test(review_request, review_found, review_passed);
     if (!review_found) run_sched_test(review_request, review_found, review_passed);
+    if (!review_found) run_texture_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -100,6 +102,8 @@ task automatic all_test_names(output string names[$]);
   review_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   sched_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  texture_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
