@@ -108,6 +108,20 @@ module chr_order
   logic [NumLanes-1:0][TagBits-1:0] alloc_tag;
   logic [NumContexts-1:0][CountBits-1:0] in_flight_d;
   logic [NumContexts-1:0][CountBits-1:0] in_flight_q;
+  logic [NumContexts-1:0][8:0] quota_q;
+
+  // The quota is registered here because the allocation decision fans out to
+  // both lanes and the free list in the same clock. A new value takes effect
+  // one clock later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quota_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        quota_q[c] <= cfg_i[c].quad_quota;
+      end
+    end
+  end
 
   always_comb begin
     logic [LaneBits-1:0] taken;
@@ -123,7 +137,7 @@ module chr_order
           same_ctx = same_ctx + 1'b1;
         end
       end
-      quota = {1'b0, cfg_i[in_quad[l].ctx].quad_quota};
+      quota = {1'b0, quota_q[in_quad[l].ctx]};
       alloc_tag[l] = free_head[taken];
       in_accept[l] = in_valid[l] && lane_room[l] && (32'(free_count) > 32'(taken)) &&
           ((32'(in_flight_q[in_quad[l].ctx]) + 32'(same_ctx)) < 32'(quota));
@@ -132,15 +146,20 @@ module chr_order
     alloc_num = taken;
   end
 
+  // Each context's count moves by the sum of its events in one adder.
   always_comb begin
-    in_flight_d = in_flight_q;
-    for (int unsigned l = 0; l < NumLanes; l++) begin
-      if (in_accept[l]) begin
-        in_flight_d[in_quad[l].ctx] = in_flight_d[in_quad[l].ctx] + 1'b1;
+    logic signed [LaneBits:0] delta;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      delta = '0;
+      for (int unsigned l = 0; l < NumLanes; l++) begin
+        if (in_accept[l] && (32'(in_quad[l].ctx) == c)) begin
+          delta = delta + 1'b1;
+        end
+        if (lane_free_valid[l] && (32'(lane_free_ctx[l]) == c)) begin
+          delta = delta - 1'b1;
+        end
       end
-      if (lane_free_valid[l]) begin
-        in_flight_d[lane_free_ctx[l]] = in_flight_d[lane_free_ctx[l]] - 1'b1;
-      end
+      in_flight_d[c] = in_flight_q[c] + CountBits'(delta);
     end
   end
 

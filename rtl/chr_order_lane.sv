@@ -57,6 +57,9 @@ module chr_order_lane
   localparam int unsigned EntryBits = TagBits + 1;
   localparam int unsigned OutDepth = 4;
   localparam int unsigned OutCountBits = $clog2(OutDepth + 1);
+  localparam int unsigned IssueDepth = 2;
+  localparam int unsigned NumReadyPush = 3;
+  localparam int unsigned IssueCountBits = $clog2(IssueDepth + 1);
 
   typedef logic [TagBits-1:0] ltag_t;
   typedef logic [PosBits-1:0] pos_t;
@@ -71,6 +74,16 @@ module chr_order_lane
     plane_t      z;
     quad_state_t st;
   } meta_t;
+
+  // A tag waiting to retire with the entry fields the retirement needs
+  typedef struct packed {
+    ltag_t tag;
+    slot_t slot;
+    pos_t  pos;
+    ltag_t next;
+    logic  next_valid;
+    logic  noop;
+  } issue_t;
 
   typedef struct packed {
     logic [15:0][31:0] color;
@@ -150,31 +163,48 @@ module chr_order_lane
   logic ezs_noop_q;
 
   // READY QUEUE
-  logic [2:0] ready_push;
-  logic [2:0][TagBits-1:0] ready_push_tag;
+  logic [NumReadyPush-1:0] ready_push;  // successor, return, no-op
+  logic [NumReadyPush-1:0][TagBits-1:0] ready_push_tag;
+  logic [NumReadyPush-1:0] ready_store;
+  logic issue_room;
+  logic bypass_valid;
+  ltag_t bypass_tag;
   logic [0:0][TagBits-1:0] ready_head;
   logic [TagBits:0] ready_count;
   logic ready_move;
-  logic issue_push_ready;
+
+  // RETIREMENT ISSUE
+  logic fetch_valid_d;
+  logic fetch_valid_q;
+  ltag_t fetch_tag_d;
+  ltag_t fetch_tag_q;
+  issue_t fetch_entry;
+  issue_t [IssueDepth-1:0] issue_d;
+  issue_t [IssueDepth-1:0] issue_q;
+  logic [IssueCountBits-1:0] issue_count_d;
+  logic [IssueCountBits-1:0] issue_count_q;
+  logic [IssueCountBits-1:0] issue_kept;
+  issue_t issue_head;
   logic issue_valid;
-  /* verilator lint_off UNUSEDSIGNAL */  // status outputs of the queue
-  logic [1:0] issue_count;
-  logic issue_full;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic pop;
   ltag_t pop_tag;
   slot_t pop_slot;
   pos_t pop_pos;
+  logic pop_noop;
   ltag_t succ_tag;
   logic succ_linked;
 
-  // SUCCESSOR CHECK, ONE CLOCK AFTER THE POP
+  // ALLOCATION OF THE PREVIOUS CLOCK
+  logic alloc_event_q;
+  ltag_t alloc_tag_q;
+  slot_t alloc_slot_q;
+  pos_t alloc_pos_q;
+
+  // RETURNED SUCCESSOR, ONE CLOCK AFTER THE POP
   logic succ_valid_d;
   logic succ_valid_q;
   ltag_t succ_tag_d;
   ltag_t succ_tag_q;
-  logic succ_taken_d;  // queued by its own return in the pop clock
-  logic succ_taken_q;
 
   // RETIREMENT PIPELINE
   logic d1_valid_d;
@@ -237,38 +267,91 @@ module chr_order_lane
   assign ezs_noop_d = (ezs_cov_i == '0);
 
   // RETIREMENT ISSUE
-  // A two-entry queue holds the next tags to retire, so the pop tag comes
-  // from a register and not from the wide read of the ready queue.
-  assign ready_move = (ready_count != '0) && issue_push_ready;
+  // A ready tag is read out of the queue into a register, its entry fields
+  // are looked up in the next clock, and it waits in a two-entry queue whose
+  // head is the pop. The queue tags and fields are registers, so the pop does
+  // not start with a wide read.
+  assign issue_room = (32'(issue_kept) + 32'(fetch_valid_q)) < IssueDepth;
+  assign ready_move = (ready_count != '0) && issue_room;
 
-  chr_fifo #(
-      .Width(TagBits),
-      .Depth(2)
-  ) u_issue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(ready_move),
-      .push_ready_o(issue_push_ready),
-      .push_data_i (ready_head[0]),
-      .pop_valid_o (issue_valid),
-      .pop_ready_i (pop),
-      .pop_data_o  (pop_tag),
-      .count_o     (issue_count),
-      .full_o      (issue_full)
+  // A tag pushed while the queue is empty goes straight to the lookup and
+  // saves the clock through the queue.
+  always_comb begin
+    bypass_valid = 1'b0;
+    bypass_tag   = ready_push_tag[0];
+    ready_store  = ready_push;
+    if (issue_room && (ready_count == '0)) begin
+      for (int unsigned k = 0; k < NumReadyPush; k++) begin
+        if (!bypass_valid && ready_push[k]) begin
+          bypass_valid = 1'b1;
+          bypass_tag = ready_push_tag[k];
+          ready_store[k] = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign fetch_valid_d = ready_move || bypass_valid;
+  assign fetch_tag_d = ready_move ? ready_head[0] : bypass_tag;
+
+  // Looked-up fields hold every append up to the previous clock.
+  assign fetch_entry.tag = fetch_tag_q;
+  assign fetch_entry.slot = entry_slot_q[fetch_tag_q];
+  assign fetch_entry.pos = entry_pos_q[fetch_tag_q];
+  assign fetch_entry.next = next_q[fetch_tag_q];
+  assign fetch_entry.next_valid = next_valid_q[fetch_tag_q];
+  assign fetch_entry.noop = noop_q[fetch_tag_q];
+
+  // A queued tag heads its list. While it is also the tail, an append to
+  // its list becomes its successor. Stored fields lag by one append, which
+  // comes from the registered allocation.
+  function automatic issue_t with_append(input issue_t entry, input logic append_valid,
+                                         input ltag_t append_tag, input slot_t append_slot,
+                                         input pos_t append_pos);
+    issue_t result;
+    result = entry;
+    if (append_valid && !entry.next_valid && (entry.slot == append_slot) &&
+        (entry.pos == append_pos)) begin
+      result.next = append_tag;
+      result.next_valid = 1'b1;
+    end
+    return result;
+  endfunction
+
+  assign issue_valid = (issue_count_q != '0);
+  assign issue_head = with_append(
+      issue_q[0], alloc_event_q, alloc_tag_q, alloc_slot_q, alloc_pos_q
   );
-
   assign pop = issue_valid && ((32'(out_count) + 32'(d1_valid_q) + 32'(d2_valid_q)) < OutDepth);
-  assign pop_slot = entry_slot_q[pop_tag];
-  assign pop_pos = entry_pos_q[pop_tag];
-  assign succ_tag = next_q[pop_tag];
-  assign succ_linked = pop && next_valid_q[pop_tag];
+  assign issue_kept = issue_count_q - IssueCountBits'(pop);
 
-  // The successor is queued in the next clock unless its return or early
-  // result in the pop clock already queued it.
-  assign succ_valid_d = succ_linked;
+  always_comb begin
+    for (int unsigned i = 0; i < IssueDepth; i++) begin
+      issue_d[i] = with_append(issue_q[i], alloc_event_q, alloc_tag_q, alloc_slot_q, alloc_pos_q);
+    end
+    if (pop) begin
+      for (int unsigned i = 0; i + 1 < IssueDepth; i++) begin
+        issue_d[i] = issue_d[i+1];
+      end
+    end
+    if (fetch_valid_q) begin
+      issue_d[issue_kept[$clog2(IssueDepth)-1:0]] = fetch_entry;
+    end
+  end
+
+  assign issue_count_d = issue_kept + IssueCountBits'(fetch_valid_q);
+
+  assign pop_tag = issue_head.tag;
+  assign pop_slot = issue_head.slot;
+  assign pop_pos = issue_head.pos;
+  assign pop_noop = issue_head.noop;
+  assign succ_tag = issue_head.next;
+  assign succ_linked = pop && issue_head.next_valid;
+
+  // A successor that returned before the pop clock is queued in the next
+  // clock. One that returns in the pop clock is queued by its own return.
+  assign succ_valid_d = succ_linked && returned_q[succ_tag];
   assign succ_tag_d = succ_tag;
-  assign succ_taken_d = (ret_event_q && (ret_tag_q == succ_tag)) ||
-      (ezs_event_q && ezs_noop_q && (ezs_tag_q == succ_tag));
 
   // LIST STAGE
   always_comb begin
@@ -287,7 +370,7 @@ module chr_order_lane
     entry_slot_d = entry_slot_q;
     entry_pos_d = entry_pos_q;
     ready_push = '0;
-    ready_push[0] = succ_valid_q && returned_q[succ_tag_q] && !succ_taken_q;
+    ready_push[0] = succ_valid_q;
     ready_push_tag[0] = succ_tag_q;
     ready_push_tag[1] = ret_tag_q;
     ready_push_tag[2] = ezs_tag_q;
@@ -319,7 +402,7 @@ module chr_order_lane
     if (pop) begin
       listed_d[pop_tag]  = 1'b0;
       is_head_d[pop_tag] = 1'b0;
-      if (next_valid_q[pop_tag]) begin
+      if (issue_head.next_valid) begin
         head_d[pop_slot][pop_pos] = succ_tag;
         is_head_d[succ_tag] = 1'b1;
       end else if (alloc_valid_i && (alloc_slot == pop_slot) && (alloc_pos == pop_pos)) begin
@@ -352,13 +435,13 @@ module chr_order_lane
 
   chr_order_tagq #(
       .Depth   (Depth),
-      .NumPush (3),
+      .NumPush (NumReadyPush),
       .NumPop  (1),
       .InitFull(1'b0)
   ) u_ready (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ready_push),
+      .push_valid_i(ready_store),
       .push_tag_i  (ready_push_tag),
       .head_tag_o  (ready_head),
       .pop_num_i   (ready_move),
@@ -366,32 +449,42 @@ module chr_order_lane
   );
 
   // PENDING LATE QUADS AND SLOT COUNTS
+  // Every counter takes its own increment and decrement, so an allocation
+  // and a release of one counter in a clock do not chain two adders.
+  function automatic logic [LateBits-1:0] step_count(input logic [LateBits-1:0] count,
+                                                     input logic up, input logic down);
+    if (up && !down) begin
+      return count + 1'b1;
+    end else if (down && !up) begin
+      return count - 1'b1;
+    end
+    return count;
+  endfunction
+
   always_comb begin
-    late_count_d = late_count_q;
-    late_total_d = late_total_q;
-    entries_d = entries_q;
-    uncommitted_d = uncommitted_q;
-
-    if (alloc_valid_i) begin
-      entries_d[alloc_slot] = entries_d[alloc_slot] + 1'b1;
-      if (alloc_late) begin
-        late_count_d[alloc_slot][alloc_pos] = late_count_d[alloc_slot][alloc_pos] + 1'b1;
-        late_total_d[alloc_slot] = late_total_d[alloc_slot] + 1'b1;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      for (int unsigned p = 0; p < PosPerLane; p++) begin
+        late_count_d[s][p] = step_count(
+          late_count_q[s][p],
+          alloc_valid_i && alloc_late && (32'(alloc_slot) == s) && (32'(alloc_pos) == p),
+          late_done_valid_i && (32'(late_done_slot_i) == s) && (32'(done_pos) == p)
+        );
       end
-    end
-
-    if (late_done_valid_i) begin
-      late_count_d[late_done_slot_i][done_pos] = late_count_d[late_done_slot_i][done_pos] - 1'b1;
-      late_total_d[late_done_slot_i] = late_total_d[late_done_slot_i] - 1'b1;
-    end
-
-    if (d2_valid_q) begin
-      entries_d[d2_meta_q.slot] = entries_d[d2_meta_q.slot] - 1'b1;
-      uncommitted_d[d2_meta_q.slot] = uncommitted_d[d2_meta_q.slot] + 1'b1;
-    end
-
-    if (commit_valid_i) begin
-      uncommitted_d[commit_slot_i] = uncommitted_d[commit_slot_i] - 1'b1;
+      late_total_d[s] = step_count(
+        late_total_q[s],
+        alloc_valid_i && alloc_late && (32'(alloc_slot) == s),
+        late_done_valid_i && (32'(late_done_slot_i) == s)
+      );
+      entries_d[s] = EntryBits'(step_count(
+        LateBits'(entries_q[s]),
+        alloc_valid_i && (32'(alloc_slot) == s),
+        d2_valid_q && (32'(d2_meta_q.slot) == s)
+      ));
+      uncommitted_d[s] = step_count(
+        uncommitted_q[s],
+        d2_valid_q && (32'(d2_meta_q.slot) == s),
+        commit_valid_i && (32'(commit_slot_i) == s)
+      );
     end
   end
 
@@ -481,7 +574,7 @@ module chr_order_lane
   // RETIREMENT PIPELINE
   assign d1_valid_d = pop;
   assign d1_tag_d = pop_tag;
-  assign d1_noop_d = noop_q[pop_tag];
+  assign d1_noop_d = pop_noop;
   assign d2_valid_d = d1_valid_q;
   assign d2_tag_d = d1_tag_q;
   assign d2_noop_d = d1_noop_q;
@@ -537,6 +630,9 @@ module chr_order_lane
       listed_q <= '0;
       is_head_q <= '0;
       succ_valid_q <= 1'b0;
+      fetch_valid_q <= 1'b0;
+      issue_count_q <= '0;
+      alloc_event_q <= 1'b0;
       late_q <= '0;
       tested_q <= '0;
       entries_q <= '0;
@@ -557,6 +653,9 @@ module chr_order_lane
       listed_q <= listed_d;
       is_head_q <= is_head_d;
       succ_valid_q <= succ_valid_d;
+      fetch_valid_q <= fetch_valid_d;
+      issue_count_q <= issue_count_d;
+      alloc_event_q <= alloc_valid_i;
       late_q <= late_d;
       tested_q <= tested_d;
       entries_q <= entries_d;
@@ -579,7 +678,11 @@ module chr_order_lane
     entry_pos_q <= entry_pos_d;
     ret_tag_q <= ret_tag_d;
     succ_tag_q <= succ_tag_d;
-    succ_taken_q <= succ_taken_d;
+    fetch_tag_q <= fetch_tag_d;
+    issue_q <= issue_d;
+    alloc_tag_q <= alloc_tag_i;
+    alloc_slot_q <= alloc_slot;
+    alloc_pos_q <= alloc_pos;
     ezs_tag_q <= ezs_tag_d;
     ezs_noop_q <= ezs_noop_d;
     d1_tag_q <= d1_tag_d;
@@ -690,8 +793,15 @@ module chr_order_lane
   `CHR_ASSERT(
       pop_is_returned_head,
       pop |-> listed_q[pop_tag] && returned_q[pop_tag] && nonempty_q[pop_slot][pop_pos] && (head_q[pop_slot][pop_pos] == pop_tag))
-  `CHR_ASSERT(successor_heads_list, succ_valid_q |-> listed_q[succ_tag_q] && is_head_q[succ_tag_q])
+  `CHR_ASSERT(
+      successor_heads_list,
+      succ_valid_q |-> listed_q[succ_tag_q] && is_head_q[succ_tag_q] && returned_q[succ_tag_q])
   `CHR_ASSERT(issue_tag_listed, issue_valid |-> listed_q[pop_tag] && returned_q[pop_tag])
+  `CHR_ASSERT(issue_head_heads_list, issue_valid |-> is_head_q[pop_tag])
+  `CHR_ASSERT(
+      issue_fields_current,
+      issue_valid |-> (pop_slot == entry_slot_q[pop_tag]) && (pop_pos == entry_pos_q[pop_tag]) && (pop_noop == noop_q[pop_tag]) && (issue_head.next_valid == next_valid_q[pop_tag]) && (!issue_head.next_valid || (succ_tag == next_q[pop_tag])))
+  `CHR_ASSERT(issue_count_bounded, 32'(issue_count_q) <= IssueDepth)
   `CHR_ASSERT(out_never_full_at_push, d2_valid_q |-> out_push_ready)
   `CHR_ASSERT(entries_no_underflow, d2_valid_q |-> (entries_q[d2_meta_q.slot] != '0))
   `CHR_ASSERT(uncommitted_no_overflow, d2_valid_q |-> (uncommitted_q[d2_meta_q.slot] != '1))
@@ -713,7 +823,7 @@ module chr_order_lane
   `CHR_COVER(cover_retire_chain, pop && succ_linked && returned_q[succ_tag])
   `CHR_COVER(
       cover_retire_tail_append,
-      pop && !next_valid_q[pop_tag] && alloc_valid_i && (alloc_slot == pop_slot) && (alloc_pos == pop_pos))
+      pop && !issue_head.next_valid && alloc_valid_i && (alloc_slot == pop_slot) && (alloc_pos == pop_pos))
   `CHR_COVER(cover_late_by_position, alloc_valid_i && !quad_is_late_by_state(alloc_quad_i.st
              ) && alloc_late)
 

@@ -20,6 +20,7 @@ module chr_order_tagq #(
   `include "chr_assert.svh"
 
   localparam int unsigned PushBits = $clog2(NumPush + 1);
+  localparam int unsigned DeltaBits = ((PushBits > PopBits) ? PushBits : PopBits) + 1;
 
   logic [Depth-1:0][TagBits-1:0] storage_d;
   logic [Depth-1:0][TagBits-1:0] storage_q;
@@ -30,6 +31,7 @@ module chr_order_tagq #(
   logic [CountBits-1:0] count_d;
   logic [CountBits-1:0] count_q;
   logic [PushBits-1:0] push_num;
+  logic signed [DeltaBits-1:0] count_delta;
 
   // WRITE SIDE
   // Pushes are packed at the write pointer in port order.
@@ -49,11 +51,47 @@ module chr_order_tagq #(
   // READ SIDE
   assign rptr_d = rptr_q + TagBits'(pop_num_i);
 
-  for (genvar k = 0; k < NumPop; k++) begin : g_head
-    assign head_tag_o[k] = storage_q[rptr_q+TagBits'(k)];
+  // Head registers take the entries at the next read pointer with this
+  // clock's pushes forwarded, so no wide read drives the outputs.
+  localparam int unsigned NumNear = 2 * NumPop;
+
+  logic [NumNear-1:0][TagBits-1:0] near;  // entries from the read pointer on, after the pushes
+  logic [ NumPop-1:0][TagBits-1:0] head_d;
+  logic [ NumPop-1:0][TagBits-1:0] head_q;
+
+  // A push lands on a near entry when the pushes ahead of it fill the gap
+  // from the write pointer, which is known from the registers alone.
+  always_comb begin
+    logic [ TagBits-1:0] gap;
+    logic [PushBits-1:0] ahead;
+    for (int unsigned m = 0; m < NumNear; m++) begin
+      near[m] = storage_q[rptr_q+TagBits'(m)];
+      gap = rptr_q + TagBits'(m) - wptr_q;
+      ahead = '0;
+      for (int unsigned i = 0; i < NumPush; i++) begin
+        if (push_valid_i[i] && (32'(gap) == 32'(ahead))) begin
+          near[m] = push_tag_i[i];
+        end
+        ahead = ahead + PushBits'(push_valid_i[i]);
+      end
+    end
   end
 
-  assign count_d = count_q + CountBits'(push_num) - CountBits'(pop_num_i);
+  for (genvar k = 0; k < NumPop; k++) begin : g_head
+    assign head_d[k] = near[32'(pop_num_i)+k];
+    assign head_tag_o[k] = head_q[k];
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q[k] <= TagBits'(k);
+      end else begin
+        head_q[k] <= head_d[k];
+      end
+    end
+  end
+
+  assign count_delta = $signed({1'b0, push_num}) - $signed({1'b0, pop_num_i});
+  assign count_d = count_q + CountBits'(count_delta);
   assign count_o = count_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -90,6 +128,12 @@ module chr_order_tagq #(
   `CHR_ASSERT(tagq_no_overflow, 32'(count_q) + 32'(push_num) - 32'(pop_num_i) <= Depth)
   `CHR_ASSERT(tagq_pop_bounded, 32'(pop_num_i) <= NumPop)
   `CHR_ASSERT_KNOWN(tagq_push_known, push_valid_i)
+`ifndef SYNTHESIS
+  for (genvar k = 0; k < NumPop; k++) begin : g_head_checks
+    `CHR_ASSERT(tagq_head_matches,
+                (32'(count_q) > k) |-> (head_q[k] == storage_q[rptr_q+TagBits'(k)]))
+  end
+`endif
 
   if ((1 << TagBits) != Depth) begin : g_depth_check
     $error("chr_order_tagq: Depth must be a power of two");
