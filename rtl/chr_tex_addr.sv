@@ -43,16 +43,19 @@ module chr_tex_addr
   localparam int unsigned CoordCountWidth = $clog2(CoordDepth + 1);
 
   // FP32 TO SIGNED 16.16, ROUNDED DOWN
+  // The mantissa is negated before the shift, so the arithmetic shift right
+  // rounds down without a second add after it.
   function automatic logic [31:0] to_fixed(input logic [31:0] value);
     logic sign;
     logic [7:0] exponent;
-    logic [23:0] mant;
-    logic [31:0] magnitude;
-    logic inexact;
+    logic [31:0] signed_mant;
     int shift;
     sign = value[31];
     exponent = value[30:23];
-    mant = {1'b1, value[22:0]};
+    signed_mant = {8'd0, 1'b1, value[22:0]};
+    if (sign) begin
+      signed_mant = -signed_mant;
+    end
     if (exponent == 8'd0 || (exponent == 8'd255 && value[22:0] != '0)) begin
       return '0;
     end
@@ -61,19 +64,12 @@ module chr_tex_addr
       return sign ? 32'h8000_0000 : 32'h7FFF_FFFF;
     end
     if (shift >= 0) begin
-      magnitude = 32'(mant) << shift;
-      inexact   = 1'b0;
-    end else if (shift > -25) begin
-      magnitude = 32'(mant >> (-shift));
-      inexact   = (mant & ((24'd1 << (-shift)) - 24'd1)) != '0;
-    end else begin
-      magnitude = '0;
-      inexact   = 1'b1;
+      return signed_mant << shift;
     end
-    if (sign) begin
-      return -(magnitude + 32'(inexact));
+    if (shift > -25) begin
+      return 32'($signed(signed_mant) >>> (-shift));
     end
-    return magnitude;
+    return {32{sign}};
   endfunction
 
   // INVALIDATION

@@ -76,35 +76,33 @@ module chr_tex_addr_lod
     side_q <= {side_q[Latency-1:0], side_in};
   end
 
-  // S1: HALF PRODUCTS OF S*WIDTH AND T*HEIGHT
-  logic [2:0][28:0] s1_u_lo_d;
-  logic [2:0][28:0] s1_u_lo_q;
-  logic [2:0][29:0] s1_u_hi_d;
-  logic [2:0][29:0] s1_u_hi_q;
-  logic [2:0][28:0] s1_v_lo_d;
-  logic [2:0][28:0] s1_v_lo_q;
-  logic [2:0][29:0] s1_v_hi_d;
-  logic [2:0][29:0] s1_v_hi_q;
+  // S1: COORDINATE DIFFERENCES
+  // The differences are taken before the scale by the level-0 size, so
+  // each derivative needs one product instead of two.
+  logic [3:0][32:0] s1_ds_d;  // dux, dvx, duy, dvy
+  logic [3:0][32:0] s1_ds_q;
+  logic [1:0][12:0] s1_size_d;  // width, height
+  logic [1:0][12:0] s1_size_q;
 
   always_comb begin
-    for (int p = 0; p < 3; p++) begin
-      s1_u_lo_d[p] = 29'(s_i[p][15:0]) * 29'(desc_i.width);
-      s1_u_hi_d[p] = 30'($signed(s_i[p][31:16])) * $signed({17'd0, desc_i.width});
-      s1_v_lo_d[p] = 29'(t_i[p][15:0]) * 29'(desc_i.height);
-      s1_v_hi_d[p] = 30'($signed(t_i[p][31:16])) * $signed({17'd0, desc_i.height});
-    end
+    s1_ds_d[0]   = 33'($signed(s_i[1])) - 33'($signed(s_i[0]));
+    s1_ds_d[1]   = 33'($signed(t_i[1])) - 33'($signed(t_i[0]));
+    s1_ds_d[2]   = 33'($signed(s_i[2])) - 33'($signed(s_i[0]));
+    s1_ds_d[3]   = 33'($signed(t_i[2])) - 33'($signed(t_i[0]));
+    s1_size_d[0] = desc_i.width;
+    s1_size_d[1] = desc_i.height;
   end
 
-  // S2: U AND V, LEVEL-0 TEXELS WITH 16 FRACTION BITS
-  logic [2:0][45:0] s2_u_d;
-  logic [2:0][45:0] s2_u_q;
-  logic [2:0][45:0] s2_v_d;
-  logic [2:0][45:0] s2_v_q;
+  // S2: HALF PRODUCTS OF THE DIFFERENCES
+  logic [3:0][30:0] s2_hi_d;
+  logic [3:0][30:0] s2_hi_q;
+  logic [3:0][28:0] s2_lo_d;
+  logic [3:0][28:0] s2_lo_q;
 
   always_comb begin
-    for (int p = 0; p < 3; p++) begin
-      s2_u_d[p] = (46'($signed(s1_u_hi_q[p])) <<< 16) + 46'(s1_u_lo_q[p]);
-      s2_v_d[p] = (46'($signed(s1_v_hi_q[p])) <<< 16) + 46'(s1_v_lo_q[p]);
+    for (int k = 0; k < 4; k++) begin
+      s2_lo_d[k] = 29'(s1_ds_q[k][15:0]) * 29'(s1_size_q[k%2]);
+      s2_hi_d[k] = 31'($signed(s1_ds_q[k][32:16])) * $signed({18'd0, s1_size_q[k%2]});
     end
   end
 
@@ -120,10 +118,11 @@ module chr_tex_addr_lod
   logic [3:0][23:0] s3_d_d;  // dux, dvx, duy, dvy
   logic [3:0][23:0] s3_d_q;
 
-  assign s3_d_d[0] = sat24(47'($signed(s2_u_q[1])) - 47'($signed(s2_u_q[0])));
-  assign s3_d_d[1] = sat24(47'($signed(s2_v_q[1])) - 47'($signed(s2_v_q[0])));
-  assign s3_d_d[2] = sat24(47'($signed(s2_u_q[2])) - 47'($signed(s2_u_q[0])));
-  assign s3_d_d[3] = sat24(47'($signed(s2_v_q[2])) - 47'($signed(s2_v_q[0])));
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      s3_d_d[k] = sat24((47'($signed(s2_hi_q[k])) <<< 16) + 47'(s2_lo_q[k]));
+    end
+  end
 
   // S4: HALF PRODUCTS OF THE SQUARES
   logic [3:0][36:0] s4_lo_d;
@@ -138,13 +137,18 @@ module chr_tex_addr_lod
     end
   end
 
-  // S5: SQUARES
-  logic [3:0][47:0] s5_sq_d;
-  logic [3:0][47:0] s5_sq_q;
+  // S5: SUMS OF THE HALF PRODUCTS
+  // The halves of both squares are added first, so each stage carries over
+  // at most 38 bits.
+  logic [1:0][37:0] s5_lo_d;  // x, y
+  logic [1:0][37:0] s5_lo_q;
+  logic [1:0][36:0] s5_hi_d;
+  logic [1:0][36:0] s5_hi_q;
 
   always_comb begin
-    for (int k = 0; k < 4; k++) begin
-      s5_sq_d[k] = 48'((49'($signed(s4_hi_q[k])) <<< 12) + 49'($signed(s4_lo_q[k])));
+    for (int k = 0; k < 2; k++) begin
+      s5_lo_d[k] = 38'($signed(s4_lo_q[2*k])) + 38'($signed(s4_lo_q[2*k+1]));
+      s5_hi_d[k] = 37'($signed(s4_hi_q[2*k])) + 37'($signed(s4_hi_q[2*k+1]));
     end
   end
 
@@ -154,8 +158,8 @@ module chr_tex_addr_lod
   logic [47:0] s6_ry_d;
   logic [47:0] s6_ry_q;
 
-  assign s6_rx_d = s5_sq_q[0] + s5_sq_q[1];
-  assign s6_ry_d = s5_sq_q[2] + s5_sq_q[3];
+  assign s6_rx_d = 48'((49'($signed(s5_hi_q[0])) <<< 12) + 49'($signed(s5_lo_q[0])));
+  assign s6_ry_d = 48'((49'($signed(s5_hi_q[1])) <<< 12) + 49'($signed(s5_lo_q[1])));
 
   // S7: RMAX INTO THE LOG2 UNIT
   logic [47:0] s7_rmax_d;
@@ -251,16 +255,15 @@ module chr_tex_addr_lod
 
   // Data is not reset
   always_ff @(posedge clk_i) begin
-    s1_u_lo_q <= s1_u_lo_d;
-    s1_u_hi_q <= s1_u_hi_d;
-    s1_v_lo_q <= s1_v_lo_d;
-    s1_v_hi_q <= s1_v_hi_d;
-    s2_u_q    <= s2_u_d;
-    s2_v_q    <= s2_v_d;
+    s1_ds_q   <= s1_ds_d;
+    s1_size_q <= s1_size_d;
+    s2_hi_q   <= s2_hi_d;
+    s2_lo_q   <= s2_lo_d;
     s3_d_q    <= s3_d_d;
     s4_lo_q   <= s4_lo_d;
     s4_hi_q   <= s4_hi_d;
-    s5_sq_q   <= s5_sq_d;
+    s5_lo_q   <= s5_lo_d;
+    s5_hi_q   <= s5_hi_d;
     s6_rx_q   <= s6_rx_d;
     s6_ry_q   <= s6_ry_d;
     s7_rmax_q <= s7_rmax_d;

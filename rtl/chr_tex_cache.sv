@@ -38,59 +38,99 @@ module chr_tex_cache
 
   // INVALIDATION
   // A context's lines are dropped when a pass starts and when its halt ends.
+  // The event is registered, as the first step of the new pass is many
+  // clocks behind it.
   logic [NumContexts-1:0] halt_q;
-  logic [NumContexts-1:0] invalidate;
-  logic [NumContexts-1:0][7:0] way_mask;
-  logic [NumContexts-1:0][6:0] miss_share;
+  logic [NumContexts-1:0] invalidate_d;
+  logic [NumContexts-1:0] invalidate_q;
+  logic [NumContexts-1:0][7:0] way_mask_q;
+  logic [NumContexts-1:0][6:0] miss_share_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      halt_q <= '0;
+      halt_q       <= '0;
+      invalidate_q <= '0;
     end else begin
-      halt_q <= ctx_halt_i;
+      halt_q       <= ctx_halt_i;
+      invalidate_q <= invalidate_d;
     end
   end
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      invalidate[c] = (tex_pass_valid_i && (tex_pass_ctx_i == ctx_t'(c))) ||
+      invalidate_d[c] = (tex_pass_valid_i && (tex_pass_ctx_i == ctx_t'(c))) ||
           (halt_q[c] && !ctx_halt_i[c]);
-      way_mask[c] = cfg_i[c].way_mask;
-      miss_share[c] = cfg_i[c].miss_share;
     end
   end
 
-  // SPLIT
-  logic split_valid;
-  logic split_ready;
-  ctx_t split_ctx;
-  tex_sub_t split;
+  // Way masks and miss shares are registered, as they only change between
+  // passes and come from far away.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      way_mask_q   <= '0;
+      miss_share_q <= '0;
+    end else begin
+      for (int c = 0; c < NumContexts; c++) begin
+        way_mask_q[c]   <= cfg_i[c].way_mask;
+        miss_share_q[c] <= cfg_i[c].miss_share;
+      end
+    end
+  end
 
-  chr_tex_cache_split u_split (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .in_valid_i (step_valid_i),
-      .in_ready_o (step_ready_o),
-      .in_i       (step_i),
-      .out_valid_o(split_valid),
-      .out_ready_i(split_ready),
-      .out_ctx_o  (split_ctx),
-      .out_o      (split)
-  );
-
-  // QUEUES AHEAD OF THE TAG STAGE
+  // SPLIT AND QUEUES AHEAD OF THE TAG STAGE
+  // Each context has its own step queue and split register, so a context
+  // whose queue is full holds back only its own steps. The step queue's
+  // ready is a register, which keeps the split's own ready off the port.
+  logic [NumContexts-1:0] step_room_in;
+  logic [NumContexts-1:0] split_in_ready;
+  logic [NumContexts-1:0] split_valid;
+  tex_sub_t [NumContexts-1:0] split;
   logic [NumContexts-1:0] in_push_ready;
   logic [NumContexts-1:0] in_valid;
   tex_sub_t [NumContexts-1:0] in_head;
   logic [NumContexts-1:0] in_pop;
 
-  assign split_ready = split_valid && in_push_ready[split_ctx];
+  assign step_ready_o = step_valid_i && step_room_in[step_i.ctx];
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_in_queue
-    /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
+    /* verilator lint_off UNUSEDSIGNAL */  // occupancy and context are not needed
     logic [$clog2(TexInDepth+1)-1:0] count;
     logic full;
+    logic [$clog2(TexStepInDepth+1)-1:0] step_count;
+    logic step_full;
+    ctx_t split_ctx;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic step_valid;
+    tex_step_t step;
+
+    chr_fifo #(
+        .Width ($bits(tex_step_t)),
+        .Depth (TexStepInDepth),
+        .UseRam(1'b0)
+    ) u_step_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(step_valid_i && (step_i.ctx == ctx_t'(c))),
+        .push_ready_o(step_room_in[c]),
+        .push_data_i (step_i),
+        .pop_valid_o (step_valid),
+        .pop_ready_i (split_in_ready[c]),
+        .pop_data_o  (step),
+        .count_o     (step_count),
+        .full_o      (step_full)
+    );
+
+    chr_tex_cache_split u_split (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .in_valid_i (step_valid),
+        .in_ready_o (split_in_ready[c]),
+        .in_i       (step),
+        .out_valid_o(split_valid[c]),
+        .out_ready_i(in_push_ready[c]),
+        .out_ctx_o  (split_ctx),
+        .out_o      (split[c])
+    );
 
     chr_fifo #(
         .Width ($bits(tex_sub_t)),
@@ -99,15 +139,39 @@ module chr_tex_cache
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(split_valid && (split_ctx == ctx_t'(c))),
+        .push_valid_i(split_valid[c]),
         .push_ready_o(in_push_ready[c]),
-        .push_data_i (split),
+        .push_data_i (split[c]),
         .pop_valid_o (in_valid[c]),
         .pop_ready_i (in_pop[c]),
         .pop_data_o  (in_head[c]),
         .count_o     (count),
         .full_o      (full)
     );
+
+    `CHR_ASSERT(split_context, split_valid[c] |-> (split_ctx == ctx_t'(c)))
+  end
+
+  // FILL RESPONSE REGISTER
+  // The response comes from the memory port's queue late in the clock, so it
+  // is registered before it reaches the tags. The tracker takes every beat.
+  logic fill_rsp_valid_q;
+  mem_rd_rsp_t fill_rsp_q;
+  logic fill_rsp_ready;
+
+  assign line_rd_rsp_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_rsp_valid_q <= 1'b0;
+    end else begin
+      fill_rsp_valid_q <= line_rd_rsp_valid_i;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    fill_rsp_q <= line_rd_rsp_i;
   end
 
   // MISS TRACKER
@@ -125,6 +189,10 @@ module chr_tex_cache
   logic done_valid;
   logic [BankWidth-1:0] done_bank;
   logic [LineIdxWidth-1:0] done_slot;
+  logic done_valid_q;
+  logic [BankWidth-1:0] done_bank_q;
+  logic [LineIdxWidth-1:0] done_slot_q;
+  logic done_err_q;
   /* verilator lint_off UNUSEDSIGNAL */  // the owner is kept with the line
   ctx_t done_ctx;
   logic [TexBanks-1:0][MissPerBank-1:0] entry_busy;
@@ -146,9 +214,9 @@ module chr_tex_cache
       .req_valid_o  (line_rd_req_valid_o),
       .req_ready_i  (line_rd_req_ready_i),
       .req_o        (line_rd_req_o),
-      .rsp_valid_i  (line_rd_rsp_valid_i),
-      .rsp_ready_o  (line_rd_rsp_ready_o),
-      .rsp_i        (line_rd_rsp_i),
+      .rsp_valid_i  (fill_rsp_valid_q),
+      .rsp_ready_o  (fill_rsp_ready),
+      .rsp_i        (fill_rsp_q),
       .fill_we_o    (fill_we),
       .fill_bank_o  (fill_bank),
       .fill_beat_o  (fill_beat),
@@ -160,6 +228,23 @@ module chr_tex_cache
       .done_ctx_o   (done_ctx),
       .done_err_o   (done_err)
   );
+
+  // Completions are registered ahead of the line state. The line becomes
+  // present one clock after its last beat is written.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_valid_q <= 1'b0;
+    end else begin
+      done_valid_q <= done_valid;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    done_bank_q <= done_bank;
+    done_slot_q <= done_slot;
+    done_err_q  <= done_err;
+  end
 
   // TAG STAGE
   logic [NumContexts-1:0] step_room;
@@ -174,9 +259,9 @@ module chr_tex_cache
   chr_tex_cache_tag u_tag (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .way_mask_i   (way_mask),
-      .miss_share_i (miss_share),
-      .invalidate_i (invalidate),
+      .way_mask_i   (way_mask_q),
+      .miss_share_i (miss_share_q),
+      .invalidate_i (invalidate_q),
       .head_valid_i (in_valid),
       .head_i       (in_head),
       .head_pop_o   (in_pop),
@@ -191,16 +276,18 @@ module chr_tex_cache
       .alloc_ctx_o  (alloc_ctx),
       .alloc_line_o (alloc_line),
       .alloc_slot_o (alloc_slot),
-      .done_valid_i (done_valid),
-      .done_bank_i  (done_bank),
-      .done_slot_i  (done_slot),
-      .done_err_i   (done_err),
+      .done_valid_i (done_valid_q),
+      .done_bank_i  (done_bank_q),
+      .done_slot_i  (done_slot_q),
+      .done_err_i   (done_err_q),
       .unpin_valid_i(unpin_valid),
       .unpin_slot_i (unpin_slot),
       .present_o    (present)
   );
 
   // QUEUES AHEAD OF THE DATA STAGE
+  // The head of each queue is held in a register of its own, so the data
+  // stage does not start behind the queue's read multiplexer.
   logic [NumContexts-1:0] ref_valid;
   tex_ref_t [NumContexts-1:0] ref_head;
   logic [NumContexts-1:0] ref_pop;
@@ -210,6 +297,30 @@ module chr_tex_cache
     logic [$clog2(TexStepDepth+1)-1:0] count;
     logic full;
     /* verilator lint_on UNUSEDSIGNAL */
+    logic queue_valid;
+    logic queue_pop;
+    tex_ref_t queue_head;
+    logic head_valid_q;
+    tex_ref_t head_q;
+
+    assign queue_pop = queue_valid && (!head_valid_q || ref_pop[c]);
+    assign ref_valid[c] = head_valid_q;
+    assign ref_head[c] = head_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+      end else if (!head_valid_q || ref_pop[c]) begin
+        head_valid_q <= queue_valid;
+      end
+    end
+
+    // Payload is not reset
+    always_ff @(posedge clk_i) begin
+      if (queue_pop) begin
+        head_q <= queue_head;
+      end
+    end
 
     chr_fifo #(
         .Width ($bits(tex_ref_t)),
@@ -221,12 +332,14 @@ module chr_tex_cache
         .push_valid_i(push_valid && (push_ctx == ctx_t'(c))),
         .push_ready_o(step_room[c]),
         .push_data_i (push),
-        .pop_valid_o (ref_valid[c]),
-        .pop_ready_i (ref_pop[c]),
-        .pop_data_o  (ref_head[c]),
+        .pop_valid_o (queue_valid),
+        .pop_ready_i (queue_pop),
+        .pop_data_o  (queue_head),
         .count_o     (count),
         .full_o      (full)
     );
+
+    `CHR_ASSERT(head_pop_of_valid, ref_pop[c] |-> head_valid_q)
   end
 
   // DATA STAGE
@@ -257,6 +370,7 @@ module chr_tex_cache
               line_rd_req_valid_o && !line_rd_req_ready_i |=> line_rd_req_valid_o && $stable
               (line_rd_req_o))
   `CHR_ASSERT(step_queue_push_has_room, push_valid |-> step_room[push_ctx])
+  `CHR_ASSERT(fill_rsp_taken, fill_rsp_valid_q |-> fill_rsp_ready)
   `CHR_ASSERT_KNOWN(step_valid_known, step_valid_i)
   `CHR_ASSERT_KNOWN(line_rsp_valid_known, line_rd_rsp_valid_i)
   `CHR_ASSERT_KNOWN(pass_valid_known, tex_pass_valid_i)

@@ -53,22 +53,42 @@ module chr_tex_cache_data
   end
 
   // OLDEST READY STEP
+  // Every pair of contexts is compared at once by the difference of their
+  // ages, which equals the difference of their waits while every wait is
+  // below half the age range. The lowest context wins a tie.
+  function automatic logic age_before(input logic [AgeWidth-1:0] first,
+                                      input logic [AgeWidth-1:0] second);
+    logic [AgeWidth-1:0] diff;
+    diff = second - first;
+    return (diff != '0) && !diff[AgeWidth-1];
+  endfunction
+
   logic found;
+  logic [NumContexts-1:0] win;
   logic [CtxWidth-1:0] pick;
 
   always_comb begin
-    logic [AgeWidth-1:0] best;
-    found = 1'b0;
-    pick  = '0;
-    best  = '0;
     for (int c = 0; c < NumContexts; c++) begin
-      if (ready[c] && (!found || (waited[c] > best))) begin
-        found = 1'b1;
-        pick  = CtxWidth'(c);
-        best  = waited[c];
+      win[c] = ready[c];
+      for (int d = 0; d < NumContexts; d++) begin
+        if (d < c && ready[d] && !age_before(head_i[c].age, head_i[d].age)) begin
+          win[c] = 1'b0;
+        end
+        if (d > c && ready[d] && age_before(head_i[d].age, head_i[c].age)) begin
+          win[c] = 1'b0;
+        end
       end
     end
   end
+
+  always_comb begin
+    pick = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      pick = pick | (win[c] ? CtxWidth'(c) : '0);
+    end
+  end
+
+  assign found = (ready != '0);
 
   // CREDIT
   // A step is read only when the output queue has room for every step in
@@ -83,7 +103,12 @@ module chr_tex_cache_data
   assign committed = (OutCountWidth + 1)'(out_count) + (OutCountWidth + 1)'(d1_valid_q) +
       (OutCountWidth + 1)'(d2_valid_q);
   assign issue = found && (committed < (OutCountWidth + 1)'(TexOutDepth));
-  assign sel = head_i[pick];
+  always_comb begin
+    sel = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      sel = sel | (win[c] ? head_i[c] : '0);
+    end
+  end
 
   always_comb begin
     head_pop_o = '0;
@@ -219,7 +244,19 @@ module chr_tex_cache_data
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumContexts-1:0] wait_too_long;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      wait_too_long[c] = head_valid_i[c] && waited[c][AgeWidth-1];
+    end
+  end
+`endif
+
   `CHR_ASSERT(out_never_full_on_push, out_push |-> out_push_ready)
+  `CHR_ASSERT(one_oldest_step, $onehot0(win) && (found == (win != '0)))
+  `CHR_ASSERT(waits_below_half_range, wait_too_long == '0)
   `CHR_ASSERT(read_only_present_lines, issue |-> ready[pick])
   `CHR_ASSERT(
       fill_not_read_same_line,

@@ -195,8 +195,20 @@ module chr_tex_cache_miss
         line_d[b][free_idx[b]] = alloc_line_i[b];
         slot_d[b][free_idx[b]] = alloc_slot_i[b];
         beat_d[b][free_idx[b]] = '0;
-        count_d[alloc_ctx_i] = count_d[alloc_ctx_i] + 1'b1;
       end
+    end
+
+    // One adder per context, fed by the number of allocations
+    for (int c = 0; c < NumContexts; c++) begin
+      logic [CountWidth-1:0] delta;
+      delta = '0;
+      if (alloc_ctx_i == ctx_t'(c)) begin
+        delta = CountWidth'($countones(alloc));
+      end
+      if (rsp_done && (ctx_q[rsp_bank][rsp_entry] == ctx_t'(c))) begin
+        delta = delta - 1'b1;
+      end
+      count_d[c] = count_q[c] + delta;
     end
 
     if (load) begin
@@ -209,9 +221,8 @@ module chr_tex_cache_miss
     end
 
     if (rsp_done) begin
-      busy_d[rsp_bank][rsp_entry] = 1'b0;
+      busy_d[rsp_bank][rsp_entry]   = 1'b0;
       issued_d[rsp_bank][rsp_entry] = 1'b0;
-      count_d[ctx_q[rsp_bank][rsp_entry]] = count_d[ctx_q[rsp_bank][rsp_entry]] - 1'b1;
     end
   end
 

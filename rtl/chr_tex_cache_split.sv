@@ -26,6 +26,21 @@ module chr_tex_cache_split
   tex_step_t step_q;
   logic [TexTexels-1:0] pending_d;
   logic [TexTexels-1:0] pending_q;
+  logic [TexTexels-1:0][TexTexels-1:0] conflict_d;  // same bank, other line
+  logic [TexTexels-1:0][TexTexels-1:0] conflict_q;
+
+  /* verilator lint_off UNUSEDSIGNAL */  // only banks and lines are compared
+  function automatic logic [TexTexels-1:0][TexTexels-1:0] conflicts(input tex_step_t step);
+    logic [TexTexels-1:0][TexTexels-1:0] result;
+    for (int i = 0; i < TexTexels; i++) begin
+      for (int j = 0; j < TexTexels; j++) begin
+        result[i][j] = (i < j) && (step.texel[i].bank == step.texel[j].bank) &&
+            (step.texel[i].line != step.texel[j].line);
+      end
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // LINE PER BANK
   // Each bank takes the line of its first pending texel, and every pending
@@ -65,7 +80,20 @@ module chr_tex_cache_split
   end
 
   assign remaining = pending_q & ~taken;
-  assign last = (remaining == '0);
+
+  // The part is the last one when no two pending texels of one bank need
+  // different lines. The pairs are compared as the step is loaded, so the
+  // ready does not wait for the line compares.
+  always_comb begin
+    last = 1'b1;
+    for (int i = 0; i < TexTexels; i++) begin
+      for (int j = 0; j < TexTexels; j++) begin
+        if (pending_q[i] && pending_q[j] && conflict_q[i][j]) begin
+          last = 1'b0;
+        end
+      end
+    end
+  end
 
   // PART
   always_comb begin
@@ -95,6 +123,7 @@ module chr_tex_cache_split
     valid_d = valid_q;
     step_d = step_q;
     pending_d = pending_q;
+    conflict_d = conflict_q;
     if (advance) begin
       pending_d = remaining;
       if (last) begin
@@ -105,6 +134,7 @@ module chr_tex_cache_split
       valid_d = 1'b1;
       step_d = in_i;
       pending_d = in_i.zero ? '0 : '1;
+      conflict_d = conflicts(in_i);
     end
   end
 
@@ -120,10 +150,12 @@ module chr_tex_cache_split
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    step_q <= step_d;
+    step_q     <= step_d;
+    conflict_q <= conflict_d;
   end
 
   // ASSERTIONS
+  `CHR_ASSERT(last_part_takes_all, out_valid_o |-> (last == (remaining == '0)))
   `CHR_ASSERT(part_makes_progress, out_valid_o && (pending_q != '0) |-> (taken != '0))
   `CHR_ASSERT(out_stable, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_o))
   `CHR_ASSERT(zero_step_has_no_lines, valid_q && step_q.zero |-> (found == '0))

@@ -64,19 +64,58 @@ module chr_tex_cache_tag
   logic [AgeWidth-1:0] age_d;
   logic [AgeWidth-1:0] age_q;
 
-  // ARBITRATION
-  // A context that found nothing it could tag sits out until a fill
-  // completes or a line is released, so it never takes the stage from
-  // contexts that hit.
+  // WINDOW
+  // The two oldest parts of each context sit in a small ring, so the read
+  // stage can fetch the part after the one being tagged.
+  localparam int unsigned WinDepth = 2;
+
+  tex_sub_t [NumContexts-1:0][WinDepth-1:0] win_d;
+  tex_sub_t [NumContexts-1:0][WinDepth-1:0] win_q;
+  logic [NumContexts-1:0] win_head_d;
+  logic [NumContexts-1:0] win_head_q;
+  logic [NumContexts-1:0][1:0] win_count_d;
+  logic [NumContexts-1:0][1:0] win_count_q;
+  logic [NumContexts-1:0] consume;
+
+  // READ STAGE
+  // A context whose part is being tagged may read its next part. That read
+  // is dropped when the tagged part does not finish.
+  logic t2_valid_d;
+  logic t2_valid_q;
+  ctx_t t2_ctx_d;
+  ctx_t t2_ctx_q;
+  logic [TexBanks-1:0][SetHiWidth-1:0] t2_set_d;
+  logic [TexBanks-1:0][SetHiWidth-1:0] t2_set_q;
+  tex_sub_t t2_head_d;
+  tex_sub_t t2_head_q;
+  logic [TexBanks-1:0] t2_todo_d;
+  logic [TexBanks-1:0] t2_todo_q;
+  logic [TexWays-1:0] t2_way_mask_d;
+  logic [TexWays-1:0] t2_way_mask_q;
+  line_addr_t [TexBanks-1:0][TexWays-1:0] t2_tag_d;
+  line_addr_t [TexBanks-1:0][TexWays-1:0] t2_tag_q;
+  ctx_t [TexBanks-1:0][TexWays-1:0] t2_owner_d;
+  ctx_t [TexBanks-1:0][TexWays-1:0] t2_owner_q;
+
+  logic [NumContexts-1:0] in_tag;
   logic [NumContexts-1:0] eligible;
   logic [NumContexts-1:0] gnt;
   logic [CtxWidth-1:0] gnt_idx;
   logic granted;
-  ctx_t ctx;
-  tex_sub_t head;
+  tex_sub_t [NumContexts-1:0] cand;
 
-  assign eligible = head_valid_i & step_room_i & ~blocked_q;
-  assign granted  = (eligible != '0);
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      logic entry;
+      in_tag[c] = t2_valid_q && (t2_ctx_q == ctx_t'(c));
+      entry = win_head_q[c] ^ in_tag[c];
+      eligible[c] = step_room_i[c] && !blocked_q[c] &&
+          (in_tag[c] ? (win_count_q[c] == 2'd2) : (win_count_q[c] != 2'd0));
+      cand[c] = win_q[c][entry];
+    end
+  end
+
+  assign granted = (eligible != '0);
 
   chr_rr_arb #(
       .N(NumContexts)
@@ -89,8 +128,51 @@ module chr_tex_cache_tag
       .gnt_idx_o(gnt_idx)
   );
 
-  assign ctx  = ctx_t'(gnt_idx);
-  assign head = head_i[gnt_idx];
+  always_comb begin
+    t2_ctx_d = ctx_t'(gnt_idx);
+    t2_head_d = cand[gnt_idx];
+    t2_way_mask_d = way_mask_i[gnt_idx];
+    for (int b = 0; b < TexBanks; b++) begin
+      // A part read behind its own context's finishing part starts afresh.
+      t2_set_d[b]  = t2_head_d.lines[b].set_hi;
+      t2_todo_d[b] = t2_head_d.lines[b].valid && (in_tag[gnt_idx] || !served_q[gnt_idx][b]);
+    end
+    for (int b = 0; b < TexBanks; b++) begin
+      for (int w = 0; w < TexWays; w++) begin
+        t2_tag_d[b][w]   = tag_q[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_owner_d[b][w] = owner_q[b][{t2_set_d[b], WayWidth'(w)}];
+      end
+    end
+  end
+
+  // TAG STAGE
+  // The part is still the head of its context's window. The lines written by
+  // the previous clock's allocation were not in the read, so they are
+  // patched in.
+  logic [TexBanks-1:0] last_alloc_q;
+  logic [TexBanks-1:0][LineIdxWidth-1:0] last_slot_q;
+  line_addr_t [TexBanks-1:0] last_line_q;
+  ctx_t last_ctx_q;
+  logic [TexBanks-1:0] unpin_valid_q;
+  logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot_q;
+  logic [TexBanks-1:0][TexLinesPerBank-1:0] pinned;
+  logic active;
+  ctx_t ctx;
+  logic [CtxWidth-1:0] ctx_idx;
+  tex_sub_t head;
+
+  assign ctx = t2_ctx_q;
+  assign ctx_idx = CtxWidth'(t2_ctx_q);
+  assign head = t2_head_q;
+  assign active = t2_valid_q && step_room_i[ctx_idx];
+
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      for (int l = 0; l < TexLinesPerBank; l++) begin
+        pinned[b][l] = (pin_q[b][l] != '0);
+      end
+    end
+  end
 
   // LOOKUP
   logic [TexBanks-1:0] todo;
@@ -106,13 +188,18 @@ module chr_tex_cache_tag
       logic [TexWays-1:0] empty_vec;
       logic [2*TexWays-1:0] rotated;
       logic [LineIdxWidth-1:0] idx;
+      logic patch;
+      line_addr_t tag;
+      ctx_t owner;
 
-      todo[b] = head.lines[b].valid && !served_q[gnt_idx][b];
+      todo[b] = t2_todo_q[b];
       for (int w = 0; w < TexWays; w++) begin
-        idx = {head.lines[b].set_hi, WayWidth'(w)};
-        hit_vec[w] = valid_q[b][idx] && (owner_q[b][idx] == ctx) &&
-            (tag_q[b][idx] == head.lines[b].line);
-        way_free[b][w] = way_mask_i[gnt_idx][w] && (pin_q[b][idx] == '0);
+        idx = {t2_set_q[b], WayWidth'(w)};
+        patch = last_alloc_q[b] && (last_slot_q[b] == idx);
+        tag = patch ? last_line_q[b] : t2_tag_q[b][w];
+        owner = patch ? last_ctx_q : t2_owner_q[b][w];
+        hit_vec[w] = valid_q[b][idx] && (owner == ctx) && (tag == head.lines[b].line);
+        way_free[b][w] = t2_way_mask_q[w] && !pinned[b][idx];
         empty_vec[w] = way_free[b][w] && !valid_q[b][idx];
       end
 
@@ -153,26 +240,68 @@ module chr_tex_cache_tag
   logic push;
   logic finish;
 
+  // The room left in the share is compared with the allocations of the
+  // lower banks, so no adder sits behind the lookup.
+  logic [NumContexts-1:0][TexBanks-1:0] room_above_all;
+  logic [TexBanks-1:0] room_above;
+
   always_comb begin
-    logic [MissCountWidth:0] used;
-    used = (MissCountWidth + 1)'(miss_count_i[gnt_idx]);
+    for (int c = 0; c < NumContexts; c++) begin
+      logic signed [MissCountWidth+1:0] room;
+      room = $signed((MissCountWidth + 2)'(miss_share_i[c])) -
+          $signed((MissCountWidth + 2)'(miss_count_i[c]));
+      for (int k = 0; k < TexBanks; k++) begin
+        room_above_all[c][k] = (room > $signed((MissCountWidth + 2)'(k)));
+      end
+    end
+  end
+
+  assign room_above = room_above_all[ctx_idx];
+
+  always_comb begin
+    logic [BankWidth-1:0] taken;
+    taken = '0;
     for (int b = 0; b < TexBanks; b++) begin
-      alloc[b] = granted && todo[b] && !hit[b] && victim_ok[b] && bank_free_i[b] &&
-          (used < (MissCountWidth + 1)'(miss_share_i[gnt_idx]));
-      used = used + (MissCountWidth + 1)'(alloc[b]);
-      served[b] = granted && todo[b] && (hit[b] || alloc[b]);
+      alloc[b] = active && todo[b] && !hit[b] && victim_ok[b] && bank_free_i[b] &&
+          room_above[taken];
+      taken = taken + BankWidth'(alloc[b]);
+      served[b] = active && todo[b] && (hit[b] || alloc[b]);
       way[b] = hit[b] ? hit_way[b] : victim_way[b];
     end
   end
 
   assign any_todo = (todo != '0);
   assign remaining = todo & ~served;
-  assign push = granted && ((served != '0) || !any_todo);
+  assign push = active && ((served != '0) || !any_todo);
   assign finish = push && (remaining == '0);
 
   always_comb begin
-    head_pop_o = '0;
-    head_pop_o[gnt_idx] = finish;
+    for (int c = 0; c < NumContexts; c++) begin
+      consume[c] = finish && (ctx_idx == CtxWidth'(c));
+    end
+  end
+
+  assign t2_valid_d = granted && !(in_tag[gnt_idx] && !finish);
+
+  // WINDOW UPDATE
+  // The free entry does not depend on this clock's finish, only whether it
+  // can be filled does.
+  always_comb begin
+    win_d = win_q;
+    win_head_d = win_head_q;
+    win_count_d = win_count_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      logic free_entry;
+      free_entry = win_head_q[c] ^ (win_count_q[c] == 2'd1);
+      head_pop_o[c] = head_valid_i[c] && ((win_count_q[c] != 2'd2) || consume[c]);
+      if (head_pop_o[c]) begin
+        win_d[c][free_entry] = head_i[c];
+      end
+      if (consume[c]) begin
+        win_head_d[c] = !win_head_q[c];
+      end
+      win_count_d[c] = win_count_q[c] + 2'(head_pop_o[c]) - 2'(consume[c]);
+    end
   end
 
   assign alloc_valid_o = alloc;
@@ -181,7 +310,7 @@ module chr_tex_cache_tag
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
       alloc_line_o[b] = head.lines[b].line;
-      alloc_slot_o[b] = {head.lines[b].set_hi, way[b]};
+      alloc_slot_o[b] = {t2_set_q[b], way[b]};
     end
   end
 
@@ -219,7 +348,7 @@ module chr_tex_cache_tag
 
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
-      unpin_last[b] = unpin_valid_i[b] && (pin_q[b][unpin_slot_i[b]] == PinWidth'(1));
+      unpin_last[b] = unpin_valid_q[b] && (pin_q[b][unpin_slot_q[b]] == PinWidth'(1));
     end
   end
 
@@ -229,11 +358,11 @@ module chr_tex_cache_tag
     blocked_d = wake ? '0 : blocked_q;
     served_d  = served_q;
     // A release in this clock came too late for this lookup, so it wins.
-    if (granted && any_todo && (served == '0) && !wake) begin
-      blocked_d[gnt_idx] = 1'b1;
+    if (active && any_todo && (served == '0) && !wake) begin
+      blocked_d[ctx_idx] = 1'b1;
     end
     if (push) begin
-      served_d[gnt_idx] = finish ? '0 : (served_q[gnt_idx] | served);
+      served_d[ctx_idx] = finish ? '0 : (served_q[ctx_idx] | served);
     end
   end
 
@@ -242,42 +371,46 @@ module chr_tex_cache_tag
   // a request still in flight is not left valid for the next pass. Lines
   // stay pinned and readable until their steps have read them.
   always_comb begin
-    valid_d = valid_q;
-    present_d = present_q;
-    owner_d = owner_q;
-    tag_d = tag_q;
-    pin_d = pin_q;
-    victim_ptr_d = victim_ptr_q;
-
     for (int b = 0; b < TexBanks; b++) begin
-      if (alloc[b]) begin
-        valid_d[b][alloc_slot_o[b]] = 1'b1;
-        present_d[b][alloc_slot_o[b]] = 1'b0;
-        owner_d[b][alloc_slot_o[b]] = ctx;
-        tag_d[b][alloc_slot_o[b]] = head.lines[b].line;
-        victim_ptr_d[b] = victim_ptr_q[b] + 1'b1;
-      end
-    end
-
-    for (int b = 0; b < TexBanks; b++) begin
-      if (served[b] && !(unpin_valid_i[b] && (unpin_slot_i[b] == alloc_slot_o[b]))) begin
-        pin_d[b][alloc_slot_o[b]] = pin_q[b][alloc_slot_o[b]] + 1'b1;
-      end
-      if (unpin_valid_i[b] && !(served[b] && (unpin_slot_i[b] == alloc_slot_o[b]))) begin
-        pin_d[b][unpin_slot_i[b]] = pin_q[b][unpin_slot_i[b]] - 1'b1;
-      end
-    end
-
-    if (done_valid_i) begin
-      present_d[done_bank_i][done_slot_i] = 1'b1;
-      if (done_err_i) begin
-        valid_d[done_bank_i][done_slot_i] = 1'b0;
-      end
-    end
-
-    for (int b = 0; b < TexBanks; b++) begin
+      victim_ptr_d[b] = alloc[b] ? victim_ptr_q[b] + 1'b1 : victim_ptr_q[b];
       for (int l = 0; l < TexLinesPerBank; l++) begin
-        if (invalidate_i[owner_d[b][l]]) begin
+        logic alloc_here;
+        logic serve_here;
+        logic unpin_here;
+        logic done_here;
+        alloc_here = alloc[b] && (alloc_slot_o[b] == LineIdxWidth'(l));
+        serve_here = served[b] && (alloc_slot_o[b] == LineIdxWidth'(l));
+        unpin_here = unpin_valid_q[b] && (unpin_slot_q[b] == LineIdxWidth'(l));
+        done_here = done_valid_i && (done_bank_i == BankWidth'(b)) &&
+            (done_slot_i == LineIdxWidth'(l));
+
+        valid_d[b][l] = valid_q[b][l];
+        present_d[b][l] = present_q[b][l];
+        owner_d[b][l] = owner_q[b][l];
+        tag_d[b][l] = tag_q[b][l];
+        if (alloc_here) begin
+          valid_d[b][l] = 1'b1;
+          present_d[b][l] = 1'b0;
+          owner_d[b][l] = ctx;
+          tag_d[b][l] = head.lines[b].line;
+        end
+
+        pin_d[b][l] = pin_q[b][l];
+        if (serve_here && !unpin_here) begin
+          pin_d[b][l] = pin_q[b][l] + 1'b1;
+        end
+        if (unpin_here && !serve_here) begin
+          pin_d[b][l] = pin_q[b][l] - 1'b1;
+        end
+
+        if (done_here) begin
+          present_d[b][l] = 1'b1;
+          if (done_err_i) begin
+            valid_d[b][l] = 1'b0;
+          end
+        end
+
+        if (alloc_here ? invalidate_i[ctx] : invalidate_i[owner_q[b][l]]) begin
           valid_d[b][l] = 1'b0;
         end
       end
@@ -286,21 +419,31 @@ module chr_tex_cache_tag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      present_q    <= '1;
-      pin_q        <= '0;
-      victim_ptr_q <= '0;
-      served_q     <= '0;
-      blocked_q    <= '0;
-      age_q        <= '0;
+      valid_q       <= '0;
+      present_q     <= '1;
+      pin_q         <= '0;
+      victim_ptr_q  <= '0;
+      served_q      <= '0;
+      blocked_q     <= '0;
+      age_q         <= '0;
+      win_head_q    <= '0;
+      win_count_q   <= '0;
+      t2_valid_q    <= 1'b0;
+      last_alloc_q  <= '0;
+      unpin_valid_q <= '0;
     end else begin
-      valid_q      <= valid_d;
-      present_q    <= present_d;
-      pin_q        <= pin_d;
-      victim_ptr_q <= victim_ptr_d;
-      served_q     <= served_d;
-      blocked_q    <= blocked_d;
-      age_q        <= age_d;
+      valid_q       <= valid_d;
+      present_q     <= present_d;
+      pin_q         <= pin_d;
+      victim_ptr_q  <= victim_ptr_d;
+      served_q      <= served_d;
+      blocked_q     <= blocked_d;
+      age_q         <= age_d;
+      win_head_q    <= win_head_d;
+      win_count_q   <= win_count_d;
+      t2_valid_q    <= t2_valid_d;
+      last_alloc_q  <= alloc;
+      unpin_valid_q <= unpin_valid_i;
     end
   end
 
@@ -308,6 +451,22 @@ module chr_tex_cache_tag
   always_ff @(posedge clk_i) begin
     owner_q <= owner_d;
     tag_q   <= tag_d;
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    win_q         <= win_d;
+    t2_ctx_q      <= t2_ctx_d;
+    t2_set_q      <= t2_set_d;
+    t2_head_q     <= t2_head_d;
+    t2_todo_q     <= t2_todo_d;
+    t2_way_mask_q <= t2_way_mask_d;
+    t2_tag_q      <= t2_tag_d;
+    t2_owner_q    <= t2_owner_d;
+    last_slot_q   <= alloc_slot_o;
+    last_line_q   <= alloc_line_o;
+    last_ctx_q    <= ctx;
+    unpin_slot_q  <= unpin_slot_i;
   end
 
   assign present_o = present_q;
@@ -336,13 +495,41 @@ module chr_tex_cache_tag
   logic [TexBanks-1:0] victim_outside_mask;
   logic [TexBanks-1:0] unpin_of_unpinned;
   logic [TexBanks-1:0] served_foreign;
+  logic [TexBanks-1:0][SetHiWidth-1:0] part_set;
+  logic [TexBanks-1:0] stale_way;
+  logic [TexBanks-1:0] double_alloc;
+
+  // The patched read must agree with the lines, and a miss must not have a
+  // copy of its line in the set.
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      part_set[b] = win_q[ctx_idx][win_head_q[ctx_idx]].lines[b].set_hi;
+      stale_way[b] = 1'b0;
+      double_alloc[b] = 1'b0;
+      for (int w = 0; w < TexWays; w++) begin
+        logic [LineIdxWidth-1:0] idx;
+        logic patch;
+        idx   = {t2_set_q[b], WayWidth'(w)};
+        patch = last_alloc_q[b] && (last_slot_q[b] == idx);
+        if (t2_valid_q && valid_q[b][idx] && (patch ? (last_line_q[b] != tag_q[b][idx] ||
+            last_ctx_q != owner_q[b][idx]) : (t2_tag_q[b][w] != tag_q[b][idx] ||
+            t2_owner_q[b][w] != owner_q[b][idx]))) begin
+          stale_way[b] = 1'b1;
+        end
+        if (alloc[b] && valid_q[b][idx] && (owner_q[b][idx] == ctx) &&
+            (tag_q[b][idx] == head.lines[b].line)) begin
+          double_alloc[b] = 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
       served_foreign[b] = served[b] && (owner_d[b][alloc_slot_o[b]] != ctx);
       victim_pinned[b] = alloc[b] && (pin_q[b][alloc_slot_o[b]] != '0);
-      victim_outside_mask[b] = alloc[b] && !way_mask_i[gnt_idx][way[b]];
-      unpin_of_unpinned[b] = unpin_valid_i[b] && (pin_q[b][unpin_slot_i[b]] == '0);
+      victim_outside_mask[b] = alloc[b] && !t2_way_mask_q[way[b]];
+      unpin_of_unpinned[b] = unpin_valid_q[b] && (pin_q[b][unpin_slot_q[b]] == '0);
     end
   end
 `endif
@@ -354,8 +541,14 @@ module chr_tex_cache_tag
   `CHR_ASSERT(pin_below_limit, !pin_at_limit)
   `CHR_ASSERT(fill_of_pending_line, done_valid_i |-> !present_q[done_bank_i][done_slot_i])
   `CHR_ASSERT(served_line_owned, served_foreign == '0)
-  `CHR_ASSERT(push_has_room, push |-> step_room_i[gnt_idx])
+  `CHR_ASSERT(push_has_room, push |-> step_room_i[ctx_idx])
   `CHR_ASSERT(one_context_granted, $onehot0(gnt))
+  `CHR_ASSERT(tagged_part_in_window, t2_valid_q |-> (win_count_q[ctx_idx] != 2'd0))
+  `CHR_ASSERT(
+      read_matches_part,
+      t2_valid_q |-> (t2_set_q == part_set) && (t2_head_q == win_q[ctx_idx][win_head_q[ctx_idx]]))
+  `CHR_ASSERT(read_matches_lines, stale_way == '0)
+  `CHR_ASSERT(line_allocated_once, double_alloc == '0)
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
   `CHR_ASSERT_KNOWN(invalidate_known, invalidate_i)
 

@@ -33,11 +33,13 @@ module chr_tex_filter
   } info_t;
 
   // PIPELINE CONTROL
+  logic  valid0_q;
   logic  valid1_q;
   logic  valid2_q;
   logic  valid3_q;
   logic  first2;  // a first level leaves no response
   logic  leave2;
+  logic  load0;
   logic  load1;
   logic  load2;
   logic  load3;
@@ -49,17 +51,31 @@ module chr_tex_filter
   assign leave2 = valid2_q && (first2 || load3);
   assign load2 = !valid2_q || leave2;
   assign load1 = !valid1_q || load2;
-  assign in_ready_o = load1;
+  assign load0 = !valid0_q || load1;
+  assign in_ready_o = load0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      valid0_q <= 1'b0;
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
     end else begin
-      if (load1) valid1_q <= in_valid_i;
+      if (load0) valid0_q <= in_valid_i;
+      if (load1) valid1_q <= valid0_q;
       if (load2) valid2_q <= valid1_q;
       if (load3) valid3_q <= leave2 && !first2;
+    end
+  end
+
+  // R0: INPUT REGISTER
+  // The texels leave the cache's output queue through its read multiplexer,
+  // so they are registered before the first multiply.
+  tex_data_t in0_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load0) begin
+      in0_q <= in_i;
     end
   end
 
@@ -70,27 +86,27 @@ module chr_tex_filter
   logic [3:0][3:0][16:0] bottom1_q;
   logic [3:0][7:0] fv1_q;
 
-  assign info0.ctx = in_i.ctx;
-  assign info0.tag = in_i.meta.tag;
-  assign info0.zero = in_i.meta.zero;
-  assign info0.two_level = in_i.meta.two_level;
-  assign info0.second = in_i.meta.second;
-  assign info0.mip_w = in_i.meta.mip_w;
+  assign info0.ctx = in0_q.ctx;
+  assign info0.tag = in0_q.meta.tag;
+  assign info0.zero = in0_q.meta.zero;
+  assign info0.two_level = in0_q.meta.two_level;
+  assign info0.second = in0_q.meta.second;
+  assign info0.mip_w = in0_q.meta.mip_w;
 
   always_ff @(posedge clk_i) begin
     if (load1) begin
       info1_q <= info0;
-      fv1_q   <= in_i.meta.fv;
+      fv1_q   <= in0_q.meta.fv;
       for (int p = 0; p < 4; p++) begin
         for (int ch = 0; ch < 4; ch++) begin
           logic [8:0] fu;
           logic [8:0] fu_inv;
-          fu = {1'b0, in_i.meta.fu[p]};
+          fu = {1'b0, in0_q.meta.fu[p]};
           fu_inv = 9'd256 - fu;
-          top1_q[p][ch] <= 17'(in_i.texel[4*p+0][8*ch+:8]) * 17'(fu_inv) +
-              17'(in_i.texel[4*p+1][8*ch+:8]) * 17'(fu);
-          bottom1_q[p][ch] <= 17'(in_i.texel[4*p+2][8*ch+:8]) * 17'(fu_inv) +
-              17'(in_i.texel[4*p+3][8*ch+:8]) * 17'(fu);
+          top1_q[p][ch] <= 17'(in0_q.texel[4*p+0][8*ch+:8]) * 17'(fu_inv) +
+              17'(in0_q.texel[4*p+1][8*ch+:8]) * 17'(fu);
+          bottom1_q[p][ch] <= 17'(in0_q.texel[4*p+2][8*ch+:8]) * 17'(fu_inv) +
+              17'(in0_q.texel[4*p+3][8*ch+:8]) * 17'(fu);
         end
       end
     end

@@ -375,6 +375,66 @@ module tb_chr_tex_cache;
     end
   endtask
 
+  // HIT RATE
+  // One context sends steps that all hit one line, and the cache must
+  // return one step per clock once the line is filled.
+  localparam int RateSteps = 300;
+  localparam int RateFirst = 50;
+  localparam int RateLast = 250;
+
+  task automatic measure_rate();
+    tex_step_t s;
+    int c;
+    int sent;
+    int seen;
+    longint first_at;
+    longint last_at;
+    c = NumContexts - 1;
+    sent = 0;
+    seen = 0;
+    first_at = 0;
+    last_at = 0;
+    out_ready <= 1'b1;
+    while (seen < RateSteps && (now - last_progress) < WatchdogCycles) begin
+      @(posedge clk_i);
+      now++;
+      if (out_valid && out_ready) begin
+        seen++;
+        if (seen == RateFirst) first_at = now;
+        if (seen == RateLast) last_at = now;
+      end
+      observe_out();
+      observe_mem();
+      if (step_valid && step_ready) begin
+        expect_t e;
+        e.id   = int'(step.meta.tag);
+        e.step = step;
+        e.gen  = gen[c];
+        e.errs = err_count[c];
+        pending[c].push_back(e);
+        issued++;
+        sent++;
+        step_valid <= 1'b0;
+      end
+      if ((!step_valid || step_ready) && sent < RateSteps) begin
+        s = make_step(c, next_id);
+        s.zero = 1'b0;
+        for (int i = 0; i < TexTexels; i++) begin
+          s.texel[i] = texel_at(textures[0], 8 + (i % 4), 4 + (i / 4));
+        end
+        step_valid <= 1'b1;
+        step <= s;
+        next_id = (next_id + 1) % 65536;
+      end
+      drive_mem();
+      line_req_ready <= 1'b1;
+    end
+    check(last_at - first_at <= RateLast - RateFirst + 2, $sformatf(
+          "hit rate: %0d steps took %0d clocks", RateLast - RateFirst, last_at - first_at));
+    $display("tb_chr_tex_cache: %0d hitting steps in %0d clocks", RateLast - RateFirst,
+             last_at - first_at);
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -441,6 +501,9 @@ module tb_chr_tex_cache;
       end
       if (completed == issued) last_progress = now;
     end
+
+    last_progress = now;
+    measure_rate();
 
     for (int c = 0; c < NumContexts; c++) begin
       check(pending[c].size() == 0, $sformatf("context %0d left steps pending", c));
