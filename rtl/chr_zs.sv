@@ -97,6 +97,51 @@ module chr_zs
     endcase
   endfunction
 
+  // The four-way folds compare every pair at once and then select, so a
+  // stage holds a single compare. Ties go to the lower index.
+  function automatic depth_t pick4(input depth_t [3:0] value, input logic [3:0][3:0] beats);
+    depth_t picked;
+    picked = '0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      logic wins;
+      wins = 1'b1;
+      for (int unsigned other = 0; other < 4; other++) begin
+        if (other < index && !beats[index][other]) begin
+          wins = 1'b0;
+        end
+        if (other > index && beats[other][index]) begin
+          wins = 1'b0;
+        end
+      end
+      picked = picked | (wins ? value[index] : '0);
+    end
+    return picked;
+  endfunction
+
+  function automatic depth_t min4(input depth_t [3:0] value);
+    logic [3:0][3:0] beats;  // beats[i][j]: value i is strictly below value j
+    beats = '0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      for (int unsigned other = 0; other < index; other++) begin
+        beats[index][other] = value[index] < value[other];
+        beats[other][index] = !beats[index][other];
+      end
+    end
+    return pick4(value, beats);
+  endfunction
+
+  function automatic depth_t max4(input depth_t [3:0] value);
+    logic [3:0][3:0] beats;  // beats[i][j]: value i is strictly above value j
+    beats = '0;
+    for (int unsigned index = 0; index < 4; index++) begin
+      for (int unsigned other = 0; other < index; other++) begin
+        beats[index][other] = value[index] > value[other];
+        beats[other][index] = !beats[index][other];
+      end
+    end
+    return pick4(value, beats);
+  endfunction
+
   // ADMISSION
   // Retirement takes the plane port first. Quads that pass a path untouched
   // never use the port, so they are not held back by the other path.
@@ -111,7 +156,9 @@ module chr_zs
   assign late_take = late_valid_i && late_ready_o;
   assign late_port = late_take && late_i.late;
 
-  assign early_ready_o = early_queue_ready && !(!early_i.late && late_port);
+  // Qualify the late-flag test with the valid, so the ready stays known
+  // while no quad is offered.
+  assign early_ready_o = early_queue_ready && !(early_valid_i && !early_i.late && late_port);
   assign early_take = early_valid_i && early_ready_o;
   assign early_port = early_take && !early_i.late;
 
@@ -506,39 +553,25 @@ module chr_zs
   assign s6_hiz_d.rel_raise = s5_op_q.rel_raise;
   assign s6_hiz_d.rel_lower = s5_op_q.rel_lower;
 
+  // Unwritten samples enter as the identity of each fold, and both folds
+  // are balanced trees to keep them at two compares a stage.
+  depth_t [15:0] written_low;
+  depth_t [15:0] written_high;
+
+  for (genvar sample = 0; sample < SamplesPerQuad; sample ++) begin : g_written
+    assign written_low[sample]  = s5_written_q[sample] ? s5_frag_q[sample] : DepthMax;
+    assign written_high[sample] = s5_written_q[sample] ? s5_frag_q[sample] : DepthMin;
+  end
+
   for (genvar group = 0; group < 4; group++) begin : g_fold
-    always_comb begin
-      s6_min_d[group] = DepthMax;
-      s6_max_d[group] = DepthMin;
-      for (int unsigned member = 0; member < 4; member++) begin
-        if (s5_written_q[4*group+member]) begin
-          if (s5_frag_q[4*group+member] < s6_min_d[group]) begin
-            s6_min_d[group] = s5_frag_q[4*group+member];
-          end
-          if (s5_frag_q[4*group+member] > s6_max_d[group]) begin
-            s6_max_d[group] = s5_frag_q[4*group+member];
-          end
-        end
-      end
-    end
+    assign s6_min_d[group] = min4(written_low[4*group+:4]);
+    assign s6_max_d[group] = max4(written_high[4*group+:4]);
     assign s6_any_d[group] = |s5_written_q[4*group+:4];
   end
 
-  always_comb begin
-    s7_min_d = DepthMax;
-    s7_max_d = DepthMin;
-    for (int unsigned group = 0; group < 4; group++) begin
-      if (s6_any_q[group]) begin
-        if (s6_min_q[group] < s7_min_d) begin
-          s7_min_d = s6_min_q[group];
-        end
-        if (s6_max_q[group] > s7_max_d) begin
-          s7_max_d = s6_max_q[group];
-        end
-      end
-    end
-  end
-
+  // Groups without a write already hold the identities.
+  assign s7_min_d = min4(s6_min_q);
+  assign s7_max_d = max4(s6_max_q);
   assign s7_any_d = |s6_any_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -714,6 +747,8 @@ module chr_zs
   `CHR_ASSERT_KNOWN(late_valid_known, late_valid_i)
   `CHR_ASSERT_KNOWN(disp_ready_known, disp_ready_i)
   `CHR_ASSERT_KNOWN(rop_ready_known, rop_ready_i)
+  `CHR_ASSERT_KNOWN(early_ready_known, early_ready_o)
+  `CHR_ASSERT_KNOWN(late_ready_known, late_ready_o)
   `CHR_ASSERT(plane_data_known, s3_valid_q && s3_op_q.access && !(|s3_hit_q) |-> !$isunknown
                                 (zrd_data_i))
   `CHR_COVER(forward_one_ahead, s4_valid_q && s4_hit_q)

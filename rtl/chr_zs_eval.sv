@@ -19,47 +19,166 @@ module chr_zs_eval
 
   localparam depth_t DepthMax = '1;
 
-  function automatic sum_t scaled(input sum_t value, input logic [3:0] factor);
-    sum_t total;
-    total = '0;
-    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
-      if (factor[bit_index]) begin
-        total = total + (value <<< bit_index);
+  // Wide adds are written as parallel-prefix adders, because the adders
+  // that synthesis infers come out as ripple chains.
+  function automatic sum_t add_fast(input sum_t a, input sum_t b, input logic carry_in);
+    sum_t generate_bits;
+    sum_t propagate_bits;
+    sum_t group_generate;
+    sum_t group_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    group_generate = generate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < SumWidth; span *= 2) begin
+      sum_t next_generate;
+      sum_t next_propagate;
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int unsigned index = span; index < SumWidth; index++) begin
+        next_generate[index] = group_generate[index] |
+            (group_propagate[index] & group_generate[index-span]);
+        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
       end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
     end
-    return total;
+    return propagate_bits ^ {group_generate[SumWidth-2:0], carry_in};
   endfunction
 
-  function automatic depth_t clamp_depth(input sum_t value);
-    sum_t shifted;
-    shifted = value >>> 16;
-    if (shifted < 0) begin
+  // Sample sums are split in three sections and the upper two are formed for
+  // both carries, so the clamp can judge both upper candidates early.
+  localparam int unsigned SumLow = 17;
+  localparam int unsigned SumMid = 17;
+  localparam int unsigned SumHigh = SumWidth - SumLow - SumMid;
+
+  typedef struct packed {
+    logic [SumHigh-1:0] high_zero;  // upper section without and with a carry in
+    logic [SumHigh-1:0] high_one;
+    logic [SumMid:0]    mid_zero;   // middle section with its carry out
+    logic [SumMid:0]    mid_one;
+    logic               carry;      // out of the low section
+    logic [SumLow-1:0]  low;
+  } split_t;
+
+  function automatic split_t add_split(input sum_t a, input sum_t b);
+    split_t result;
+    logic [SumLow:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only feeds the carry in
+    logic [SumMid+1:0] mid_one;
+    logic [SumHigh:0] high_one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = {1'b0, a[SumLow-1:0]} + {1'b0, b[SumLow-1:0]};
+    result.carry = low[SumLow];
+    result.low = low[SumLow-1:0];
+    result.mid_zero = {1'b0, a[SumLow+:SumMid]} + {1'b0, b[SumLow+:SumMid]};
+    mid_one = {1'b0, a[SumLow+:SumMid], 1'b1} + {1'b0, b[SumLow+:SumMid], 1'b1};
+    result.mid_one = mid_one[SumMid+1:1];
+    result.high_zero = a[SumWidth-1-:SumHigh] + b[SumWidth-1-:SumHigh];
+    high_one = {a[SumWidth-1-:SumHigh], 1'b1} + {b[SumWidth-1-:SumHigh], 1'b1};
+    result.high_one = high_one[SumHigh:1];
+    return result;
+  endfunction
+
+  // Three rows to two
+  function automatic sum_t [1:0] compress(input sum_t a, input sum_t b, input sum_t c);
+    return {((a & b) | (a & c) | (b & c)) <<< 1, a ^ b ^ c};
+  endfunction
+
+  // Corner term x qx + y qy in carry-save form, eight rows to two
+  function automatic sum_t [1:0] corner_rows(input sum_t x, input sum_t y, input logic [3:0] qx,
+                                             input logic [3:0] qy);
+    sum_t [7:0] rows;
+    sum_t [1:0] first;
+    sum_t [1:0] second;
+    sum_t [1:0] third;
+    sum_t [1:0] fourth;
+    sum_t [1:0] fifth;
+    sum_t [1:0] last;
+    for (int unsigned bit_index = 0; bit_index < 4; bit_index++) begin
+      rows[bit_index]   = qx[bit_index] ? (x <<< bit_index) : '0;
+      rows[4+bit_index] = qy[bit_index] ? (y <<< bit_index) : '0;
+    end
+    first  = compress(rows[0], rows[1], rows[2]);
+    second = compress(rows[3], rows[4], rows[5]);
+    third  = compress(first[0], first[1], second[0]);
+    fourth = compress(second[1], rows[6], rows[7]);
+    fifth  = compress(third[0], third[1], fourth[0]);
+    last   = compress(fifth[0], fifth[1], fourth[1]);
+    return last;
+  endfunction
+
+  // Depth of a sample sum in 1/65536 units, clamped
+  localparam int unsigned DepthLow = 16;
+  localparam int unsigned DepthHigh = DepthLow + $bits(depth_t);
+
+  localparam int unsigned OverLow = DepthHigh - SumLow - SumMid;  // first bit above a depth
+
+  function automatic depth_t clamp_depth(input split_t value);
+    logic [SumMid:0] mid;
+    logic [OverLow-1:0] high;
+    logic negative;
+    logic over;
+    mid = value.carry ? value.mid_one : value.mid_zero;
+    if (mid[SumMid]) begin
+      negative = value.high_one[SumHigh-1];
+      over = |value.high_one[SumHigh-1:OverLow];
+      high = value.high_one[OverLow-1:0];
+    end else begin
+      negative = value.high_zero[SumHigh-1];
+      over = |value.high_zero[SumHigh-1:OverLow];
+      high = value.high_zero[OverLow-1:0];
+    end
+    if (negative) begin
       return '0;
-    end else if (shifted > sum_t'(DepthMax)) begin
+    end else if (over) begin
       return DepthMax;
     end
-    return shifted[23:0];
+    return {high, mid[SumMid-1:0], value.low[SumLow-1:DepthLow]};
   endfunction
 
   // CORNER PRODUCTS
-  sum_t corner_d;
-  sum_t corner_q;
-  sum_t c_q;
-  sum_t x_q;
-  sum_t y_q;
+  // Three times the gradients is formed here, so every sample offset below
+  // takes a single add.
+  sum_t    corner_d;
+  sum_t    corner_q;
+  sum_t    c_q;
+  sum_t    x_q;
+  sum_t    y_q;
+  sum_t    x3_q;
+  sum_t    y3_q;
 
-  assign corner_d = scaled(
-      sum_t'($signed(plane_i.x)), qx_i
-  ) + scaled(
-      sum_t'($signed(plane_i.y)), qy_i
+  sum_t [1:0] corner_pair;
+
+  assign corner_pair = corner_rows(
+      sum_t'($signed(plane_i.x)), sum_t'($signed(plane_i.y)), qx_i, qy_i
   );
+  assign corner_d = add_fast(corner_pair[0], corner_pair[1], 1'b0);
 
   always_ff @(posedge clk_i) begin
     corner_q <= corner_d;
     c_q      <= sum_t'($signed(plane_i.c));
     x_q      <= sum_t'($signed(plane_i.x));
     y_q      <= sum_t'($signed(plane_i.y));
+    x3_q     <= add_fast(sum_t'($signed(plane_i.x)), sum_t'($signed(plane_i.x)) <<< 1, 1'b0);
+    y3_q     <= add_fast(sum_t'($signed(plane_i.y)), sum_t'($signed(plane_i.y)) <<< 1, 1'b0);
   end
+
+  // Gradient times an odd factor from 1 to 15
+  function automatic sum_t odd_multiple(input sum_t one, input sum_t three,
+                                        input int unsigned factor);
+    case (factor)
+      1:       return one;
+      3:       return three;
+      5:       return add_fast(one <<< 2, one, 1'b0);
+      7:       return add_fast(one <<< 3, ~one, 1'b1);
+      9:       return add_fast(one <<< 3, one, 1'b0);
+      11:      return add_fast(one <<< 3, three, 1'b0);
+      13:      return add_fast(one <<< 4, ~three, 1'b1);
+      default: return add_fast(one <<< 4, ~one, 1'b1);
+    endcase
+  endfunction
 
   // BASE AND OFFSET TERMS
   // A quad step is 32 sample units, and the added half unit rounds.
@@ -70,11 +189,15 @@ module chr_zs_eval
   sum_t [7:0] offset_y_d;
   sum_t [7:0] offset_y_q;
 
-  assign base_d = c_q + (corner_q <<< 5) + sum_t'(32768);
+  sum_t [1:0] base_pair;
 
+  assign base_pair = compress(c_q, corner_q <<< 5, sum_t'(32768));
+  assign base_d = add_fast(base_pair[0], base_pair[1], 1'b0);
+
+  // Every offset is even, so the odd half is scaled and then doubled.
   for (genvar index = 0; index < 8; index++) begin : g_offsets
-    assign offset_x_d[index] = x_q * sum_t'(OffsetX[index]);
-    assign offset_y_d[index] = y_q * sum_t'(OffsetY[index]);
+    assign offset_x_d[index] = odd_multiple(x_q, x3_q, OffsetX[index] / 2) <<< 1;
+    assign offset_y_d[index] = odd_multiple(y_q, y3_q, OffsetY[index] / 2) <<< 1;
   end
 
   always_ff @(posedge clk_i) begin
@@ -88,9 +211,11 @@ module chr_zs_eval
     localparam int unsigned Pixel = sample / 4;
     localparam int unsigned Column = (Pixel % 2) * 4 + sample % 4;
     localparam int unsigned Row = (Pixel / 2) * 4 + sample % 4;
-    sum_t total;
+    sum_t   [1:0] pair;
+    split_t       total;
 
-    assign total = base_q + offset_x_q[Column] + offset_y_q[Row];
+    assign pair = compress(base_q, offset_x_q[Column], offset_y_q[Row]);
+    assign total = add_split(pair[0], pair[1]);
     assign depth_o[sample] = clamp_depth(total);
   end
 
