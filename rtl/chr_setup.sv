@@ -32,7 +32,7 @@ module chr_setup
   localparam int unsigned IssueStage = 5;  // |A| enters the reciprocal unit
   localparam int unsigned WaitStage = 6;  // plane numerators ready
   localparam int unsigned RecipStage = WaitStage + RecipLat;  // reciprocal read
-  localparam int unsigned PlaneLatency = 8;
+  localparam int unsigned PlaneLatency = 9;
   localparam int unsigned LastStage = RecipStage + PlaneLatency;
   localparam int unsigned RecipQueueDepth = 2 ** $clog2(RecipStage - IssueStage);  // power of two
 
@@ -429,6 +429,7 @@ module chr_setup
         .en_i (advance),
         .a_i  (first_a[i]),
         .b_i  (first_b[i]),
+        .c_i  ('0),
         .p_o  (first_p[i])
     );
   end
@@ -506,6 +507,7 @@ module chr_setup
         .en_i (advance),
         .a_i  (second_a[i]),
         .b_i  (second_b[i]),
+        .c_i  ('0),
         .p_o  (second_p[i])
     );
   end

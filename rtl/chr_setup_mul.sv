@@ -1,38 +1,132 @@
-// Two-stage signed multiplier for triangle setup, split on the second operand.
+// Two-stage signed multiply-add for triangle setup, carry-save between the stages.
 module chr_setup_mul #(
-    parameter  int unsigned AWidth  = 25,
-    parameter  int unsigned BWidth  = 25,
-    localparam int unsigned PWidth  = AWidth + BWidth,
-    localparam int unsigned LoWidth = (BWidth + 1) / 2,
-    localparam int unsigned HiWidth = BWidth - LoWidth
+    parameter  int unsigned AWidth = 25,
+    parameter  int unsigned BWidth = 25,
+    localparam int unsigned PWidth = AWidth + BWidth
 ) (
     input  logic                     clk_i,
     input  logic                     en_i,
     input  logic signed [AWidth-1:0] a_i,
     input  logic signed [BWidth-1:0] b_i,
+    input  logic        [PWidth-1:0] c_i,    // added to the product
     output logic signed [PWidth-1:0] p_o
 );
 
-  logic signed [AWidth+LoWidth:0] lo_d;  // a times the unsigned low half
-  logic signed [AWidth+LoWidth:0] lo_q;
-  logic signed [AWidth+HiWidth-1:0] hi_d;  // a times the signed high half
-  logic signed [AWidth+HiWidth-1:0] hi_q;
+  // The partial products and the adder tree are written out, because the
+  // multipliers and adders that synthesis infers come out as ripple chains.
+  localparam int unsigned NumRows = BWidth + 2;  // one row per bit of b, the constant, the addend
+
+  typedef logic [PWidth-1:0] product_t;
+
+  // Sign of every row is handled as an inverted top bit plus a constant, so
+  // no row is sign-extended. The last row has negative weight, so it takes
+  // the inverted multiplicand and one more unit.
+  function automatic product_t correction();
+    product_t total;
+    total = '0;
+    for (int unsigned row = 0; row < BWidth; row++) begin
+      total = total - (product_t'(1) << (row + AWidth - 1));
+    end
+    return total + (product_t'(1) << (BWidth - 1));
+  endfunction
+
+  localparam product_t Correction = correction();
+
+  function automatic product_t [NumRows-1:0] partial_rows(
+      input logic [AWidth-1:0] a, input logic [BWidth-1:0] b, input product_t c);
+    product_t [NumRows-1:0] rows;
+    for (int unsigned row = 0; row < BWidth; row++) begin
+      logic [AWidth-1:0] term;
+      if (row == BWidth - 1) begin
+        term = b[row] ? ~a : '1;
+      end else begin
+        term = b[row] ? a : '0;
+      end
+      term[AWidth-1] = !term[AWidth-1];
+      rows[row] = product_t'(term) << row;
+    end
+    rows[BWidth]   = Correction;
+    rows[BWidth+1] = c;
+    return rows;
+  endfunction
+
+  // Rows reduced to two with full adders, three rows at a time
+  function automatic product_t [1:0] reduce(input product_t [NumRows-1:0] rows_in);
+    product_t [NumRows-1:0] rows;
+    int unsigned count;
+    rows  = rows_in;
+    count = NumRows;
+    for (int unsigned level = 0; level < NumRows; level++) begin
+      if (count > 2) begin
+        product_t [NumRows-1:0] next;
+        int unsigned next_count;
+        next = '0;
+        next_count = 0;
+        for (int unsigned index = 0; index < NumRows; index += 3) begin
+          if (index + 2 < count) begin
+            next[next_count] = rows[index] ^ rows[index+1] ^ rows[index+2];
+            next[next_count+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
+                                  (rows[index+1] & rows[index+2])) << 1;
+            next_count += 2;
+          end else begin
+            for (int unsigned rest = index; rest < index + 3; rest++) begin
+              if (rest < count) begin
+                next[next_count] = rows[rest];
+                next_count += 1;
+              end
+            end
+          end
+        end
+        rows  = next;
+        count = next_count;
+      end
+    end
+    return {rows[1], rows[0]};
+  endfunction
+
+  // Parallel-prefix sum of the two rows
+  function automatic product_t add_fast(input product_t a, input product_t b);
+    product_t generate_bits;
+    product_t propagate_bits;
+    product_t group_generate;
+    product_t group_propagate;
+    generate_bits   = a & b;
+    propagate_bits  = a ^ b;
+    group_generate  = generate_bits;
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < PWidth; span *= 2) begin
+      product_t next_generate;
+      product_t next_propagate;
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int unsigned index = span; index < PWidth; index++) begin
+        next_generate[index] = group_generate[index] |
+            (group_propagate[index] & group_generate[index-span]);
+        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return propagate_bits ^ {group_generate[PWidth-2:0], 1'b0};
+  endfunction
+
+  // STAGE 1: PARTIAL PRODUCTS IN CARRY-SAVE FORM
+  product_t [1:0] saved_d;
+  product_t [1:0] saved_q;
+
+  assign saved_d = reduce(partial_rows(a_i, b_i, c_i));
+
+  // STAGE 2: SUM
   logic signed [PWidth-1:0] p_d;
   logic signed [PWidth-1:0] p_q;
 
-  // PARTIAL PRODUCTS
-  assign lo_d = a_i * $signed({1'b0, b_i[LoWidth-1:0]});
-  assign hi_d = a_i * $signed(b_i[BWidth-1:LoWidth]);
-
-  // SUM
-  assign p_d  = (PWidth'(hi_q) <<< LoWidth) + PWidth'(lo_q);
+  assign p_d = add_fast(saved_q[0], saved_q[1]);
 
   // Data is not reset
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      lo_q <= lo_d;
-      hi_q <= hi_d;
-      p_q  <= p_d;
+      saved_q <= saved_d;
+      p_q     <= p_d;
     end
   end
 

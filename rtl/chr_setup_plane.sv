@@ -6,7 +6,7 @@ module chr_setup_plane
     parameter int unsigned NumWidth = 51,  // signed plane numerators
     parameter int unsigned ExpWidth = 6,
     localparam int unsigned NumSlopes = 2 * NumPlanes,
-    localparam int unsigned Latency = 8
+    localparam int unsigned Latency = 9
 ) (
     input  logic                                      clk_i,
     input  logic                                      en_i,
@@ -37,9 +37,9 @@ module chr_setup_plane
     logic [NumPlanes-1:0][23:0] a0;
   } side_t;
 
-  side_t side_q[1:Latency];
+  side_t side_q[1:Latency-1];
 
-  for (genvar k = 1; k <= Latency; k++) begin : g_side
+  for (genvar k = 1; k < Latency; k++) begin : g_side
     if (k == 1) begin : g_first
       always_ff @(posedge clk_i) begin
         if (en_i) begin
@@ -54,6 +54,39 @@ module chr_setup_plane
       end
     end
   end
+
+  // WIDE ADDS
+  // Wide adds are written as parallel-prefix adders, because the adders that
+  // synthesis infers come out as ripple chains.
+  localparam int unsigned WideWidth = 80;
+
+  typedef logic [WideWidth-1:0] wide_t;
+
+  function automatic wide_t add_wide(input wide_t a, input wide_t b, input logic carry_in);
+    wide_t generate_bits;
+    wide_t propagate_bits;
+    wide_t group_generate;
+    wide_t group_propagate;
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    group_generate = generate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    group_propagate = propagate_bits;
+    for (int unsigned span = 1; span < WideWidth; span *= 2) begin
+      wide_t next_generate;
+      wide_t next_propagate;
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int unsigned index = span; index < WideWidth; index++) begin
+        next_generate[index] = group_generate[index] |
+            (group_propagate[index] & group_generate[index-span]);
+        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+    return propagate_bits ^ {group_generate[WideWidth-2:0], carry_in};
+  endfunction
 
   // SATURATION
   function automatic slope_t sat40(input logic signed [ProdWidth:0] value);
@@ -83,7 +116,12 @@ module chr_setup_plane
   endfunction
 
   // NUMERATOR TIMES MANTISSA, CLOCKS 1 AND 2
+  // The rounding unit 2^(n+3) is added in the multiplier, because an
+  // increment of the whole product does not fit a clock.
   prod_t prod[NumSlopes];
+  prod_t round_unit;
+
+  assign round_unit = prod_t'(1) << (32'(n_i) + 3);
 
   for (genvar i = 0; i < NumSlopes; i++) begin : g_slope_mul
     chr_setup_mul #(
@@ -94,12 +132,14 @@ module chr_setup_plane
         .en_i (en_i),
         .a_i  (num_i[i]),
         .b_i  (25'({1'b0, mant_i})),
+        .c_i  (round_unit),
         .p_o  (prod[i])
     );
   end
 
   // ROUNDING AND SIGN, CLOCKS 3 TO 5
-  // (v + 2^(n+3)) >>> (n+4) equals ((v >>> (n+3)) + 1) >>> 1
+  // (v + 2^(n+3)) >>> (n+4) equals ((v >>> (n+3)) + 1) >>> 1, so the shift
+  // completes the rounding and clock 4 only holds the result.
   prod_t [NumSlopes-1:0] shifted_d;
   prod_t [NumSlopes-1:0] shifted_q;
   prod_t [NumSlopes-1:0] rounded_d;
@@ -109,10 +149,12 @@ module chr_setup_plane
 
   always_comb begin
     for (int i = 0; i < NumSlopes; i++) begin
-      shifted_d[i] = prod[i] >>> (side_q[2].n + 3);
-      rounded_d[i] = (shifted_q[i] + prod_t'(1)) >>> 1;
-      slope_d[i] =
-          sat40(side_q[4].neg ? -(ProdWidth + 1)'(rounded_q[i]) : (ProdWidth + 1)'(rounded_q[i]));
+      shifted_d[i] = prod[i] >>> (side_q[2].n + 4);
+      rounded_d[i] = shifted_q[i];
+      slope_d[i] = sat40(
+        side_q[4].neg ? (ProdWidth + 1)'(add_wide(
+          ~wide_t'(rounded_q[i]), '0, 1'b1)) : (ProdWidth + 1)'(rounded_q[i])
+      );
     end
   end
 
@@ -146,13 +188,14 @@ module chr_setup_plane
         .en_i (en_i),
         .a_i  (slope_q[5][i]),
         .b_i  ((i % 2 == 0) ? side_q[5].x0 : side_q[5].y0),
+        .c_i  ('0),
         .p_o  (cprod[i])
     );
   end
 
   always_comb begin
     for (int p = 0; p < NumPlanes; p++) begin
-      csum_d[p] = csum_t'(cprod[2*p]) + csum_t'(cprod[2*p+1]);
+      csum_d[p] = csum_t'(add_wide(wide_t'(cprod[2*p]), wide_t'(cprod[2*p+1]), 1'b0));
     end
   end
 
@@ -165,15 +208,32 @@ module chr_setup_plane
     end
   end
 
-  // PLANE CONSTANT
+  // PLANE CONSTANT, CLOCKS 8 AND 9
+  // The constant is registered before its saturation, which keeps the wide
+  // subtract and the compares in separate clocks.
   logic signed [ConstWidth-1:0] a0_term[NumPlanes];
-  logic signed [ConstWidth-1:0] const_term[NumPlanes];
+  csum_t sum_shifted[NumPlanes];
+  logic signed [NumPlanes-1:0][ConstWidth-1:0] const_d;
+  logic signed [NumPlanes-1:0][ConstWidth-1:0] const_q;
 
   always_comb begin
     for (int p = 0; p < NumPlanes; p++) begin
-      a0_term[p] = $signed({(ConstWidth - 40)'(0), side_q[Latency].a0[p], 16'b0});
-      const_term[p] = a0_term[p] - ConstWidth'(csum_q[p] >>> 4);
-      plane_o[p].c = sat48(const_term[p]);
+      a0_term[p] = $signed({(ConstWidth - 40)'(0), side_q[Latency-1].a0[p], 16'b0});
+      sum_shifted[p] = csum_q[p] >>> 4;
+      const_d[p] = ConstWidth'(add_wide(wide_t'(a0_term[p]), ~wide_t'(sum_shifted[p]), 1'b1));
+    end
+  end
+
+  // Data is not reset
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      const_q <= const_d;
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NumPlanes; p++) begin
+      plane_o[p].c = sat48(const_q[p]);
       plane_o[p].x = slope_q[Latency][2*p];
       plane_o[p].y = slope_q[Latency][2*p+1];
     end
