@@ -15,6 +15,7 @@ module chr_raster_cover
 );
 
   localparam int unsigned BlockSize = TileSize / BlocksPerSide;
+  localparam int unsigned TestWidth = EdgeWidth - 8;  // sample tests above the fraction bits
   localparam logic signed [WalkWidth-1:0] EdgeMax = WalkWidth'((64'd1 << (EdgeWidth - 2)) - 1);
   localparam logic signed [WalkWidth-1:0] EdgeMin = -WalkWidth'(64'd1 << (EdgeWidth - 2));
   localparam logic signed [ZSumWidth-17:0] DepthMax = (ZSumWidth - 16)'(24'hFF_FFFF);
@@ -36,7 +37,7 @@ module chr_raster_cover
 
   typedef struct packed {
     walk_item_t                          item;
-    logic [2:0][3:0][EdgeWidth-1:0]      neg_sample;  // minus the value at sample s of pixel (0, 0)
+    logic [2:0][3:0][TestWidth-1:0]      neg_sample;  // minus sample s of pixel (0, 0), no fraction
     coef_mul_t [2:0]                     a;
     coef_mul_t [2:0]                     b;
     depth_t                              zmin;
@@ -77,6 +78,57 @@ module chr_raster_cover
     return depth_t'(t);
   endfunction
 
+  // Edge value at the block origin, saturated. Offsets inside a block stay
+  // below 2^38, so saturating keeps every sign. The three terms are reduced to
+  // two rows, and the upper two sections of their sum are formed for both
+  // carries with the saturation judged on each, because the adders come out
+  // as ripple chains.
+  localparam int unsigned OriginLow = 15;
+  localparam int unsigned OriginMid = 15;
+  localparam int unsigned OriginHigh = WalkWidth - OriginLow - OriginMid;
+  localparam int unsigned SatBit = EdgeWidth - 2;  // first bit that saturates
+
+  function automatic logic [EdgeWidth-1:0] edge_origin(input logic [WalkWidth-1:0] c,
+                                                       input logic [WalkWidth-1:0] x_step,
+                                                       input logic [WalkWidth-1:0] y_step);
+    logic [WalkWidth-1:0] sum;
+    logic [WalkWidth-1:0] carry;
+    logic [OriginLow:0] low;
+    logic [OriginMid:0] mid_zero;
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only feeds the carry in
+    logic [OriginMid+1:0] mid_one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    logic [OriginMid:0] mid;
+    logic [OriginHigh-1:0] high_zero;
+    logic [OriginHigh:0] high_one;
+    logic [OriginHigh-1:0] high;
+    logic [EdgeWidth-1:0] total;
+    logic over_zero;
+    logic over_one;
+    logic under_zero;
+    logic under_one;
+    sum = c ^ x_step ^ y_step;
+    carry = ((c & x_step) | (c & y_step) | (x_step & y_step)) << 1;
+    low = {1'b0, sum[OriginLow-1:0]} + {1'b0, carry[OriginLow-1:0]};
+    mid_zero = {1'b0, sum[OriginLow+:OriginMid]} + {1'b0, carry[OriginLow+:OriginMid]};
+    mid_one = {1'b0, sum[OriginLow+:OriginMid], 1'b1} + {1'b0, carry[OriginLow+:OriginMid], 1'b1};
+    high_zero = sum[WalkWidth-1-:OriginHigh] + carry[WalkWidth-1-:OriginHigh];
+    high_one = {sum[WalkWidth-1-:OriginHigh], 1'b1} + {carry[WalkWidth-1-:OriginHigh], 1'b1};
+    over_zero = !high_zero[OriginHigh-1] && (high_zero[OriginHigh-2:SatBit-OriginLow-OriginMid] != '0);
+    over_one = !high_one[OriginHigh] && (high_one[OriginHigh-1:SatBit-OriginLow-OriginMid+1] != '0);
+    under_zero = high_zero[OriginHigh-1] && (high_zero[OriginHigh-2:SatBit-OriginLow-OriginMid] != '1);
+    under_one = high_one[OriginHigh] && (high_one[OriginHigh-1:SatBit-OriginLow-OriginMid+1] != '1);
+    mid = low[OriginLow] ? mid_one[OriginMid+1:1] : mid_zero;
+    high = mid[OriginMid] ? high_one[OriginHigh:1] : high_zero;
+    total = EdgeWidth'({high, mid[OriginMid-1:0], low[OriginLow-1:0]});
+    if (mid[OriginMid] ? over_one : over_zero) begin
+      return EdgeWidth'(EdgeMax);
+    end else if (mid[OriginMid] ? under_one : under_zero) begin
+      return EdgeWidth'(EdgeMin);
+    end
+    return total;
+  endfunction
+
   b1_t b1_d;
   b1_t b1_q;
   b2_t b2_d;
@@ -90,17 +142,14 @@ module chr_raster_cover
 
     b1_d.item = item_i;
     for (int e = 0; e < 3; e++) begin
-      logic signed [WalkWidth-1:0] value;
-      value = $signed(walk_i.edges[e].c) +
-          (WalkWidth'($signed(times_small(walk_i.edges[e].a, {1'b0, item_i.bx}))) <<< 11) +
-          (WalkWidth'($signed(times_small(walk_i.edges[e].b, {1'b0, item_i.by}))) <<< 11);
-      // Offsets inside a block stay below 2^38, so saturating keeps every sign
-      if (value > EdgeMax) begin
-        value = EdgeMax;
-      end else if (value < EdgeMin) begin
-        value = EdgeMin;
-      end
-      b1_d.edge_val[e] = EdgeWidth'(value);
+      b1_d.edge_val[e] = edge_origin(
+        walk_i.edges[e].c,
+        WalkWidth'($signed(
+            times_small(walk_i.edges[e].a, {1'b0, item_i.bx})
+        )) << 11,
+        WalkWidth'($signed(
+            times_small(walk_i.edges[e].b, {1'b0, item_i.by}))) << 11
+      );
       b1_d.a[e] = walk_i.edges[e].a;
       b1_d.b[e] = walk_i.edges[e].b;
       b1_d.offset[e] = walk_i.edges[e].offset;
@@ -125,7 +174,9 @@ module chr_raster_cover
     b2_d.item = b1_q.item;
     for (int e = 0; e < 3; e++) begin
       for (int s = 0; s < 4; s++) begin
-        b2_d.neg_sample[e][s] = -(b1_q.edge_val[e] + EdgeWidth'($signed(b1_q.offset[e][s])));
+        edge_val_t negated;
+        negated = -(b1_q.edge_val[e] + EdgeWidth'($signed(b1_q.offset[e][s])));
+        b2_d.neg_sample[e][s] = TestWidth'(negated >> 8);
       end
     end
     b2_d.a = b1_q.a;
@@ -148,20 +199,25 @@ module chr_raster_cover
   // STAGE 3: SAMPLE TESTS
   // A sample is inside an edge when a*x + b*y + c, with the top-left bias already
   // in c, is positive. Each sample row compares the column term against the row's
-  // negated remainder.
-  logic [2:0][BlockSize-1:0][EdgeWidth-1:0] column;  // [edge][x]
-  logic [2:0][BlockSize-1:0][3:0][EdgeWidth-1:0] row;  // [edge][y][sample]
+  // negated remainder. The column and row steps are whole pixels, so the lowest
+  // eight bits never decide a test and are left out.
+  logic [2:0][BlockSize-1:0][TestWidth-1:0] column;  // [edge][x]
+  logic [2:0][BlockSize-1:0][3:0][TestWidth-1:0] row;  // [edge][y][sample]
   logic [2:0][BlockSize-1:0][3:0][BlockSize-1:0] hit;  // [edge][y][sample][x]
 
   for (genvar e = 0; e < 3; e++) begin : g_edge
     for (genvar x = 0; x < BlockSize; x++) begin : g_column
-      assign column[e][x] = EdgeWidth'($signed(times_small(b2_q.a[e], 3'(x)))) << 8;
+      assign column[e][x] = TestWidth'($signed(times_small(b2_q.a[e], 3'(x))));
     end
     for (genvar y = 0; y < BlockSize; y++) begin : g_row
       for (genvar s = 0; s < 4; s++) begin : g_sample
-        assign row[e][y][s] = b2_q.neg_sample[e][s] - (EdgeWidth'($signed(
-            times_small(b2_q.b[e], 3'(y))
-        )) << 8);
+        assign row[e][y][s] = TestWidth'(add_fast(
+            add_t'(b2_q.neg_sample[e][s]),
+            ~add_t'(TestWidth'($signed(
+                times_small(b2_q.b[e], 3'(y))
+            ))),
+            1'b1
+        ));
         for (genvar x = 0; x < BlockSize; x++) begin : g_test
           assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(row[e][y][s]);
         end

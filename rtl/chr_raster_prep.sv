@@ -96,6 +96,18 @@ module chr_raster_prep
     endcase
   endfunction
 
+  // Sign test of a three-term walk sum, reduced to two rows for a fast add
+  function automatic logic sum_positive(
+      input logic [WalkWidth-1:0] a, input logic [WalkWidth-1:0] b, input logic [WalkWidth-1:0] c);
+    logic [WalkWidth-1:0] sum;
+    logic [WalkWidth-1:0] carry;
+    logic [WalkWidth-1:0] total;
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    total = WalkWidth'(add_fast(add_t'(sum), add_t'(carry), 1'b0));
+    return !total[WalkWidth-1] && (total != '0);
+  endfunction
+
   p1_t p1_d;
   p1_t p1_q;
   p2_t p2_d;
@@ -108,6 +120,9 @@ module chr_raster_prep
     logic signed [ZCoefWidth-1:0] zx;
     logic signed [ZCoefWidth-1:0] zy;
     logic signed [ZSumWidth-1:0] zc;
+    logic signed [ZCoefWidth-1:0] zx_twice;
+    logic signed [ZCoefWidth-1:0] zy_twice;
+    logic signed [ZSumWidth-1:0] zx_step;
     logic stencil_writes;
 
     p1_d.end_mark = (tri_i.kind == PRIM_END);
@@ -125,11 +140,14 @@ module chr_raster_prep
     zy = ZCoefWidth'($signed(tri_i.z.y));
     zc = ZSumWidth'($signed(tri_i.z.c));
     p1_d.zx1 = zx;
-    p1_d.zx3 = (zx <<< 1) + zx;
+    zx_twice = zx <<< 1;
+    zy_twice = zy <<< 1;
+    zx_step = ZSumWidth'(zx) <<< 7;
+    p1_d.zx3 = ZCoefWidth'(add_fast(add_t'(zx_twice), add_t'(zx), 1'b0));
     p1_d.zy1 = zy;
-    p1_d.zy3 = (zy <<< 1) + zy;
-    p1_d.zlo = zc + ((zx < 0) ? ZSumWidth'(zx) <<< 7 : '0);
-    p1_d.zhi = zc + ((zx > 0) ? ZSumWidth'(zx) <<< 7 : '0);
+    p1_d.zy3 = ZCoefWidth'(add_fast(add_t'(zy_twice), add_t'(zy), 1'b0));
+    p1_d.zlo = ZSumWidth'(add_fast(add_t'(zc), (zx < 0) ? add_t'(zx_step) : '0, 1'b0));
+    p1_d.zhi = ZSumWidth'(add_fast(add_t'(zc), (zx > 0) ? add_t'(zx_step) : '0, 1'b0));
 
     // Pixel masks
     for (int x = 0; x < TileSize; x++) begin
@@ -158,6 +176,7 @@ module chr_raster_prep
   // STAGE 2
   always_comb begin
     logic signed [ZSumWidth-1:0] zy;
+    logic signed [ZSumWidth-1:0] zy_step;
 
     p2_d.end_mark = p1_q.end_mark;
     p2_d.slot = p1_q.slot;
@@ -181,8 +200,9 @@ module chr_raster_prep
     end
 
     zy = ZSumWidth'($signed(p1_q.zy1));
-    p2_d.zlo = p1_q.zlo + ((zy < 0) ? zy <<< 7 : '0);
-    p2_d.zhi = p1_q.zhi + ((zy > 0) ? zy <<< 7 : '0);
+    zy_step = zy <<< 7;
+    p2_d.zlo = ZSumWidth'(add_fast(add_t'(p1_q.zlo), (zy < 0) ? add_t'(zy_step) : '0, 1'b0));
+    p2_d.zhi = ZSumWidth'(add_fast(add_t'(p1_q.zhi), (zy > 0) ? add_t'(zy_step) : '0, 1'b0));
     p2_d.zx1 = p1_q.zx1;
     p2_d.zx3 = p1_q.zx3;
     p2_d.zy1 = p1_q.zy1;
@@ -227,13 +247,11 @@ module chr_raster_prep
         for (int e = 0; e < 3; e++) begin
           logic signed [WalkWidth-1:0] step_x;
           logic signed [WalkWidth-1:0] step_y;
-          logic signed [WalkWidth-1:0] best;
           step_x = WalkWidth
               '($signed(coef_times(p2_q.edges[e].a.m1, p2_q.edges[e].a.m3, 2'(bx)))) <<< 11;
           step_y = WalkWidth
               '($signed(coef_times(p2_q.edges[e].b.m1, p2_q.edges[e].b.m3, 2'(by)))) <<< 11;
-          best = $signed(p2_q.base[e]) + step_x + step_y;
-          touched = touched && (best > 0);
+          touched = touched && sum_positive(p2_q.base[e], step_x, step_y);
         end
         p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark;
       end
