@@ -63,6 +63,7 @@ module chr_hiz
   logic [NumUpdates-1:0][NumEntries-1:0] upd_hit_d;  // update u names entry n
   logic [NumUpdates-1:0][NumEntries-1:0] upd_hit_q;
   hiz_upd_t [NumUpdates-1:0] upd_q;
+  logic [NumUpdates-1:0] upd_valid_q;
   entry_t cur;
   merge_t [NumEntries-1:0] merge_d;
   merge_t [NumEntries-1:0] merge_q;
@@ -71,9 +72,54 @@ module chr_hiz
   logic [PendWidth+2:0] sub_raise[NumEntries];
   logic [PendWidth+2:0] sub_lower[NumEntries];
   logic commit;
+  logic commit_q;  // counts of a granted query, added a clock later
+  logic [IndexWidth-1:0] commit_index_q;
+  logic [QuadCountWidth-1:0] commit_raise_q;
+  logic [QuadCountWidth-1:0] commit_lower_q;
+  logic commit_here;
 
   function automatic logic [IndexWidth-1:0] entry_index(input slot_t slot, input block_t block);
     return {slot, block};
+  endfunction
+
+  // Bounds fold with every pair compared at once, so the stage holds a single
+  // compare. Ties go to the lower update.
+  function automatic depth_t lowest(input depth_t value[NumUpdates]);
+    depth_t picked;
+    picked = '0;
+    for (int u = 0; u < NumUpdates; u++) begin
+      logic wins;
+      wins = 1'b1;
+      for (int v = 0; v < NumUpdates; v++) begin
+        if ((v < u) && !(value[u] < value[v])) begin
+          wins = 1'b0;
+        end
+        if ((v > u) && (value[v] < value[u])) begin
+          wins = 1'b0;
+        end
+      end
+      picked = picked | (wins ? value[u] : '0);
+    end
+    return picked;
+  endfunction
+
+  function automatic depth_t highest(input depth_t value[NumUpdates]);
+    depth_t picked;
+    picked = '0;
+    for (int u = 0; u < NumUpdates; u++) begin
+      logic wins;
+      wins = 1'b1;
+      for (int v = 0; v < NumUpdates; v++) begin
+        if ((v < u) && !(value[u] > value[v])) begin
+          wins = 1'b0;
+        end
+        if ((v > u) && (value[v] > value[u])) begin
+          wins = 1'b0;
+        end
+      end
+      picked = picked | (wins ? value[u] : '0);
+    end
+    return picked;
   endfunction
 
   // QUERY
@@ -83,8 +129,8 @@ module chr_hiz
     logic raise_idle;
     logic lower_idle;
     logic fails;
-    raise_idle = (cur.raise == '0);
-    lower_idle = (cur.lower == '0);
+    raise_idle = (cur.raise == '0) && !(commit_here && (commit_raise_q != '0));
+    lower_idle = (cur.lower == '0) && !(commit_here && (commit_lower_q != '0));
     unique case (hiz_qry_func_i)
       CMP_NEVER: fails = 1'b1;
       CMP_LESS: fails = raise_idle && (hiz_qry_zmin_i >= cur.zmax);
@@ -101,8 +147,28 @@ module chr_hiz
 
   assign commit = hiz_qry_valid_i && !hiz_reject_o;
 
+  // The counts of a granted query reach its entry a clock late, to keep the
+  // answer off the count adders. Until then a query of the same entry sees
+  // them here, so it stays conservative.
+  assign commit_here = commit_q && (commit_index_q == entry_index(hiz_qry_slot_i, hiz_qry_block_i));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= commit;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    commit_index_q <= entry_index(hiz_qry_slot_i, hiz_qry_block_i);
+    commit_raise_q <= hiz_qry_raise_i;
+    commit_lower_q <= hiz_qry_lower_i;
+  end
+
   // UPDATES
-  // Depth writes and releases are taken two clocks late. The bounds and the count of a
+  // Depth writes and releases are taken three clocks late. The bounds and the count of a
   // write move together, so the delay keeps every answer conservative.
   always_comb begin
     for (int u = 0; u < NumUpdates; u++) begin
@@ -113,11 +179,28 @@ module chr_hiz
     end
   end
 
+  logic [NumUpdates-1:0][NumUpdates-1:0] same_entry_d;  // updates u and v name one entry
+  logic [NumUpdates-1:0][NumUpdates-1:0] same_entry_q;
+
+  always_comb begin
+    for (int u = 0; u < NumUpdates; u++) begin
+      for (int v = 0; v < NumUpdates; v++) begin
+        same_entry_d[u][v] = hiz_upd_valid_i[u] && hiz_upd_valid_i[v] &&
+            (entry_index(hiz_upd_i[u].slot, hiz_upd_i[u].block) ==
+             entry_index(hiz_upd_i[v].slot, hiz_upd_i[v].block));
+      end
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      upd_hit_q <= '0;
+      upd_hit_q    <= '0;
+      upd_valid_q  <= '0;
+      same_entry_q <= '0;
     end else begin
-      upd_hit_q <= upd_hit_d;
+      upd_hit_q    <= upd_hit_d;
+      upd_valid_q  <= hiz_upd_valid_i;
+      same_entry_q <= same_entry_d;
     end
   end
 
@@ -126,35 +209,68 @@ module chr_hiz
     upd_q <= hiz_upd_i;
   end
 
-  // MERGE
-  // The updates to each entry are merged in a stage of their own, so the entry sees
-  // one bound pair and one release count per clock.
+  // FOLD
+  // Updates that name the same entry are folded into the first of them, so
+  // each entry is named by at most one folded update.
+  logic [NumUpdates-1:0] lead;  // first update naming its entry
+  merge_t [NumUpdates-1:0] fold_d;
+  merge_t [NumUpdates-1:0] fold_q;
+  logic [NumUpdates-1:0][NumEntries-1:0] lead_hit_d;
+  logic [NumUpdates-1:0][NumEntries-1:0] lead_hit_q;
+
   always_comb begin
-    for (int n = 0; n < NumEntries; n++) begin
+    for (int u = 0; u < NumUpdates; u++) begin
       depth_t lo[NumUpdates];
       depth_t hi[NumUpdates];
+      lead[u] = upd_valid_q[u];
+      fold_d[u].raise = '0;
+      fold_d[u].lower = '0;
+      for (int v = 0; v < NumUpdates; v++) begin
+        if ((v < u) && same_entry_q[v][u]) begin
+          lead[u] = 1'b0;
+        end
+        lo[v] = (same_entry_q[u][v] && upd_q[v].written) ? upd_q[v].zmin : '1;
+        hi[v] = (same_entry_q[u][v] && upd_q[v].written) ? upd_q[v].zmax : '0;
+        if (same_entry_q[u][v]) begin
+          fold_d[u].raise = fold_d[u].raise + RelWidth'(upd_q[v].rel_raise);
+          fold_d[u].lower = fold_d[u].lower + RelWidth'(upd_q[v].rel_lower);
+        end
+      end
+      fold_d[u].zmin = lowest(lo);
+      fold_d[u].zmax = highest(hi);
+      lead_hit_d[u]  = lead[u] ? upd_hit_q[u] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lead_hit_q <= '0;
+    end else begin
+      lead_hit_q <= lead_hit_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fold_q <= fold_d;
+  end
+
+  // MERGE
+  // Each entry takes the one folded update that names it, so the merge is a
+  // plain select and the entry sees one bound pair and one release count per clock.
+  always_comb begin
+    for (int n = 0; n < NumEntries; n++) begin
+      merge_d[n].zmin  = '1;
+      merge_d[n].zmax  = '0;
       merge_d[n].raise = '0;
       merge_d[n].lower = '0;
       for (int u = 0; u < NumUpdates; u++) begin
-        lo[u] = (upd_hit_q[u][n] && upd_q[u].written) ? upd_q[u].zmin : '1;
-        hi[u] = (upd_hit_q[u][n] && upd_q[u].written) ? upd_q[u].zmax : '0;
-        if (upd_hit_q[u][n]) begin
-          merge_d[n].raise = merge_d[n].raise + RelWidth'(upd_q[u].rel_raise);
-          merge_d[n].lower = merge_d[n].lower + RelWidth'(upd_q[u].rel_lower);
+        if (lead_hit_q[u][n]) begin
+          merge_d[n].zmin  = merge_d[n].zmin & fold_q[u].zmin;
+          merge_d[n].zmax  = merge_d[n].zmax | fold_q[u].zmax;
+          merge_d[n].raise = merge_d[n].raise | fold_q[u].raise;
+          merge_d[n].lower = merge_d[n].lower | fold_q[u].lower;
         end
       end
-      for (int step = 1; step < NumUpdates; step = step * 2) begin
-        for (int u = 0; u + step < NumUpdates; u = u + 2 * step) begin
-          if (lo[u+step] < lo[u]) begin
-            lo[u] = lo[u+step];
-          end
-          if (hi[u+step] > hi[u]) begin
-            hi[u] = hi[u+step];
-          end
-        end
-      end
-      merge_d[n].zmin = lo[0];
-      merge_d[n].zmax = hi[0];
     end
   end
 
@@ -180,9 +296,9 @@ module chr_hiz
       sub_raise[n] = (PendWidth + 3)'(merge_q[n].raise);
       sub_lower[n] = (PendWidth + 3)'(merge_q[n].lower);
 
-      if (commit && (entry_index(hiz_qry_slot_i, hiz_qry_block_i) == IndexWidth'(n))) begin
-        add_raise[n] = (PendWidth + 3)'(hiz_qry_raise_i);
-        add_lower[n] = (PendWidth + 3)'(hiz_qry_lower_i);
+      if (commit_q && (commit_index_q == IndexWidth'(n))) begin
+        add_raise[n] = (PendWidth + 3)'(commit_raise_q);
+        add_lower[n] = (PendWidth + 3)'(commit_lower_q);
       end
 
       if (merge_q[n].zmin < entry_q[n].zmin) begin
@@ -236,6 +352,12 @@ module chr_hiz
                 ) == IndexWidth'(n)) |-> (entry_q[n].raise == '0) && (entry_q[n].lower == '0) &&
                     (add_raise[n] == '0) && (add_lower[n] == '0))
     `CHR_ASSERT(bounds_ordered, entry_q[n].zmin <= entry_q[n].zmax)
+  end
+
+  for (genvar u = 0; u < NumUpdates; u++) begin : g_fold_check
+    for (genvar v = u + 1; v < NumUpdates; v++) begin : g_other
+      `CHR_ASSERT(one_fold_per_entry, (lead_hit_q[u] & lead_hit_q[v]) == '0)
+    end
   end
 
   `CHR_ASSERT(query_counts_legal,
