@@ -6,7 +6,9 @@ module chr_ctx_sched
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
     input logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */  // grant fields only
     input ctx_cfg_t [NumContexts-1:0] cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // PASSES
     input  logic  [NumContexts-1:0] pass_valid_i,
@@ -154,10 +156,35 @@ module chr_ctx_sched
 
   assign take = active_q && grant_valid && free_any && !fetch_valid_q;
 
+  // Register the grant's configuration fields, because the register file
+  // drives them from far away. A write takes effect one clock later.
+  ctx_cfg_t [NumContexts-1:0] grant_cfg_d;
+  /* verilator lint_off UNUSEDSIGNAL */  // weight, priority and burst fields only
+  ctx_cfg_t [NumContexts-1:0] grant_cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    grant_cfg_d = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      grant_cfg_d[c].enable = cfg_i[c].enable;
+      grant_cfg_d[c].priority_ctx = cfg_i[c].priority_ctx;
+      grant_cfg_d[c].weight = cfg_i[c].weight;
+      grant_cfg_d[c].prio_burst = cfg_i[c].prio_burst;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_cfg_q <= '0;
+    end else begin
+      grant_cfg_q <= grant_cfg_d;
+    end
+  end
+
   chr_ctx_sched_grant u_grant (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
-      .cfg_i         (cfg_i),
+      .cfg_i         (grant_cfg_q),
       .eligible_i    (eligible),
       .raster_valid_i(raster_any),
       .raster_ctx_i  (slot_ctx[raster_slot]),

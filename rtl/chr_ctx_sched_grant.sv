@@ -30,6 +30,21 @@ module chr_ctx_sched_grant
   typedef logic signed [CreditWidth-1:0] credit_t;
   typedef logic signed [BucketWidth-1:0] bucket_t;
 
+  localparam int unsigned BucketLow = BucketWidth / 2;
+
+  // Bucket add in halves, the upper one formed for both carries
+  function automatic bucket_t add_select(input bucket_t a, input bucket_t b);
+    logic [BucketLow:0] low;
+    logic [BucketWidth-BucketLow-1:0] high_zero;
+    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only feeds the carry in
+    logic [BucketWidth-BucketLow:0] high_one;
+    /* verilator lint_on UNUSEDSIGNAL */
+    low = {1'b0, a[BucketLow-1:0]} + {1'b0, b[BucketLow-1:0]};
+    high_zero = a[BucketWidth-1:BucketLow] + b[BucketWidth-1:BucketLow];
+    high_one = {a[BucketWidth-1:BucketLow], 1'b1} + {b[BucketWidth-1:BucketLow], 1'b1};
+    return {low[BucketLow] ? high_one[BucketWidth-BucketLow:1] : high_zero, low[BucketLow-1:0]};
+  endfunction
+
   logic [NumContexts-1:0][WeightWidth-1:0] weight;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_weight
@@ -41,10 +56,12 @@ module chr_ctx_sched_grant
   // so filling by the share w/S per clock adds w, a clock in RASTER subtracts
   // S, and the limit PRIO_BURST is held as PRIO_BURST * S. No divide is
   // needed and the sign, which is all the grant reads, is exact. S and the
-  // scaled limit are registered, so a change of weights or burst takes effect
-  // two clocks later.
+  // scaled limit are registered behind the registered configuration.
   logic [SumWidth-1:0] share_sum_d, share_sum_q;
+  localparam int unsigned SumSplit = 4;
+
   logic [NumContexts-1:0][LimitWidth-1:0] limit_d, limit_q;
+  logic [NumContexts-1:0][1:0][16+SumSplit-1:0] part_d, part_q;  // burst times parts of S
   bucket_t [NumContexts-1:0] bucket_d, bucket_q;
   logic [NumContexts-1:0] bucket_positive;
 
@@ -57,31 +74,54 @@ module chr_ctx_sched_grant
     end
   end
 
+  // The bucket step is split for the clock. Both deltas, the clamp limit
+  // and the thresholds at which the sum would pass the limit or the floor
+  // are registered together, so the bucket only adds and compares in
+  // parallel. This puts one more clock behind a change of the configuration.
+  typedef logic signed [BucketWidth:0] wide_t;
+
+  wide_t [NumContexts-1:0][1:0] delta_d, delta_q;  // by charged
+  wide_t [NumContexts-1:0][1:0] top_d, top_q;  // the sum passes the limit above these
+  wide_t [NumContexts-1:0][1:0] bottom_d, bottom_q;  // the sum passes the floor below these
+  logic [NumContexts-1:0][LimitWidth-1:0] clamp_d, clamp_q;
+
   for (genvar c = 0; c < NumContexts; c++) begin : g_bucket
     logic charged;
-    logic signed [SumWidth+1:0] delta;
-    bucket_t sum;
+    bucket_t [1:0] next;  // by charged
 
-    assign limit_d[c] = cfg_i[c].prio_burst * share_sum_q;
-    assign charged = raster_valid_i && (raster_ctx_i == ctx_t'(c));
-    assign delta = $signed(
-        {2'b00, SumWidth'(weight[c])}
-    ) - (charged ? $signed(
-        {2'b00, share_sum_q}
-    ) : '0);
-    assign sum = bucket_q[c] + BucketWidth'(delta);
+    // The scaled limit is multiplied in two registered parts for the clock.
+    assign part_d[c][0] = cfg_i[c].prio_burst * share_sum_q[SumSplit-1:0];
+    assign part_d[c][1] = cfg_i[c].prio_burst * share_sum_q[SumWidth-1:SumSplit];
+    assign limit_d[c] = LimitWidth'(part_q[c][0]) + (LimitWidth'(part_q[c][1]) << SumSplit);
+    assign clamp_d[c] = limit_q[c];
+    assign delta_d[c][0] = wide_t'(weight[c]);
+    assign delta_d[c][1] = wide_t'(weight[c]) - wide_t'(share_sum_q);
 
-    always_comb begin
-      bucket_d[c] = sum;
-      if (!cfg_i[c].priority_ctx) begin
-        bucket_d[c] = '0;
-      end else if (sum > bucket_t'(limit_q[c])) begin
-        bucket_d[c] = bucket_t'(limit_q[c]);
-      end else if (sum < BucketFloor) begin
-        bucket_d[c] = BucketFloor;
+    // Both outcomes are formed before the charge is known, which arrives late.
+    for (genvar option = 0; option < 2; option++) begin : g_option
+      bucket_t sum;
+      logic    above;
+      logic    below;
+
+      assign top_d[c][option] = wide_t'(limit_q[c]) - delta_d[c][option];
+      assign bottom_d[c][option] = wide_t'(BucketFloor) - delta_d[c][option];
+
+      assign sum = add_select(bucket_q[c], bucket_t'(delta_q[c][option]));
+      assign above = wide_t'(bucket_q[c]) > top_q[c][option];
+      assign below = wide_t'(bucket_q[c]) < bottom_q[c][option];
+
+      always_comb begin
+        next[option] = sum;
+        if (above) begin
+          next[option] = bucket_t'(clamp_q[c]);
+        end else if (below) begin
+          next[option] = BucketFloor;
+        end
       end
     end
 
+    assign charged = raster_valid_i && (raster_ctx_i == ctx_t'(c));
+    assign bucket_d[c] = cfg_i[c].priority_ctx ? next[charged] : '0;
     assign bucket_positive[c] = cfg_i[c].priority_ctx && (bucket_q[c] > 0);
   end
 
@@ -153,12 +193,22 @@ module chr_ctx_sched_grant
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       share_sum_q <= '0;
+      part_q <= '0;
       limit_q <= '0;
+      clamp_q <= '0;
+      delta_q <= '0;
+      top_q <= '0;
+      bottom_q <= '0;
       bucket_q <= '0;
       credit_q <= '0;
     end else begin
       share_sum_q <= share_sum_d;
+      part_q <= part_d;
       limit_q <= limit_d;
+      clamp_q <= clamp_d;
+      delta_q <= delta_d;
+      top_q <= top_d;
+      bottom_q <= bottom_d;
       bucket_q <= bucket_d;
       credit_q <= credit_d;
     end
@@ -170,7 +220,7 @@ module chr_ctx_sched_grant
   for (genvar c = 0; c < NumContexts; c++) begin : g_check
     `CHR_ASSERT(credit_bounded,
                 (int'(credit_q[c]) <= CreditBound) && (int'(credit_q[c]) >= -CreditBound))
-    `CHR_ASSERT(bucket_below_limit, ##1 (bucket_q[c] <= bucket_t'($past(limit_q[c]))))
+    `CHR_ASSERT(bucket_below_limit, ##1 (bucket_q[c] <= bucket_t'($past(clamp_q[c]))))
     `CHR_ASSERT(bucket_idle_without_priority, !cfg_i[c].priority_ctx |-> (bucket_d[c] == '0))
   end
   `CHR_ASSERT_KNOWN(eligible_known, eligible_i)
