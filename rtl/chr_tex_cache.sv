@@ -292,6 +292,8 @@ module chr_tex_cache
   tex_ref_t [NumContexts-1:0] ref_head;
   logic [NumContexts-1:0] ref_pop;
 
+  // The queue is deep enough to run a memory latency of steps past a miss, which keeps the
+  // misses of a cold texture overlapped.
   for (genvar c = 0; c < NumContexts; c++) begin : g_step_queue
     /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
     logic [$clog2(TexStepDepth+1)-1:0] count;
@@ -325,7 +327,7 @@ module chr_tex_cache
     chr_fifo #(
         .Width ($bits(tex_ref_t)),
         .Depth (TexStepDepth),
-        .UseRam(1'b0)
+        .UseRam(1'b1)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

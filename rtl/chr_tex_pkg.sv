@@ -23,7 +23,7 @@ package chr_tex_pkg;
   // QUEUES
   localparam int unsigned TexStepInDepth = 2;  // level steps per context ahead of the split
   localparam int unsigned TexInDepth = 4;  // split steps per context ahead of the tag stage
-  localparam int unsigned TexStepDepth = 8;  // tagged steps per context ahead of the data stage
+  localparam int unsigned TexStepDepth = 64;  // tagged steps per context ahead of the data stage
   localparam int unsigned TexOutDepth = 4;
   localparam int unsigned PinWidth = $clog2(NumContexts * TexStepDepth + 4) + 1;
   localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 2;
