@@ -27,7 +27,7 @@ First review
      - data corruption
      - A per-slot count of plane writes from retirement to commit. DRAIN ends, and a save
        starts, only when it is zero.
-     - ``render_last_late`` (last quads of each tile are late and blend at the first words
+     - ``review_last_late`` (last quads of each tile are late and blend at the first words
        resolve reads), and the chr_order unit test's slot-idle check.
    * - R2
      - A discarding quad L1 leaves the return buffer, and an opaque quad E2 at the same position
@@ -36,8 +36,8 @@ First review
      - data corruption
      - A late quad stays pending at its position until its late depth/stencil write reaches the
        plane, after its entry is freed, and the early/late decision reads that count.
-     - ``render_discard_then_early`` and the chr_order unit test's directed case. The ordering
-       model is not yet written.
+     - ``review_discard_then_early``, the chr_order unit test's directed case, and the
+       ordering model (``make model``, scenario DISCARD_THEN_EARLY).
    * - R3
      - A quad needs more lines of one cache set than its context has ways (vertically adjacent
        blocks of a 1024- or 2048-wide level share a set), so the whole-quad lookup stalls or
@@ -45,14 +45,18 @@ First review
      - hang, isolation breach
      - The set index hashes the block row into the column bits, and the tag stage works in steps
        of at most one line per set, pinned per step, so one way is enough to progress.
-     - Not yet written: the texture path is not built.
+     - ``texture_multi_context`` (a 1024-wide level read down one block column by a context
+       with one way), ``tb_chr_tex_cache`` (one and two ways) and the miss-tracker proof
+       (``make formal``).
    * - R4
      - A context faults on an error response while its quad waits for a texture miss. The fill
        data is dropped, the miss entry leaks, and every quad behind it stops, of every context.
      - hang, isolation breach
      - Every response reaches its client, with zero data for a faulted context, and lines filled
        that way are not left valid.
-     - Memory-port part: ``mem_fault_*`` tests. Texture part not yet written.
+     - ``mem_*_window_fault``, ``mem_*_axi_error``, ``fault_mid_tile`` and
+       ``axi_error_mid_tile`` at the top. Error fills with misses outstanding are covered by
+       ``tb_chr_tex_cache`` only, not yet at the top.
    * - R5
      - An RGBA16F quad has two words but one clear flag. Its first write clears the flag and the
        second word then resolves the previous occupant's data.
@@ -66,7 +70,8 @@ First review
      - target missed, cross-context stall
      - Per-context queues between tag and data stages. Returns are in order within a context and
        free across contexts.
-     - Not yet written: the texture path is not built.
+     - ``texture_multi_context`` (a one-way context with a miss share of one beside a context
+       that hits) and ``tb_chr_tex_cache``. The isolation run is not yet written.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
        save 32 KiB.
@@ -85,14 +90,15 @@ First review
        stencil-fail INCR that strict order would apply.
      - data corruption
      - No rejection for states that write shader depth or have stencil side effects on fail.
-     - ``render_hiz_shader_depth`` and ``render_hiz_stencil``.
+     - ``review_hiz_shader_depth`` and ``review_hiz_stencil``.
    * - R10
      - Prefetching one tile ahead costs two dependent round trips (table, then stream), so
        tiles start late and fill drops to about 6 pixels per clock.
      - target missed
      - The tile table is read a line at a time several tiles ahead and the next tile's stream
        starts when its slot enters PREPARE.
-     - ``fill_large`` and ``fill_small`` report the gap between tiles.
+     - ``fill_rate`` on both builds. The gap between tiles was measured with a probe outside
+       the suite: no clock passes without a slot in RASTER.
    * - R11
      - A thrashing victim's 256 quads in flight need about 96 KiB of misses at its miss share,
        far past the preemption bound.
@@ -119,7 +125,7 @@ First review
      - other (definition)
      - Pixels per clock is four times the quads retired per clock. Covered pixels per clock are
        reported beside it.
-     - ``fill_large`` and ``fill_small`` report both figures.
+     - ``fill_rate`` reports both figures on both builds.
 
 Second review
 =============
@@ -148,15 +154,15 @@ Second review
      - hang, data corruption
      - A new pass's first tile is held in PREPARE until the previous pass of its context has
        ended, and the texture units then drop the context's descriptors and lines.
-     - Rule in doc/interface.rst (Passes and tiles). Test ``render_back_to_back_textured``
-       not yet written: the texture path is not built.
+     - Rule in doc/interface.rst (Passes and tiles), and ``texture_back_to_back``.
    * - S3
      - A repeat-wrapped bilinear footprint joins block columns 0 and 64 of a 260-texel-wide
        level, which share a set. With one way the step cannot allocate its second line and
        holds its first pinned for ever.
      - hang
      - The tag stage splits a step wherever two different lines share a set.
-     - Not yet written: the texture path is not built. Entered in the test plan.
+     - ``texture_wrap_260`` (a 260-wide repeat texture with one way) and
+       ``tb_chr_tex_cache``.
    * - S4
      - A preempted tile's slot is granted to the same context again and its restore reads are
        issued while the save's writes are unanswered, so AXI lets the reads return old data.
@@ -179,4 +185,5 @@ Second review
      - Texture requests are queued per context ahead of the tag stage, memory requests per
        context at each client, and only contexts with entries, ways and tokens to proceed take
        part in arbitration.
-     - Not yet written: the texture path and regulators are not built. Entered in the test plan.
+     - Texture part: ``texture_multi_context``. Memory-port part not yet written, because
+       regulators are not built. Entered in the test plan.
