@@ -42,6 +42,6 @@ report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_wns -max > $out_dir/wns.rpt
 report_tns -max > $out_dir/tns.rpt
-report_checks -path_delay max -group_path_count 40 -format end > $out_dir/endpoints.rpt
+report_checks -path_delay max -group_path_count 20000 -format end > $out_dir/endpoints.rpt
 report_checks -path_delay max -path_count 5 > $out_dir/paths.rpt
 report_memories > $out_dir/memories.rpt
