@@ -24,9 +24,11 @@ Missed targets
 
 - Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns. The figures of
   each run are in ``doc/results.rst`` (``make synth``).
-- Fill rate: 4.91 pixels per clock on the large build against 7.2, and 3.04 on the small build
-  against 3.6 (``make test``, test ``fill_rate``). The test stays in the suite, marked as a known
-  failure.
+- Fill rate of the large build: 6.84 pixels per clock against 7.2 (``make test``, test
+  ``fill_rate``). The test stays in the suite, marked as a known failure. The small build
+  reaches 3.68 against 3.6. A probe outside the suite shows the rest of the loss in the cold
+  phase of the texture cache and in a hand-over bubble of about 45 to 60 clocks between tiles
+  inside RASTER, while setup and the rasterizer refill for the next tile.
 - Isolation and preemption targets are not measured, because preemption, regulators and the
   isolation scene are not built.
 
@@ -42,7 +44,13 @@ Weaknesses
   level walk finish.
 - QUAD_COUNT depends on timing: an early-state quad behind a pending late quad becomes late, and
   HiZ may reject late quads. The reference model returns a range for it.
-- Line and branch coverage and the formal proofs are not yet part of CI. Their targets are in
-  ``dv/cov/coverage.mk`` and ``dv/formal/formal.mk``.
+- Coverage misses its target: branches at 77.5% against 90% (``make coverage``, over the list
+  before the review, texture and mutant tests were added). Because it misses, it is not yet
+  part of CI. The CHR_COVER points are reported and not enforced.
+- Mutants: m07, m16, m29 and m33 survive their tests, each with the stimulus it needs in the
+  note column of ``dv/mutants/mutants.tsv``. They run outside CI. The table was run once before
+  it was first committed, which the requirements do not allow.
+- A quad quota or scheduler configuration written while the block runs takes effect a few
+  clocks later, because those fields are registered at the units' inputs.
 - The ordering proof of ``chr_order`` is bounded at 16 steps on a scoreboard of 8 entries, which
   does not reach tag reuse. Simulation covers reuse.

@@ -17,13 +17,13 @@ Performance
      - target
      - measured by
    * - fill, pixels per clock (four times quads retired)
-     - 4.91
-     - 3.04
+     - 6.84
+     - 3.68
      - 7.2 and 3.6
      - ``make test`` (``fill_rate``)
    * - fill, covered pixels per clock
-     - 3.85
-     - 2.37
+     - 5.36
+     - 2.88
      - reported only
      - ``make test`` (``fill_rate``)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
@@ -55,10 +55,12 @@ Verification
        at 16 steps on 8 entries
      - ``make formal``
    * - mutants
-     - 23 of 30 killed, 2 proved equivalent, 1 waived, 4 survive
-     - ``make mutants``
+     - 25 of 30 killed, 1 proved equivalent by eqy, 4 survive (each with the stimulus it
+       needs in the table's note column)
+     - ``make mutants``, ``make mutants-equiv``
    * - line and branch coverage
-     - lines 96.0%, branches 77.5% (target 90%)
+     - lines 96.0%, branches 77.5% (target 90%), over the test list before the review,
+       texture and mutant tests were added
      - ``make coverage``
 
 Synthesis

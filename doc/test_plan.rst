@@ -66,6 +66,13 @@ Test groups
        the LOD clamped at their 1x1 level, bias and explicit LOD, nearest and linear mip
        selection, malformed descriptors
      - ``render_texture_*``, ``render_bad_desc``, ``tb_chr_tex_cache``
+   * - texture isolation and accounting
+     - two contexts texturing at once with different way masks and miss shares on a texture
+       larger than the cache, texels per pixel for bilinear and trilinear read from
+       TEXEL_COUNT, back-to-back passes with different descriptor tables, a repeat-wrapped
+       footprint joining two lines of one set with a one-way mask
+     - ``texture_multi_context``, ``texture_texel_count``, ``texture_back_to_back``,
+       ``texture_wrap_260``
    * - malformed input
      - bad records, bad state records, bad commands fault their context alone
      - ``render_bad_record``, ``render_bad_state``, ``mem_bad_command``
@@ -107,8 +114,6 @@ These are entered for parts that are not built yet. They are listed in ``doc/kno
 - Restore of a preempted tile whose save writes are still unanswered, with a memory model that
   delays write responses.
 - Priority doorbells every 1,000 clocks against a victim that must still make progress.
-- A 260-texel-wide repeat-wrapped texture with a one-way context mask (two lines of one set in
-  one footprint). The cache testbench covers the split of such a step.
 - The isolation run: a cluster context with half the ways and bandwidth against a thrashing
   context, measuring its pass time ratio (target 90%).
 - A context out of miss entries or tokens beside a context that hits.
