@@ -2,7 +2,7 @@
 
 MUTANTS_TABLE := dv/mutants/mutants.tsv
 MUTANTS_OUT   := $(OUT)/mutants
-MUTANTS_EQUIV := m03 m14
+MUTANTS_EQUIV := m03
 MUTANTS_JOBS  ?= $(shell nproc)
 
 .PHONY: mutants mutants-ci mutants-equiv
