@@ -22,8 +22,10 @@ Not built
 Missed targets
 ==============
 
-- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns. The figures of
-  each run are in ``doc/results.rst`` (``make synth``).
+- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 289 ps after
+  two rounds of re-pipelining (``make synth``). The failing units and paths are in
+  ``doc/results.rst``. Placement and routing (``make pnr``) and the equivalence check of the
+  routed netlist are not set up yet.
 - Fill rate of the large build: 6.84 pixels per clock against 7.2 (``make test``, test
   ``fill_rate``). The test stays in the suite, marked as a known failure. The small build
   reaches 3.68 against 3.6. A probe outside the suite shows the rest of the loss in the cold

@@ -67,30 +67,41 @@ Synthesis
 =========
 
 The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). Worst slack per unit of the last run:
+(``make synth``). The first run missed by 1,605 ps in the scoreboard. After re-pipelining the
+units named below, the last run misses by 289 ps. Worst slack per unit of that run:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - worst slack (ps)
-   * - chr_order
-     - -1605
+     - path
    * - texture unit
-     - -926
-   * - chr_dispatch
-     - -336
-   * - chr_setup
-     - -276
-   * - chr_zs
-     - -235
-   * - chr_ctx_sched
-     - -214
+     - -289
+     - LOD derivative squares (``u_addr.u_lod``), and -274 in the descriptor level walk
    * - chr_raster
-     - -190
-   * - chr_hiz
-     - -183
+     - -283
+     - remaining-block count into the coverage stage
+   * - chr_mem_port
+     - -255
+     - read split address into the per-context busy count
+   * - chr_tile_buf
+     - -164
+     - 32-bit store address increment
+   * - chr_ctx_sched
+     - -149
+     - priority time bucket
+   * - chr_cmd
+     - -74
+     - context reset into the ring request
+   * - chr_rop
+     - -35
+     - forwarding select into the blend channel stage
+   * - chr_zs, chr_order, chr_setup
+     - -10, -4, -2
+     - plane offset, ready queue, constant multiply
    * - every other unit
      - met
+     -
 
-Cell area of that run is 281,297 um2.
+Cell area of that run is 314,798 um2, RAM macros included.
