@@ -10,7 +10,7 @@ include dv/cov/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab tables synth pnr model formal coverage mutants mutants-ci clean
+.PHONY: all lint test elab tables synth clean
 
 all: lint elab test
 
