@@ -109,14 +109,18 @@ endtask
 
 task automatic run_test(input string name, output bit found, output bit passed);
   string names[$];
+  bit    is_render;
   own_test_names(names);
   found = 1'b0;
   foreach (names[i]) if (names[i] == name) found = 1'b1;
+  render_test_names(names);
+  is_render = 1'b0;
+  foreach (names[i]) if (names[i] == name) is_render = 1'b1;
   if (found) begin
     test_request = name;
     while (test_request != "") @(posedge clk);
     passed = test_passed;
-  end else if (name.substr(0, 6) == "render_" || name == "fill_rate") begin
+  end else if (is_render) begin
     render_request = name;
     while (render_request != "") @(posedge clk);
     found = render_found;
