@@ -12,6 +12,8 @@ rtl/common/chr_recip.sv
 rtl/common/chr_recip_table.sv
 rtl/common/chr_rr_arb.sv
 rtl/common/chr_rst_sync.sv
+rtl/common/chr_srgb_dec_table.sv
+rtl/common/chr_srgb_enc_table.sv
 rtl/chr_cmd.sv
 rtl/chr_ctx_sched.sv
 rtl/chr_ctx_sched_grant.sv

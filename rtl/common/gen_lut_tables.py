@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
-"""Write the reciprocal and log2 lookup tables as SystemVerilog modules."""
+"""Write the reciprocal, log2 and sRGB lookup tables as SystemVerilog modules."""
 
 import argparse
+import math
 import os
 import sys
 
@@ -13,6 +14,8 @@ RECIP_MANT_BITS = 24
 RECIP_DELTA_BITS = 15
 LOG_INDEX_BITS = 8
 LOG_FRAC_BITS = 8
+SRGB_CODE_BITS = 8
+SRGB_LINEAR_BITS = 12
 
 
 def recip_tables():
@@ -42,6 +45,54 @@ def log_table():
     for value in table:
         assert 0 <= value < (1 << LOG_FRAC_BITS)
     return table
+
+
+def round_half_up(value):
+    return int(math.floor(value + 0.5))
+
+
+def srgb_decode_table():
+    top = (1 << SRGB_LINEAR_BITS) - 1
+    table = []
+    for code in range(1 << SRGB_CODE_BITS):
+        x = code / 255.0
+        linear = x / 12.92 if x <= 0.04045 else ((x + 0.055) / 1.055) ** 2.4
+        table.append(round_half_up(top * linear))
+    return table
+
+
+def srgb_encode_table():
+    top = (1 << SRGB_LINEAR_BITS) - 1
+    table = []
+    for level in range(top + 1):
+        y = level / top
+        code = 12.92 * y if y <= 0.0031308 else 1.055 * y ** (1 / 2.4) - 0.055
+        table.append(round_half_up(255.0 * code))
+    return table
+
+
+def check_srgb(decode, encode):
+    for code, linear in enumerate(decode):
+        assert encode[linear] == code, f"sRGB code {code} does not survive decode and encode"
+
+
+def write_case_table(path, module, in_name, in_bits, out_name, out_bits, table):
+    lines = [BANNER]
+    lines.append(f"module {module} (\n")
+    lines.append(f"    input  logic [{in_bits - 1}:0] {in_name},\n")
+    lines.append(f"    output logic [{out_bits - 1}:0] {out_name}\n")
+    lines.append(");\n\n")
+    lines.append("  always_comb begin\n")
+    lines.append(f"    case ({in_name})\n")
+    width = len(f"{in_bits}'d{len(table) - 1}:") + 1
+    for i, value in enumerate(table):
+        label = f"{in_bits}'d{i}:"
+        lines.append(f"      {label:<{width}}{out_name} = {out_bits}'d{value};\n")
+    lines.append("    endcase\n")
+    lines.append("  end\n\n")
+    lines.append("endmodule\n")
+    with open(path, "w", encoding="ascii") as handle:
+        handle.writelines(lines)
 
 
 def write_recip(path):
@@ -94,6 +145,13 @@ def main(argv):
     os.makedirs(args.out, exist_ok=True)
     write_recip(os.path.join(args.out, "chr_recip_table.sv"))
     write_log(os.path.join(args.out, "chr_log2_table.sv"))
+    decode = srgb_decode_table()
+    encode = srgb_encode_table()
+    check_srgb(decode, encode)
+    write_case_table(os.path.join(args.out, "chr_srgb_dec_table.sv"), "chr_srgb_dec_table",
+                     "code_i", SRGB_CODE_BITS, "linear_o", SRGB_LINEAR_BITS, decode)
+    write_case_table(os.path.join(args.out, "chr_srgb_enc_table.sv"), "chr_srgb_enc_table",
+                     "linear_i", SRGB_LINEAR_BITS, "code_o", SRGB_CODE_BITS, encode)
     return 0
 
 
