@@ -51,7 +51,7 @@ module chr_regs
     input ctx_t       [   NumLanes-1:0]       quad_cnt_ctx_i,
     input logic       [NumTexUnits-1:0]       texel_cnt_valid_i,
     input ctx_t       [NumTexUnits-1:0]       texel_cnt_ctx_i,
-    input logic       [NumTexUnits-1:0][ 7:0] texel_cnt_i,
+    input logic       [NumTexUnits-1:0][TexelCntWidth-1:0] texel_cnt_i,
 
     // INTERRUPTS
     output logic [NumContexts-1:0] irq_o
@@ -92,6 +92,7 @@ module chr_regs
     REG_MISS_SHARE,
     REG_QUAD_QUOTA,
     REG_SAVE_BASE,
+    REG_SAVE_SIZE,
     REG_IRQ_STATUS,
     REG_IRQ_ENABLE,
     REG_FAULT_CAUSE,
@@ -156,6 +157,7 @@ module chr_regs
           8'h6C:   result.id = REG_MISS_SHARE;
           8'h70:   result.id = REG_QUAD_QUOTA;
           8'h74:   result.id = REG_SAVE_BASE;
+          8'h78:   result.id = REG_SAVE_SIZE;
           8'h80:   result.id = REG_IRQ_STATUS;
           8'h84:   result.id = REG_IRQ_ENABLE;
           8'h88:   result.id = REG_FAULT_CAUSE;
@@ -323,6 +325,7 @@ module chr_regs
           REG_MISS_SHARE: cfg_d[c].miss_share = wdata[6:0];
           REG_QUAD_QUOTA: cfg_d[c].quad_quota = wdata[8:0];
           REG_SAVE_BASE: cfg_d[c].save_base = {wdata[31:6], 6'd0};
+          REG_SAVE_SIZE: cfg_d[c].save_size = {wdata[31:6], 6'd0};
           REG_IRQ_STATUS: irq_status_d[c] = irq_status_q[c] & ~wdata[1:0];
           REG_IRQ_ENABLE: irq_enable_d[c] = wdata[1:0];
           default: ;
@@ -412,6 +415,7 @@ module chr_regs
       REG_MISS_SHARE:  rd_value = 32'(rd_cfg.miss_share);
       REG_QUAD_QUOTA:  rd_value = 32'(rd_cfg.quad_quota);
       REG_SAVE_BASE:   rd_value = {rd_cfg.save_base[31:6], 6'd0};
+      REG_SAVE_SIZE:   rd_value = {rd_cfg.save_size[31:6], 6'd0};
       REG_IRQ_STATUS:  rd_value = 32'(irq_status_q[rd_dec.ctx]);
       REG_IRQ_ENABLE:  rd_value = 32'(irq_enable_q[rd_dec.ctx]);
       REG_FAULT_CAUSE: rd_value = 32'(fault_cause_q[rd_dec.ctx]);

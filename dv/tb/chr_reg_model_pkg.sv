@@ -40,6 +40,7 @@ package chr_reg_model_pkg;
   localparam logic [11:0] MISS_SHARE = 12'h06C;
   localparam logic [11:0] QUAD_QUOTA = 12'h070;
   localparam logic [11:0] SAVE_BASE = 12'h074;
+  localparam logic [11:0] SAVE_SIZE = 12'h078;
   localparam logic [11:0] IRQ_STATUS = 12'h080;
   localparam logic [11:0] IRQ_ENABLE = 12'h084;
   localparam logic [11:0] FAULT_CAUSE = 12'h088;
@@ -125,6 +126,7 @@ package chr_reg_model_pkg;
         desc.reset = 32'd256;
       end
       SAVE_BASE: begin desc.name = "SAVE_BASE"; desc.mask = 32'hFFFF_FFC0; end
+      SAVE_SIZE: begin desc.name = "SAVE_SIZE"; desc.mask = 32'hFFFF_FFC0; end
       IRQ_STATUS: begin
         desc.name = "IRQ_STATUS";
         desc.mask = 32'h0000_0003;

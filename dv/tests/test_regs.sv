@@ -9,7 +9,7 @@ task automatic test_regs_reset_values(output bit passed);
   logic [31:0] data;
   int resp;
   all_addresses(addrs);
-  check(addrs.size() == 32 * NumContexts + 4, $sformatf("register map has %0d registers",
+  check(addrs.size() == 33 * NumContexts + 4, $sformatf("register map has %0d registers",
                                                         addrs.size()));
   foreach (addrs[i]) begin
     void'(decode(addrs[i], desc, ctx));

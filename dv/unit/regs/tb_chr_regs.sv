@@ -396,6 +396,7 @@ module tb_chr_regs;
       check(32'(cfg[c].miss_share) == model[page+HdrMissShare], $sformatf("ctx %0d share", c));
       check(32'(cfg[c].quad_quota) == model[page+HdrQuadQuota], $sformatf("ctx %0d quota", c));
       check(cfg[c].save_base == model[page+offset_of("SAVE_BASE")], $sformatf("ctx %0d save", c));
+      check(cfg[c].save_size == model[page+offset_of("SAVE_SIZE")], $sformatf("ctx %0d save size", c));
       irq_expected = (model[page+HdrIrqStatus] & model[page+HdrIrqEnable]) != 0;
       check(irq[c] == irq_expected, $sformatf("ctx %0d irq %b", c, irq[c]));
     end
