@@ -112,9 +112,12 @@ inv_w         4x32   per pixel, interpolated 1/w as FP32
 ============= ====== ================================================================
 
 Pixel p of a quad is at (x + (p & 1), y + (p >> 1)). Packed arrays are indexed by pixel, so
-``b1[p]``. ``shader_ret_t`` carries ``tag``, ``color[16]`` (RGBA8 per sample, R in bits 7:0
-and A in bits 31:24), ``depth[4]`` (24-bit unorm per pixel, used when the state says the shader
-writes depth) and ``discard`` (bit 4p+s discards sample s of pixel p). A quad must be returned
+``b1[p]``. ``shader_ret_t`` carries ``tag``, ``color[16]`` (one ``color_t`` per sample),
+``depth[4]`` (24-bit unorm per pixel, used when the state says the shader
+writes depth) and ``discard`` (bit 4p+s discards sample s of pixel p). A ``color_t`` is 64 bits
+with R, G, B and A in 16-bit fields, R in bits 15:0. For an RGBA16F target the fields are FP16
+values, and for every other target they are unorm16 values, where 65535 is 1.0 (Color formats).
+A quad must be returned
 exactly once, on the lane that dispatched it, and in any order. The block never dispatches a
 tag that is still in flight.
 
@@ -128,8 +131,9 @@ Per texture unit ``u`` there is a request channel (``tex_req_valid_i[u]``,
 ``tex_req_t`` carries a 16-bit ``tag`` chosen by the shader core, ``ctx``, the descriptor
 index ``desc`` (8 bits), ``explicit_lod``, ``lod`` (signed 8.8: the LOD when explicit, else the
 bias) and the four pixels' ``s[p]`` and ``t[p]`` as FP32, pixel order as for dispatch.
-``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, RGBA8 per pixel. Returns of one unit leave
-in request order within a context and in any order across contexts.
+``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, one ``color_t`` per pixel in the form that
+Texture formats gives for the descriptor's format. Returns of one unit leave in request order
+within a context and in any order across contexts.
 
 Registers
 =========
@@ -160,6 +164,7 @@ offset      name            access reset   fields
 0x6C        MISS_SHARE      RW     64      [6:0] miss entries per texture unit, 1 to 64
 0x70        QUAD_QUOTA      RW     256     [8:0] quads in flight, 1 to 256
 0x74        SAVE_BASE       RW     0       [31:6] save area, 64-byte aligned
+0x78        SAVE_SIZE       RW     0       [31:6] save area size in bytes
 0x80        IRQ_STATUS      RW1C   0       [0] DONE, [1] FAULT
 0x84        IRQ_ENABLE      RW     0       [0] DONE, [1] FAULT
 0x88        FAULT_CAUSE     RO     0       [3:0] cause (``fault_cause_e``)
@@ -234,18 +239,20 @@ word    bits      field
 2       31:0      TILE_TABLE, 64-byte aligned
 3       31:0      TEX_DESC_BASE, 64-byte aligned
 4       31:0      STATE_BASE, 64-byte aligned
-5       31:0      COLOR_BASE, 128-byte aligned
-6       31:0      COLOR_PITCH in bytes, a non-zero multiple of 128
-7       3:0       COLOR_FORMAT (``format_e``)
+5       31:0      COLOR_BASE, aligned to 32 times the format's bytes per pixel
+6       31:0      COLOR_PITCH in bytes, a non-zero multiple of 32 times the format's bytes
+                  per pixel
+7       3:0       COLOR_FORMAT (``format_e``, any format but D24S8)
 8       31:0      DEPTH_BASE, 64-byte aligned
-9       31:0      CLEAR_COLOR, as stored in the render target
+9       31:0      CLEAR_COLOR, as stored in the render target (bits 31:0 for RGBA16F)
 10      23:0      CLEAR_DEPTH
 10      31:24     CLEAR_STENCIL
-11-15             reserved, ignored
+11      31:0      CLEAR_COLOR_HI, bits 63:32 of an RGBA16F clear color, ignored otherwise
+12-15             reserved, ignored
 ======= ========= =========================================================================
 
 A load op of 3, a size out of range, a misaligned address, a zero or misaligned pitch, or a
-color format other than RGBA8 faults the context with BAD_COMMAND. The pass covers
+color format of D24S8 or above 8 faults the context with BAD_COMMAND. The pass covers
 ``tiles_x = ceil(WIDTH/32)`` by ``tiles_y = ceil(HEIGHT/32)`` tiles, rendered in row-major
 order of the tile index ``k = ty * tiles_x + tx``. A "don't care" load behaves as a clear.
 
@@ -291,6 +298,7 @@ word    bits      field
 0       7:6       CULL (``cull_e``)
 0       8         FRONT_CCW
 0       9         SCISSOR_EN
+0       10        DITHER
 1       2:0       front stencil FUNC
 1       5:3       front SFAIL (``stencil_op_e``)
 1       8:6       front ZFAIL
@@ -348,7 +356,7 @@ word    bits      field
 
 The full chain length is ``floor(log2(max(WIDTH, HEIGHT))) + 1``. A misaligned base, a size
 or level count out of range, a wrap mode of 3, a mip mode of 3, a MAX_ANISO that is not a
-power of two up to 16, or a format other than RGBA8 faults the context with BAD_DESC, and the
+power of two up to 16, or a format above 8 faults the context with BAD_DESC, and the
 request is answered with zero texels. A MAX_ANISO above the build's ``MaxAniso`` is limited to
 it. A descriptor read that gets an error response answers the request with zero texels and
 raises no BAD_DESC, because the memory port has already faulted the context.
@@ -357,16 +365,18 @@ Texture layout
 --------------
 
 Level l is ``w_l = max(1, WIDTH >> l)`` by ``h_l = max(1, HEIGHT >> l)`` texels, stored in
-64-byte blocks of 4x4 texels for 4-byte formats. A level has ``bw_l = ceil(w_l/4)`` by
-``bh_l = ceil(h_l/4)`` blocks in row-major order. Level 0 starts at BASE and level l+1 starts
-``64 * bw_l * bh_l`` bytes after level l. Texel (x, y) of level l is at
-``level_l + 64*((y>>2)*bw_l + (x>>2)) + 4*(4*(y&3) + (x&3))``. Formats of 1, 2 and 8 bytes
-per texel will use blocks of 8x8, 8x4 and 4x2 texels.
+64-byte blocks of BW x BH texels: 8x8 for formats of 1 byte per texel, 8x4 for 2 bytes, 4x4
+for 4 bytes and 4x2 for 8 bytes. A level has ``bw_l = ceil(w_l/BW)`` by ``bh_l = ceil(h_l/BH)``
+blocks in row-major order. Level 0 starts at BASE and level l+1 starts ``64 * bw_l * bh_l``
+bytes after level l. Texel (x, y) of level l, with b bytes per texel, is at
+``level_l + 64*((y/BH)*bw_l + x/BW) + b*(BW*(y%BH) + x%BW)``. A texel holds the fields of
+Color formats.
 
 Render target and depth layout
 ------------------------------
 
-The resolved color of pixel (x, y) is at ``COLOR_BASE + y*COLOR_PITCH + 4x``. Depth and
+The resolved color of pixel (x, y) is at ``COLOR_BASE + y*COLOR_PITCH + b*x``, with b the
+format's bytes per pixel, in the fields of Color formats. Depth and
 stencil are stored per sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad
 (qx, qy) of the tile at offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at
 ``4*(4p + s)`` within it, with depth in bits 23:0 and stencil in bits 31:24.
@@ -374,10 +384,29 @@ stencil are stored per sample in a tile-major layout: tile k at ``DEPTH_BASE + 1
 Save area
 ---------
 
-A preempted tile is saved at SAVE_BASE: the color plane (16 KiB, quad words in the depth
-layout's order), the depth plane (16 KiB), then a 64-byte record holding the tile index, the
-resume primitive and block, the state index, and the clear flags. Preemption is not built in
-this release (Known issues).
+A preempted tile is saved in its context's save area of 33,024 bytes at SAVE_BASE. The color
+plane comes first (16 KiB, word i of the bank at ``64i``, words in the order of
+``quad_word`` over both lanes, so quad (qx, qy) at ``64*(16*qy + qx)``), then the depth plane in
+the same order at offset 16,384, then a 256-byte record at offset 32,768.
+
+======= ========= ===========================================================================
+word    bits      field
+======= ========= ===========================================================================
+0       15:0      tile index k of the pass
+0       16        half (RGBA16F passes)
+1       15:0      resume record, the index in the tile's stream of the first triangle not
+                  finished
+2       3:0       resume block, the first 8x8 block of that triangle not yet rasterized
+3       7:0       state index in force at the resume record
+8-15              color clear flags, bit i of the 256 for bank word i
+16-23             depth clear flags
+24+2b   23:0      HiZ minimum of block b (b = 0 to 15)
+25+2b   23:0      HiZ maximum of block b
+other             zero
+======= ========= ===========================================================================
+
+A context whose SAVE_SIZE is below 33,024 is never preempted in RASTER. Save writes and
+restore reads are checked against the context's windows like every other access.
 
 Arithmetic
 ==========
@@ -492,27 +521,88 @@ A disabled test passes. A stencil operation is applied only when STENCIL_TEST is
 writes ``(old & ~WRITE_MASK) | (op(old) & WRITE_MASK)``. INCR and DECR saturate at 255 and
 0, INCR_WRAP and DECR_WRAP wrap, INVERT is the bitwise inverse and REPLACE writes REF.
 
-Blending (RGBA8)
-----------------
+Color formats
+-------------
 
-For each surviving sample, with source s (the shader's color), destination d (the stored
-color) and constant k, all per channel in 0 to 255:
+Render targets and textures store their fields at these bit positions of the little-endian
+pixel or texel value. D24S8 is a texture format only.
+
+=========== ===== ===================================================== =========== =========
+format      bytes fields                                                blend B     filter F
+=========== ===== ===================================================== =========== =========
+RGBA8       4     R 7:0, G 15:8, B 23:16, A 31:24                       8           8
+SRGB8_A8    4     as RGBA8, R, G and B sRGB-encoded                     12 RGB, 8 A 12 RGB, 8 A
+RGB565      2     B 4:0, G 10:5, R 15:11                                8           8
+RGBA4       2     A 3:0, B 7:4, G 11:8, R 15:12                         8           8
+RGB10A2     4     R 9:0, G 19:10, B 29:20, A 31:30                      10          10 RGB, 8 A
+R8          1     R 7:0                                                 8           8
+RG8         2     R 7:0, G 15:8                                         8           8
+RGBA16F     8     R 15:0, G 31:16, B 47:32, A 63:48, FP16               FP16        FP16
+D24S8       4     depth 23:0, stencil 31:24                             \-          24 depth
+=========== ===== ===================================================== =========== =========
+
+A channel that a format lacks reads as 0 for G and B and as 1.0 for A. Unorm values change
+width in three ways, all per channel:
+
+- Widening an n-bit value to m bits repeats its bit pattern from the top until m bits are
+  filled (5 to 8 bits is ``(v << 3) | (v >> 2)``, 8 to 16 bits is ``v * 257``).
+- A unorm16 source c becomes ``(c * (2^B - 1) + 2^15) >> 16`` at precision B.
+- A blend result r of precision B is stored in n bits as it is when n equals B, and otherwise
+  as ``(r * (2^n - 1) + t) >> B`` with ``t = 2^(B-1)``, or with DITHER set
+  ``t = (2*M[y & 3][x & 3] + 1) << (B - 5)`` for the sample's pixel (x, y) and the ordered
+  matrix M = ((0, 8, 2, 10), (12, 4, 14, 6), (3, 11, 1, 9), (15, 7, 13, 5)), indexed by row.
+
+The sRGB channels go through two tables. ``DEC[c] = round(4095 * lin(c/255))`` gives 12-bit
+linear values, with ``lin(x) = x/12.92`` for ``x <= 0.04045`` and ``((x + 0.055)/1.055)^2.4``
+above. ``ENC[l] = round(255 * enc(l/4095))`` gives the code of a 12-bit linear value, with
+``enc(y) = 12.92*y`` for ``y <= 0.0031308`` and ``1.055*y^(1/2.4) - 0.055`` above. Rounding is
+half up. ``ENC[DEC[c]] = c`` for every code. The tables are generated by the committed script.
+
+FP16 arithmetic in blending and resolve takes a denormal operand as zero of its sign. A result
+is the exact value rounded to FP16 to nearest, ties to even, with an unbounded exponent. A
+rounded magnitude of 2^16 or more becomes infinity and one below 2^-14 becomes zero with the
+result's sign. Every NaN result is 0x7E00. An operation on a NaN, ``inf * 0`` and the sum of
+opposite infinities give NaN.
+
+Blending
+--------
+
+For each surviving sample the ROP blends the source s (the shader's color), the destination d
+(the stored color, decoded) and the constant k (BLEND_CONSTANT, RGBA8). Each channel is
+computed at its precision B from the table above: s is converted from unorm16, d and k are
+widened to B bits, and for sRGB8_A8 the destination's R, G and B are ``DEC[d]``. A factor that
+uses another channel's value (such as SRC_ALPHA for R) converts that value to the precision of
+the channel being computed.
 
 - When BLEND_EN is 0 the result is s.
-- Factors are ZERO 0, ONE 255, SRC_COLOR s, DST_COLOR d, SRC_ALPHA s.a, DST_ALPHA d.a,
-  CONSTANT_COLOR k, CONSTANT_ALPHA k.a, each ONE_MINUS_X as ``255 - X``, and
-  SRC_ALPHA_SATURATE as ``min(s.a, 255 - d.a)`` for R, G and B and 255 for A. For the alpha
-  channel the COLOR factors take the alpha component.
-- ADD gives ``min(255, div255(s*fs + d*fd))``, SUB ``div255(max(0, s*fs - d*fd))``, REV_SUB
-  ``div255(max(0, d*fd - s*fs))``, MIN ``min(s, d)`` and MAX ``max(s, d)``, where
-  ``div255(x) = (x + 128 + ((x + 128) >> 8)) >> 8``.
-- A channel whose COLOR_MASK bit is 0 keeps d.
+- Factors are ZERO 0, ONE ``2^B - 1``, SRC_COLOR s, DST_COLOR d, SRC_ALPHA s.a, DST_ALPHA d.a,
+  CONSTANT_COLOR k, CONSTANT_ALPHA k.a, each ONE_MINUS_X as ``2^B - 1 - X``, and
+  SRC_ALPHA_SATURATE as ``min(s.a, 2^B - 1 - d.a)`` for R, G and B and ``2^B - 1`` for A. For
+  the alpha channel the COLOR factors take the alpha component.
+- ADD gives ``min(2^B - 1, div(s*fs + d*fd))``, SUB ``div(max(0, s*fs - d*fd))``, REV_SUB
+  ``div(max(0, d*fd - s*fs))``, MIN ``min(s, d)`` and MAX ``max(s, d)``, where
+  ``div(x) = (x + 2^(B-1) + ((x + 2^(B-1)) >> B)) >> B``. For B = 8 this is ``div255``.
+- The result is stored as Color formats says, and for sRGB8_A8 R, G and B are stored as
+  ``ENC[r]``.
+- A channel whose COLOR_MASK bit is 0 keeps its stored bits, and so does a channel that the
+  format lacks.
+
+For RGBA16F every value is FP16, with s taken as it is and k as the FP16 value nearest
+``k/255``. Factors are ZERO 0, ONE 1.0, the values as above, ONE_MINUS_X as ``1 - X`` rounded
+to FP16, and SRC_ALPHA_SATURATE as ``min(s.a, 1 - d.a)`` for R, G and B and 1.0 for A. With
+``ps = s*fs`` and ``pd = d*fd``, each rounded to FP16, ADD gives ``ps + pd``, SUB ``ps - pd`` and
+REV_SUB ``pd - ps``, each rounded to FP16. MIN and MAX compare numerically (NaN if either is NaN,
+and s when the two are equal). When BLEND_EN is 0 the result is s, bit for bit.
 
 Resolve
 -------
 
-The resolved RGBA8 pixel is ``(c0 + c1 + c2 + c3 + 2) >> 2`` per channel over its four
-samples. A color load writes the loaded pixel to all four samples.
+The resolved pixel is, per stored channel and over the four samples, ``(c0 + c1 + c2 + c3 + 2)
+>> 2`` for unorm formats, ``ENC[(DEC[c0] + DEC[c1] + DEC[c2] + DEC[c3] + 2) >> 2]`` for the sRGB
+channels of SRGB8_A8, and for RGBA16F the exact mean rounded to FP16 (NaN when a sample is NaN
+or the samples hold both infinities, else an infinity when one is present). A color load writes
+the loaded pixel to all four samples, and a clear writes CLEAR_COLOR (with CLEAR_COLOR_HI for
+RGBA16F) to all four.
 
 Texture coordinates and LOD
 ---------------------------
@@ -543,8 +633,10 @@ MIP_LINEAR.
 
 With N probes, probe j (0 to N-1) of a pixel is at ``S + ((dS*(2j + 1 - N)) >>> (log2(N) +
 1))`` and likewise for T, where (dS, dT) is the pixel's quad difference along the major axis
-(``S1 - S0, T1 - T0`` when ``rx >= ry``, else ``S2 - S0, T2 - T0``). Anisotropic filtering is
-not built in this release.
+(``S1 - S0, T1 - T0`` when ``rx >= ry``, else ``S2 - S0, T2 - T0``).
+
+Each probe at each level is one step through the cache. A texture unit takes one step per
+clock for every format, so a quad of N probes takes N clocks bilinear and 2N clocks trilinear.
 
 Wrap and texel selection
 ------------------------
@@ -564,12 +656,25 @@ T is treated the same with ``h_l``.
 Texture filtering
 -----------------
 
-Texels are RGBA8. Per channel, bilinear filtering gives
+Each texel is decoded to its channels at the filter precision F of Color formats: unorm fields
+are widened to F bits, the sRGB channels of SRGB8_A8 become ``DEC[c]`` and missing channels
+take their defaults. Per channel, bilinear filtering gives
 ``(top*(256-fv) + bottom*fv + 32768) >> 16`` with ``top = c00*(256-fu) + c10*fu`` and
 ``bottom = c01*(256-fu) + c11*fu``, where c00 is (x0, y0), c10 (x1, y0), c01 (x0, y1) and c11
 (x1, y1). Nearest filtering returns the texel. MIP_LINEAR combines the two levels as
 ``(c_l0*(256-w) + c_l1*w + 128) >> 8``. N probes are combined as
-``(sum + N/2) >> log2(N)``.
+``(sum + N/2) >> log2(N)``. Each result of F bits is returned widened to unorm16.
+
+RGBA16F texels are filtered with the same weights but without rounding. The result is the
+exact weighted mean of the texels' values (denormals included), rounded once to FP16 to
+nearest, ties to even, keeping denormal results. It is NaN (0x7E00) when a texel that the filter
+reads for the pixel is NaN or the texels read hold both infinities, else an infinity when one
+is read. A zero result is +0.
+
+D24S8 filters its depth as a 24-bit channel with the formulas above. Its stencil is that of the
+texel that nearest filtering would read at the first probe and the first level: with linear
+filtering, c00, c10, c01 or c11 as chosen by ``fu >= 128`` and ``fv >= 128``. The return is
+``{32'b0, stencil, depth}``.
 
 TEXEL_COUNT adds, per pixel of a request, 1 texel for nearest and 4 for linear filtering, times
 2 for MIP_LINEAR minification, times N.
@@ -590,14 +695,17 @@ program    result
            ``s = (x_p + 0.5) * 2^-K[11:8]`` and ``t = (y_p + 0.5) * 2^-K[15:12]`` (negated
            when K[25], resp. K[26], is set), ``lod`` = the signed 4.4 value K[23:16] shifted
            left by 4, ``explicit_lod`` = K[24]; the color of every sample of pixel p is
-           ``texel[p]``
+           ``texel[p]`` as it is returned
 3 DISCARD  color ``{0xFF, K[23:0]}``; sample i = 4p+s is discarded when bit
            ``(i + x/2 + y/2) & 7`` of K[31:24] is set
 4 DEPTH    color R = prim_id[7:0], G = prim_id[15:8], B = 0x80, A = 0xFF; the depth of pixel p is
            ``(K[23:0] + p*K[31:24]) mod 2^24``
+5 WIDE     every sample has the 16-bit channels R = K[15:0], G = K[31:16], B = prim_id[15:0] and
+           A = K[31:16]
 ========== =======================================================================================
 
-Any other program number behaves as FLAT.
+Any other program number behaves as FLAT. Programs other than TEXTURE and WIDE give 8-bit
+channel values v, returned as the unorm16 value ``v * 257``.
 
 Passes and tiles
 ================
@@ -606,7 +714,13 @@ Each context runs its passes in ring order. A pass's tiles are granted to tile s
 a time (Scheduling). A granted tile is prepared (cleared or loaded), rasterized, drained of
 its quads in flight, resolved and stored, and its slot is freed after the last write beat has
 been accepted. A pass ends when its last tile has been stored and every write response of the
-pass has returned. Only then are IRQ_STATUS.DONE set and RING_TAIL advanced past the pass.
+pass have returned. Only then are IRQ_STATUS.DONE set and RING_TAIL advanced past the pass.
+
+A pass whose COLOR_FORMAT is RGBA16F needs twice the color storage of a bank, so each of its
+tiles is rendered as two halves, rows 0 to 15 (half 0) and then rows 16 to 31 (half 1). Each
+half is a tile job of its own. It is granted a slot, prepared, rasterized over the tile's whole
+primitive stream with coverage limited to its rows, drained and stored, and TILE_COUNT counts
+it. Depth is cleared, loaded and stored per half.
 
 The next pass of a context is fetched, and its tile table and primitives read, while the
 current pass runs. Its first tile may be granted a slot before the current pass ends, but it
@@ -632,8 +746,8 @@ Preemption
 ----------
 
 Preemption by a priority doorbell is specified here and not built in this release
-(doc/known_issues.rst). A priority context's doorbell preempts every non-priority tile that
-holds a slot it could use:
+(``doc/known_issues.rst``). A priority context's doorbell preempts every non-priority tile
+that holds a slot it could use:
 
 - A tile in PREPARE is dropped and its slot goes to the priority context at once. No further
   load reads are issued for it. Every load read carries the slot's generation, which a drop
@@ -646,17 +760,46 @@ holds a slot it could use:
 A saved tile is restored before any other tile of its context, and only after every write
 response of its save has returned. A tile that has been dropped or preempted cannot be
 preempted again at its next grant until it has rasterized one block, and the priority context
-takes the other slot meanwhile. The drain and save of a preempted context are not throttled by
-its regulator, and their bytes are charged to its bucket afterwards, which may go into debt.
+takes the other slot meanwhile. The memory requests of a preempted context's drain and save
+carry the ``exempt`` bit to chr_mem_port, so its regulator does not hold them, and their bytes
+are charged to its bucket, which may go into debt (Regulators).
+
+Errors during a preemption end as follows.
+
+- The victim faults during its drain or save. The save stops, the slot is released without a
+  store, the context is faulted as Errors states, and the priority context's tile goes ahead.
+- The victim is reset by CTRL.RESET while it holds a saved tile. The save is discarded, and
+  the context's next pass starts from a cleared state.
+- The priority context faults while the victim drains. The priority context is halted, the
+  victim's drain and save complete, and the saved tile is restored at the victim's next grant.
 
 Regulators
 ----------
 
-Each context has a token bucket in bytes that fills by REG_RATE each clock up to REG_BURST and
-is charged by every read and write of the context. Requests wait at their client, queued per
-context, while their context's bucket is empty, and arbitration takes only contexts that have
-tokens, so a throttled context never holds a channel that another context needs. Regulators
-are not built in this release.
+Each context has a token bucket, counted in 1/256 byte, which holds between -65,536 bytes and
+REG_BURST bytes. A REG_RATE of zero turns the regulator off: the context's requests never
+wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket gains
+``REG_RATE/256`` bytes every clock up to REG_BURST. Reads and writes share the bucket.
+
+- An AXI burst of L beats costs ``L * AxiBeatBytes`` bytes, charged in the clock in which the
+  burst is issued on AR or AW (after the 4 KiB split).
+- A burst is issued only while the bucket holds at least its cost, or while the bucket is full
+  and REG_BURST is below the cost, so that a burst larger than the bucket still goes out and
+  leaves the bucket in debt.
+- A request with the ``exempt`` bit is issued without waiting and still charged. A charge
+  below -65,536 bytes stops there.
+- A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
+  bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
+  zero starts full. The hardware reset and a context reset fill the bucket.
+
+Over any window of T clocks in which a context always has a request waiting and issues no
+exempt request, the bytes issued for it differ from ``REG_RATE * T / 256`` by at most REG_BURST
+plus its largest burst.
+
+Requests wait at their client, queued per context, and the port's arbiters choose only among
+contexts whose head request can be issued. A context that waits for tokens therefore never
+holds a client's channel for another context. A read burst is issued only when its client has
+room for the whole response, and a write burst only when its data is ready to follow.
 
 Ordering
 ========
@@ -753,7 +896,7 @@ quad_cnt_valid_i   in  [NumLanes] pulse                       QUAD_COUNT + 1 ...
 quad_cnt_ctx_i     in  ctx_t [NumLanes]                       ... of this context
 texel_cnt_valid_i  in  [NumTexUnits] pulse                    TEXEL_COUNT + texel_cnt_i ...
 texel_cnt_ctx_i    in  ctx_t [NumTexUnits]                    ... of this context
-texel_cnt_i        in  [NumTexUnits][7:0]                     texels
+texel_cnt_i        in  [NumTexUnits][TexelCntWidth-1:0]       texels
 irq_o              out [NumContexts]                          interrupts
 ================== === ====================================== ==============================
 
@@ -783,7 +926,8 @@ and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the rea
 got an error response. Responses to one client return in request order within a context, and
 in any order across contexts. Write requests may cross 4 KiB boundaries too. A write request is followed by ``len + 1`` data beats of that
 client in request order, and gets one response, with ``err`` when it faulted or any of its
-bursts got an error response. Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
+bursts got an error response. A request's ``exempt`` bit is set only for the drain and save
+of a preempted context (Regulators). Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
 descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
 sustains one beat per clock in each direction.
 
@@ -960,6 +1104,12 @@ chr_rop (per lane)
 ``in_*`` (``retire_t`` from chr_zs), ``crd_valid_o`` / ``crd_o`` / ``crd_data_i`` and
 ``cwr_valid_o`` / ``cwr_o`` for the color plane as chr_zs does for depth, ``commit_valid_o``
 with ``commit_slot_o`` to chr_order, and ``slot_fmt_i`` (``format_e [NumSlots]``).
+
+A color plane word holds 16 samples of 32 bits in the format's stored layout (the low bits of
+each 32-bit field for formats of 1 and 2 bytes). In an RGBA16F slot, quad (qx, qy) of the half
+has two words: word w holds pixels 2w and 2w + 1, with sample s of pixel p at bits
+``64*(4*(p - 2w) + s)``, at the plane address ``quad_word(qx, {qy[2:0], w})``. Each word has its
+own clear flag, so a write clears only the flag of the word it writes.
 
 chr_tile_buf
 ------------

@@ -18,7 +18,7 @@ module chr_cmd
     output mem_rd_req_t rd_req_o,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // words 11 to 15 of an entry are reserved
+    /* verilator lint_off UNUSEDSIGNAL */  // words 12 to 15 of an entry are reserved
     input  mem_rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -39,7 +39,7 @@ module chr_cmd
   localparam int unsigned EntryBeats = EntryBytes / AxiBeatBytes;
   localparam int unsigned BeatIdxWidth = (EntryBeats > 1) ? $clog2(EntryBeats) : 1;
   localparam int unsigned WordsPerBeat = AxiDataWidth / 32;
-  localparam int unsigned NumWords = 11;  // words 0 to 10 carry fields
+  localparam int unsigned NumWords = 12;  // words 0 to 11 carry fields
   localparam int unsigned TailDepth = 4;
   localparam int unsigned TailPtrWidth = $clog2(TailDepth);
   localparam int unsigned PassCountWidth = 3;
@@ -191,7 +191,10 @@ module chr_cmd
       beat_bad |= (word[8][5:0] != '0);
     end
     if (word_here[9]) begin
-      captured.clear_color = word[9];
+      captured.clear_color[31:0] = word[9];
+    end
+    if (word_here[11]) begin
+      captured.clear_color[63:32] = word[11];
     end
     if (word_here[10]) begin
       captured.clear_depth   = word[10][23:0];

@@ -204,6 +204,7 @@ module chr_ctx_sched
     grant_job.slot = free_slot;
     grant_job.tx = tx_q[grant_ctx];
     grant_job.ty = ty_q[grant_ctx];
+    grant_job.half = 1'b0;
     grant_job.first_of_pass = (tx_q[grant_ctx] == '0) && (ty_q[grant_ctx] == '0);
     grant_job.last_of_pass = grant_last;
     grant_job.pass = iter_pass_q[grant_ctx];

@@ -86,7 +86,7 @@ module chr_order_lane
   } issue_t;
 
   typedef struct packed {
-    logic [15:0][31:0] color;
+    color_t [15:0]     color;
     logic [3:0][23:0]  depth;
     logic [15:0]       discard;
   } result_t;

@@ -71,6 +71,12 @@ package chr_pkg;
   // TEXTURE
   localparam int unsigned TexTagWidth = 16;
   localparam int unsigned TexMissEntries = 64;
+  localparam int unsigned TexelCntWidth = 10;  // texels of one request, at most 4 x 8 x 16
+
+  // PREEMPTION
+  localparam int unsigned SaveRecordOffset = 32768;  // record after the two planes
+  localparam int unsigned SaveRecordBytes = 256;
+  localparam int unsigned SaveAreaBytes = SaveRecordOffset + SaveRecordBytes;
 
   // SCALARS
   typedef logic [CtxWidth-1:0] ctx_t;
@@ -81,6 +87,7 @@ package chr_pkg;
   typedef logic [WordBits-1:0] word_t;
   typedef logic [23:0] depth_t;
   typedef logic [3:0] block_t;
+  typedef logic [63:0] color_t;  // R, G, B, A in 16-bit fields, R in bits 15:0
 
   // ENUMS
   typedef enum logic [2:0] {
@@ -213,6 +220,7 @@ package chr_pkg;
     logic [6:0]            miss_share;
     logic [8:0]            quad_quota;
     addr_t                 save_base;
+    addr_t                 save_size;
     addr_t                 ring_base;
     logic [4:0]            ring_log2size;
     logic [15:0]           ring_head;
@@ -246,7 +254,7 @@ package chr_pkg;
     load_op_e    depth_load;
     logic        color_store;
     logic        depth_store;
-    logic [31:0] clear_color;
+    logic [63:0] clear_color;  // as stored, RGBA16F uses all 64 bits
     depth_t      clear_depth;
     logic [7:0]  clear_stencil;
   } pass_t;
@@ -255,6 +263,7 @@ package chr_pkg;
     slot_t       slot;
     logic [7:0]  tx;
     logic [7:0]  ty;
+    logic        half;  // RGBA16F: lower 32x16 half of the tile
     logic        first_of_pass;
     logic        last_of_pass;
     pass_t       pass;
@@ -289,6 +298,7 @@ package chr_pkg;
     blend_factor_e dst_alpha;
     logic [31:0]   constant;
     logic [3:0]    write_mask;  // R, G, B, A in bits 0 to 3
+    logic          dither;
   } blend_t;
 
   typedef struct packed {
@@ -338,6 +348,7 @@ package chr_pkg;
     prim_kind_e     kind;
     logic [7:0]     tx;
     logic [7:0]     ty;
+    logic           half;
     logic [15:0]    width;
     logic [15:0]    height;
     logic [23:0]    prim_id;
@@ -414,7 +425,7 @@ package chr_pkg;
     logic                   late;
     logic                   kill;  // context halted: write nothing
     logic [15:0]            coverage;
-    logic [15:0][31:0]      color;
+    color_t [15:0]          color;
     logic [3:0][23:0]       depth;
     plane_t                 z;
     quad_state_t            st;
@@ -437,7 +448,7 @@ package chr_pkg;
 
   typedef struct packed {
     tag_t              tag;
-    logic [15:0][31:0] color;
+    color_t [15:0]     color;
     logic [3:0][23:0]  depth;
     logic [15:0]       discard;
   } shader_ret_t;
@@ -454,7 +465,7 @@ package chr_pkg;
 
   typedef struct packed {
     logic [TexTagWidth-1:0] tag;
-    logic [3:0][31:0]       texel;
+    color_t [3:0]           texel;
   } tex_rsp_t;
 
   // TILE BUFFER PORTS
@@ -492,6 +503,7 @@ package chr_pkg;
     addr_t                  addr;
     logic [MemLenWidth-1:0] len;
     logic [MemTagWidth-1:0] tag;
+    logic                   exempt;  // drain or save: issued without tokens, still charged
   } mem_rd_req_t;
 
   typedef struct packed {
@@ -506,6 +518,7 @@ package chr_pkg;
     ctx_t                   ctx;
     addr_t                  addr;
     logic [MemLenWidth-1:0] len;
+    logic                   exempt;
   } mem_wr_req_t;
 
   typedef struct packed {
@@ -534,6 +547,21 @@ package chr_pkg;
     writes = st.zs.z_test && st.zs.z_write;
     return writes && (st.shader.writes_depth || st.zs.z_func inside {CMP_LESS, CMP_LEQUAL,
         CMP_NOTEQUAL, CMP_ALWAYS});
+  endfunction
+
+  // Bytes per pixel of a render-target format; RGBA16F is held as two 32-bit words.
+  function automatic logic [3:0] format_bytes(input format_e fmt);
+    case (fmt)
+      FMT_R8:                         return 4'd1;
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 4'd2;
+      FMT_RGBA16F:                    return 4'd8;
+      default:                        return 4'd4;
+    endcase
+  endfunction
+
+  function automatic logic format_is_target(input format_e fmt);
+    return fmt inside {FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2, FMT_R8,
+        FMT_RG8, FMT_RGBA16F};
   endfunction
 
   function automatic logic quad_is_late_by_state(input quad_state_t st);

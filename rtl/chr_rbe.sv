@@ -108,7 +108,7 @@ module chr_rbe
   ctx_t        [NumLanes-1:0]        quad_cnt_ctx;
   logic        [NumTexUnits-1:0]     texel_cnt_valid;
   ctx_t        [NumTexUnits-1:0]     texel_cnt_ctx;
-  logic        [NumTexUnits-1:0][7:0] texel_cnt;
+  logic        [NumTexUnits-1:0][TexelCntWidth-1:0] texel_cnt;
 
   // MEMORY PORT CLIENTS
   logic        [NumRdClients-1:0]    rd_req_valid;

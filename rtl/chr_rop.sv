@@ -109,7 +109,11 @@ module chr_rop
   assign entry_op.word = quad_word(in_i.qx, in_i.qy);
   assign entry_op.coverage = in_i.coverage;
   assign entry_op.blend = in_i.st.blend;
-  assign entry_op.color = in_i.color;
+  for (genvar sample = 0; sample < SamplesPerQuad; sample++) begin : g_src
+    for (genvar channel = 0; channel < 4; channel++) begin : g_channel
+      assign entry_op.color[sample][8*channel+:8] = in_i.color[sample][16*channel+8+:8];
+    end
+  end
 
   assign hazard = in_valid_i && s1_valid_q && s1_op_q.access && entry_op.access &&
       (s1_op_q.key == entry_op.key);
@@ -217,6 +221,10 @@ module chr_rop
 
   assign dst   = s4_hit_q ? s6_data_q : s4_old_q;
   assign blend = s4_op_q.blend;
+
+  // Dither has no effect on RGBA8.
+  logic unused_dither;
+  assign unused_dither = blend.dither;
 
   for (genvar sample = 0; sample < SamplesPerQuad; sample ++) begin : g_sample
     logic [31:0] src_pixel;

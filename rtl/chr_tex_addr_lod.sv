@@ -25,7 +25,7 @@ module chr_tex_addr_lod
     output tex_lod_t       lod_o,
     output logic           cnt_valid_o,
     output ctx_t           cnt_ctx_o,
-    output logic     [7:0] cnt_o
+    output logic     [TexelCntWidth-1:0] cnt_o
 );
 
   `include "chr_assert.svh"
@@ -276,7 +276,7 @@ module chr_tex_addr_lod
   assign lod_o = s11_lod_q;
   assign cnt_valid_o = valid_q[Latency] && !side_q[Latency].zero;
   assign cnt_ctx_o = side_q[Latency].ctx;
-  assign cnt_o = s11_cnt_q;
+  assign cnt_o = TexelCntWidth'(s11_cnt_q);
 
   // ASSERTIONS
   `CHR_ASSERT(log_in_step, log_valid == valid_q[AtLog])

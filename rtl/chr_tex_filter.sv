@@ -164,7 +164,9 @@ module chr_tex_filter
   always_comb begin
     rsp_d.tag = info2_q.tag;
     for (int p = 0; p < 4; p++) begin
-      rsp_d.texel[p] = blended[p];
+      for (int ch = 0; ch < 4; ch++) begin
+        rsp_d.texel[p][16*ch+:16] = {2{blended[p][ch]}};
+      end
     end
     if (info2_q.zero || ctx_halt_i[info2_q.ctx]) begin
       rsp_d.texel = '0;

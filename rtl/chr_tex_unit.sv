@@ -39,7 +39,7 @@ module chr_tex_unit
     output fault_evt_t       fault_o,
     output logic             texel_cnt_valid_o,
     output ctx_t             texel_cnt_ctx_o,
-    output logic       [7:0] texel_cnt_o
+    output logic       [TexelCntWidth-1:0] texel_cnt_o
 );
 
   logic step_valid;

@@ -175,7 +175,7 @@ module chr_tile_buf
       slot_depth_store_q[load_slot] <= info_depth_store;
     end
     if (prep_take) begin
-      clear_value_q[prep_i.slot][PlaneColor] <= prep_i.pass.clear_color;
+      clear_value_q[prep_i.slot][PlaneColor] <= prep_i.pass.clear_color[31:0];
       clear_value_q[prep_i.slot][PlaneDepth] <= {
         prep_i.pass.clear_stencil, prep_i.pass.clear_depth
       };

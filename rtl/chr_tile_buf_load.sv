@@ -198,6 +198,7 @@ module chr_tile_buf_load
   assign rd_req_o.addr = req_addr_q;
   assign rd_req_o.len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(BeatsPerRow - 1);
   assign rd_req_o.tag = MemTagWidth'(req_depth_q);
+  assign rd_req_o.exempt = 1'b0;
   assign req_take = rd_req_valid_o && rd_req_ready_i;
 
   always_comb begin
@@ -347,7 +348,7 @@ module chr_tile_buf_load
   assign color_form = color_row_q[0] || ((color_row_q + 6'd1) == rows_q);
   assign color_hold = !color_form;
   assign top_beat = color_row_q[0] ? row_buffer_q[color_beat_q] : beat_q;
-  assign bottom_beat = color_row_q[0] ? beat_q : {(AxiDataWidth / 32) {job_q.pass.clear_color}};
+  assign bottom_beat = color_row_q[0] ? beat_q : {(AxiDataWidth / 32) {job_q.pass.clear_color[31:0]}};
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_color_entry
     for (genvar half = 0; half < 2; half++) begin : g_half

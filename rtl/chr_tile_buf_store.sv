@@ -147,6 +147,7 @@ module chr_tile_buf_store
   assign wr_req_o.ctx = ctx_q;
   assign wr_req_o.addr = req_addr_q;
   assign wr_req_o.len = req_len;
+  assign wr_req_o.exempt = 1'b0;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
   assign requests_done = (state_q == ST_RUN) && !req_active_q;
 

@@ -245,6 +245,7 @@ module chr_tile_fetch_state
     req_o.addr = {alloc_key.base + line_t'(alloc_key.idx), 6'b0};
     req_o.len  = MemLenWidth'(BeatsPerRec - 1);
     req_o.tag  = {TagState, (MemTagWidth - 2)'(victim)};
+    req_o.exempt = 1'b0;
   end
 
   always_comb begin

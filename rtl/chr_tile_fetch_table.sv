@@ -153,6 +153,7 @@ module chr_tile_fetch_table
     req_o.addr = {fill_next ? next_line : head_line, 6'b0};
     req_o.len  = MemLenWidth'(BeatsPerLine - 1);
     req_o.tag  = {TagTable, (MemTagWidth - 3)'(0), fill_next ? !head_parity : head_parity};
+    req_o.exempt = 1'b0;
   end
 
   // LINE RAM

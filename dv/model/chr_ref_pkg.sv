@@ -403,6 +403,15 @@ package chr_ref_pkg;
     endcase
   endfunction
 
+  // A returned color narrowed to RGBA8, each channel as (c * 255 + 32768) >> 16.
+  function automatic logic [31:0] narrow_rgba8(input color_t value);
+    logic [31:0] result;
+    for (int channel = 0; channel < 4; channel++) begin
+      result[8*channel+:8] = 8'((int'(value[16*channel+:16]) * 255 + 32768) >> 16);
+    end
+    return result;
+  endfunction
+
   function automatic logic [31:0] blend(input blend_t state, input logic [31:0] src,
                                         input logic [31:0] dst);
     /* verilator no_inline_task */
@@ -634,7 +643,7 @@ package chr_ref_pkg;
   function automatic void tex_filter(const ref image_t image, input tex_desc_t desc,
                                      input bit explicit_lod, input logic signed [15:0] lod_in,
                                      input logic [3:0][31:0] s_in, input logic [3:0][31:0] t_in,
-                                     output logic [3:0][31:0] texel, output tex_trace_t trace);
+                                     output texels_t texel, output tex_trace_t trace);
     /* verilator no_inline_task */
     longint u[4];
     longint v[4];
@@ -753,7 +762,7 @@ package chr_ref_pkg;
         for (int channel = 0; channel < 4; channel++) sum[channel] += int'(value[8*channel+:8]);
       end
       for (int channel = 0; channel < 4; channel++) begin
-        texel[p][8*channel+:8] = 8'((sum[channel] + trace.probes / 2) >> log_probes);
+        texel[p][16*channel+:16] = {2{8'((sum[channel] + trace.probes / 2) >> log_probes)}};
       end
     end
   endfunction
@@ -761,7 +770,7 @@ package chr_ref_pkg;
   // One request as the texture unit answers it. Returns zero texels and valid = 0 for a bad
   // descriptor.
   function automatic void tex_lookup(const ref image_t image, input addr_t desc_base,
-                                     input tex_req_t request, output logic [3:0][31:0] texel,
+                                     input tex_req_t request, output texels_t texel,
                                      output int texels, output bit valid);
     /* verilator no_inline_task */
     tex_desc_t desc;
@@ -1156,7 +1165,7 @@ package chr_ref_pkg;
           int index;
           if (!keep[i]) continue;
           index = 4 * (32 * (2 * qy + (i >> 3)) + 2 * qx + ((i >> 2) & 1)) + (i & 3);
-          color[index] = blend(state.blend, ret.color[i], color[index]);
+          color[index] = blend(state.blend, narrow_rgba8(ret.color[i]), color[index]);
           result.samples_blended++;
         end
       end

@@ -14,7 +14,7 @@ package chr_shader_pkg;
   localparam logic [7:0] ProgDiscard = 8'd3;
   localparam logic [7:0] ProgDepth = 8'd4;
 
-  typedef logic [3:0][31:0] texels_t;
+  typedef color_t [3:0] texels_t;
 
   function automatic bit uses_texture(input logic [7:0] program_id);
     return program_id == ProgTexture;
@@ -72,8 +72,17 @@ package chr_shader_pkg;
     return request;
   endfunction
 
+  // An RGBA8 color in the return's 16-bit channels, each byte v as v * 257.
+  function automatic color_t widen_rgba8(input logic [31:0] value);
+    color_t result;
+    for (int channel = 0; channel < 4; channel++) begin
+      result[16*channel+:16] = {2{value[8*channel+:8]}};
+    end
+    return result;
+  endfunction
+
   // Color of one sample. texel is used by TEXTURE only.
-  function automatic logic [31:0] sample_color(input shader_quad_t quad, input texels_t texel,
+  function automatic color_t sample_color(input shader_quad_t quad, input texels_t texel,
                                                input int unsigned pixel, input int unsigned sample);
     /* verilator no_inline_task */  // pure, called from many places
     logic [31:0] constant;
@@ -93,12 +102,12 @@ package chr_shader_pkg;
         red = ((b0 >> 8) > 255) ? 8'd255 : 8'(b0 >> 8);
         green = ((b1 >> 8) > 255) ? 8'd255 : 8'(b1 >> 8);
         blue = ((b2 >> 8) > 255) ? 8'd255 : 8'(b2 >> 8);
-        return {constant[31:24], blue, green, red};
+        return widen_rgba8({constant[31:24], blue, green, red});
       end
       ProgTexture: return texel[pixel];
-      ProgDiscard: return {8'hFF, constant[23:0]};
-      ProgDepth: return {8'hFF, 8'h80, quad.prim_id[15:8], quad.prim_id[7:0]};
-      default: return constant;
+      ProgDiscard: return widen_rgba8({8'hFF, constant[23:0]});
+      ProgDepth: return widen_rgba8({8'hFF, 8'h80, quad.prim_id[15:8], quad.prim_id[7:0]});
+      default: return widen_rgba8(constant);
     endcase
   endfunction
 

@@ -56,7 +56,7 @@ always @(posedge clk) begin
       end
       if (tex_rsp_valid[unit] && tex_rsp_ready[unit]) begin
         tex_req_t request;
-        logic [3:0][31:0] texel;
+        texels_t texel;
         int texels;
         bit valid;
         if (!render_texel_req[unit].exists(tex_rsp[unit].tag)) begin

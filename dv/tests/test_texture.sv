@@ -10,7 +10,7 @@ localparam logic [23:0] TextureLaterPass = 24'h80_0000;  // prim_id mark of a se
 
 typedef struct {
   tex_req_t         request;
-  logic [3:0][31:0] texel;
+  texels_t texel;
   int unsigned      unit;
   longint unsigned  cycle;  // request accepted
 } texture_pair_t;
@@ -127,7 +127,7 @@ task automatic texture_check_pairs(input int unsigned ctx, input addr_t desc_bas
   count = 0;
   errors = 0;
   foreach (texture_pairs[i]) begin
-    logic [3:0][31:0] texel;
+    texels_t texel;
     int texels;
     bit valid;
     if (int'(texture_pairs[i].request.ctx) != ctx) continue;
@@ -388,7 +388,7 @@ task automatic texture_texel_count(output bit passed);
     requests = 0;
     predicted = 0;
     foreach (texture_pairs[i]) begin
-      logic [3:0][31:0] texel;
+      texels_t texel;
       int texels;
       bit valid;
       if (texture_pairs[i].request.ctx != 0) continue;

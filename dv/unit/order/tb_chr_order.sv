@@ -104,7 +104,7 @@ module tb_chr_order;
     logic              noop;
     logic              returned;
     logic [15:0]       discard;
-    logic [15:0][31:0] color;
+    color_t [15:0] color;
     logic [3:0][23:0]  depth;
     longint            submit_time;
     longint            ready_time;   // returned, or found empty by the early test
@@ -480,7 +480,7 @@ module tb_chr_order;
           id = ret_wait[l][index].id;
           ret_wait[l].delete(index);
           r.tag = find_tag(id);
-          for (int i = 0; i < 16; i++) r.color[i] = word32();
+          for (int i = 0; i < 16; i++) r.color[i] = {word32(), word32()};
           for (int i = 0; i < 4; i++) r.depth[i] = 24'(word32());
           r.discard = chance(30) ? 16'(word32()) : '0;
           if (chance(5)) r.discard = '1;
