@@ -142,6 +142,16 @@ module chr_cmd
     assign word[w] = rd_rsp_i.data[(w%WordsPerBeat)*32+:32];
   end
 
+  // Base and pitch are checked against the format in the beat that carries word 7.
+  if ((5 / WordsPerBeat) != (7 / WordsPerBeat)) begin : g_color_words_split
+    $error("color base, pitch and format must arrive in one beat");
+  end
+
+  // Row of a tile: 32 pixels of the format's size
+  function automatic logic [31:0] color_align_mask(input format_e fmt);
+    return (32'd32 * 32'(format_bytes(fmt))) - 32'd1;
+  endfunction
+
   always_comb begin
     captured = pass_q[rsp_ctx];
     captured_opcode = opcode_q[rsp_ctx];
@@ -176,15 +186,15 @@ module chr_cmd
     end
     if (word_here[5]) begin
       captured.color_base = word[5];
-      beat_bad |= (word[5][6:0] != '0);
     end
     if (word_here[6]) begin
       captured.color_pitch = word[6];
-      beat_bad |= (word[6] == '0) || (word[6][6:0] != '0);
+      beat_bad |= (word[6] == '0);
     end
     if (word_here[7]) begin
       captured.color_fmt = format_e'(word[7][3:0]);
-      beat_bad |= (word[7][3:0] != FMT_RGBA8);
+      beat_bad |= !format_is_target(captured.color_fmt);
+      beat_bad |= ((word[5] | word[6]) & color_align_mask(captured.color_fmt)) != '0;
     end
     if (word_here[8]) begin
       captured.depth_base = word[8];
