@@ -125,6 +125,7 @@ module chr_tile_fetch_state
     s.blend.dst_alpha     = blend_factor_e'(w[5][23:20]);
     s.blend.write_mask    = w[5][27:24];
     s.blend.constant      = w[6];
+    s.blend.dither        = w[0][10];
     s.scissor_x0          = w[7][15:0];
     s.scissor_y0          = w[7][31:16];
     s.scissor_x1          = w[8][15:0];
