@@ -89,6 +89,7 @@ module chr_ctx_sched
   pass_t [NumContexts-1:0] iter_pass_d, iter_pass_q;
   logic [NumContexts-1:0][7:0] tx_d, tx_q;
   logic [NumContexts-1:0][7:0] ty_d, ty_q;
+  logic [NumContexts-1:0] half_d, half_q;  // second half of an RGBA16F tile next
   logic [NumContexts-1:0][SeqWidth-1:0] iter_seq_d, iter_seq_q;
   logic [NumContexts-1:0][OpenWidth-1:0] open_d, open_q;  // passes accepted, not ended
   logic [NumContexts-1:0][SeqWidth-1:0] old_seq_d, old_seq_q;  // oldest open pass
@@ -194,18 +195,25 @@ module chr_ctx_sched
   );
 
   // Tile of the granted context
+  // An RGBA16F pass grants every tile twice, once per half.
   tile_job_t grant_job;
+  logic grant_halves;
+  logic grant_tile_done;
   logic grant_last;
 
-  assign grant_last = (tx_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_x - 1'b1) &&
+  assign grant_halves = (iter_pass_q[grant_ctx].color_fmt == FMT_RGBA16F);
+  assign grant_tile_done = !grant_halves || half_q[grant_ctx];
+  assign grant_last = grant_tile_done &&
+      (tx_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_x - 1'b1) &&
       (ty_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_y - 1'b1);
 
   always_comb begin
     grant_job.slot = free_slot;
     grant_job.tx = tx_q[grant_ctx];
     grant_job.ty = ty_q[grant_ctx];
-    grant_job.half = 1'b0;
-    grant_job.first_of_pass = (tx_q[grant_ctx] == '0) && (ty_q[grant_ctx] == '0);
+    grant_job.half = half_q[grant_ctx];
+    grant_job.first_of_pass = (tx_q[grant_ctx] == '0) && (ty_q[grant_ctx] == '0) &&
+        !half_q[grant_ctx];
     grant_job.last_of_pass = grant_last;
     grant_job.pass = iter_pass_q[grant_ctx];
   end
@@ -327,6 +335,7 @@ module chr_ctx_sched
     iter_pass_d = iter_pass_q;
     tx_d = tx_q;
     ty_d = ty_q;
+    half_d = half_q;
     iter_seq_d = iter_seq_q;
     open_d = open_q;
     old_seq_d = old_seq_q;
@@ -352,13 +361,16 @@ module chr_ctx_sched
 
     // tile iterator
     if (take) begin
+      half_d[grant_ctx] = !grant_tile_done;
       if (grant_last) begin
         iter_valid_d[grant_ctx] = 1'b0;
-      end else if (tx_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_x - 1'b1) begin
-        tx_d[grant_ctx] = '0;
-        ty_d[grant_ctx] = ty_q[grant_ctx] + 1'b1;
-      end else begin
-        tx_d[grant_ctx] = tx_q[grant_ctx] + 1'b1;
+      end else if (grant_tile_done) begin
+        if (tx_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_x - 1'b1) begin
+          tx_d[grant_ctx] = '0;
+          ty_d[grant_ctx] = ty_q[grant_ctx] + 1'b1;
+        end else begin
+          tx_d[grant_ctx] = tx_q[grant_ctx] + 1'b1;
+        end
       end
     end
 
@@ -395,6 +407,7 @@ module chr_ctx_sched
         iter_pass_d[c] = pass_i[c];
         tx_d[c] = '0;
         ty_d[c] = '0;
+        half_d[c] = 1'b0;
         iter_seq_d[c] = new_seq;
         desc_d[c][new_seq] = pass_i[c].tex_desc_base;
         open_d[c] = open_left + 1'b1;
@@ -539,6 +552,7 @@ module chr_ctx_sched
       iter_valid_q <= '0;
       tx_q <= '0;
       ty_q <= '0;
+      half_q <= '0;
       iter_seq_q <= '0;
       open_q <= '0;
       old_seq_q <= '0;
@@ -572,6 +586,7 @@ module chr_ctx_sched
       iter_valid_q <= iter_valid_d;
       tx_q <= tx_d;
       ty_q <= ty_d;
+      half_q <= half_d;
       iter_seq_q <= iter_seq_d;
       open_q <= open_d;
       old_seq_q <= old_seq_d;

@@ -348,7 +348,8 @@ package chr_pkg;
     prim_kind_e     kind;
     logic [7:0]     tx;
     logic [7:0]     ty;
-    logic           half;
+    logic           split;  // RGBA16F: the tile is rendered in two halves ...
+    logic           half;   // ... and this is the lower one
     logic [15:0]    width;
     logic [15:0]    height;
     logic [23:0]    prim_id;

@@ -47,6 +47,8 @@ module chr_setup
     ctx_t        ctx;
     logic [7:0]  tx;
     logic [7:0]  ty;
+    logic        split;  // RGBA16F: one half of the tile's rows ...
+    logic        half;   // ... rows 16 to 31, else rows 0 to 15
     logic [23:0] prim_id;
     gen_t        gen;
   } meta_t;
@@ -271,6 +273,8 @@ module chr_setup
     s0_d.meta.ctx = prim_i.ctx;
     s0_d.meta.tx = prim_i.tx;
     s0_d.meta.ty = prim_i.ty;
+    s0_d.meta.split = prim_i.split;
+    s0_d.meta.half = prim_i.half;
     s0_d.meta.prim_id = (prim_i.kind == PRIM_TRI) ? prim_i.prim_id : '0;
     s0_d.meta.gen = gen_d;
     s0_d.width = prim_i.width;
@@ -357,9 +361,16 @@ module chr_setup
   s2_t  s2_q;
   pix_t s1_ox;
   pix_t s1_oy;
+  pix_t s1_row_lo;
+  pix_t s1_row_hi;
 
   assign s1_ox = pix_t'({s1_q.meta.tx, 5'b0});
   assign s1_oy = pix_t'({s1_q.meta.ty, 5'b0});
+
+  // Rows of the job: the whole tile, or one half of an RGBA16F tile
+  assign s1_row_lo = (s1_q.meta.split && s1_q.meta.half) ? pix_t'(TileSize / 2) : '0;
+  assign s1_row_hi = (s1_q.meta.split && !s1_q.meta.half) ? pix_t'(TileSize / 2 - 1) :
+      pix_t'(TileSize - 1);
 
   always_comb begin
     s2_d.meta = s1_q.meta;
@@ -382,9 +393,9 @@ module chr_setup
     s2_d.cx1 = pix_t'({1'b0, s1_q.hi_x}) + ~s1_ox;  // hi - origin - 1
     s2_d.cy1 = pix_t'({1'b0, s1_q.hi_y}) + ~s1_oy;
     s2_d.cx0 = (s2_d.cx0 < 0) ? '0 : s2_d.cx0;
-    s2_d.cy0 = (s2_d.cy0 < 0) ? '0 : s2_d.cy0;
+    s2_d.cy0 = (s2_d.cy0 < s1_row_lo) ? s1_row_lo : s2_d.cy0;
     s2_d.cx1 = (s2_d.cx1 > pix_t'(TileSize - 1)) ? pix_t'(TileSize - 1) : s2_d.cx1;
-    s2_d.cy1 = (s2_d.cy1 > pix_t'(TileSize - 1)) ? pix_t'(TileSize - 1) : s2_d.cy1;
+    s2_d.cy1 = (s2_d.cy1 > s1_row_hi) ? s1_row_hi : s2_d.cy1;
 
     s2_d.bx0 = pix_t'(s1_q.xmin) - s1_ox;
     s2_d.bx1 = pix_t'(s1_q.xmax) - s1_ox;

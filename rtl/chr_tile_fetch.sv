@@ -104,6 +104,10 @@ module chr_tile_fetch
   logic [NumSlots-1:0][7:0] tx_q;
   logic [NumSlots-1:0][7:0] ty_d;
   logic [NumSlots-1:0][7:0] ty_q;
+  logic [NumSlots-1:0] split_d;
+  logic [NumSlots-1:0] split_q;
+  logic [NumSlots-1:0] half_d;
+  logic [NumSlots-1:0] half_q;
   logic [NumSlots-1:0][15:0] width_d;
   logic [NumSlots-1:0][15:0] width_q;
   logic [NumSlots-1:0][15:0] height_d;
@@ -483,6 +487,8 @@ module chr_tile_fetch
     out_push_data.kind = PRIM_END;
     out_push_data.tx = tx_q[act];
     out_push_data.ty = ty_q[act];
+    out_push_data.split = split_q[act];
+    out_push_data.half = half_q[act];
     out_push_data.width = width_q[act];
     out_push_data.height = height_q[act];
     if (!end_now && (decode == DEC_TRI)) begin
@@ -616,6 +622,8 @@ module chr_tile_fetch
     ctx_d = ctx_q;
     tx_d = tx_q;
     ty_d = ty_q;
+    split_d = split_q;
+    half_d = half_q;
     width_d = width_q;
     height_d = height_q;
     state_base_d = state_base_q;
@@ -679,6 +687,8 @@ module chr_tile_fetch
       ctx_d[job_i.slot] = job_i.pass.ctx;
       tx_d[job_i.slot] = job_i.tx;
       ty_d[job_i.slot] = job_i.ty;
+      split_d[job_i.slot] = (job_i.pass.color_fmt == FMT_RGBA16F);
+      half_d[job_i.slot] = job_i.half;
       width_d[job_i.slot] = job_i.pass.width;
       height_d[job_i.slot] = job_i.pass.height;
       state_base_d[job_i.slot] = job_i.pass.state_base[AddrWidth-1:6];
@@ -712,6 +722,8 @@ module chr_tile_fetch
       ctx_q         <= '0;
       tx_q          <= '0;
       ty_q          <= '0;
+      split_q       <= '0;
+      half_q        <= '0;
       width_q       <= '0;
       height_q      <= '0;
       state_base_q  <= '0;
@@ -744,6 +756,8 @@ module chr_tile_fetch
       ctx_q         <= ctx_d;
       tx_q          <= tx_d;
       ty_q          <= ty_d;
+      split_q       <= split_d;
+      half_q        <= half_d;
       width_q       <= width_d;
       height_q      <= height_d;
       state_base_q  <= state_base_d;
