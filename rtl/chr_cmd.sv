@@ -104,6 +104,7 @@ module chr_cmd
       req_d.addr  = cfg_i[want_idx].ring_base + {10'd0, fetch_q[want_idx], 6'd0};
       req_d.len   = MemLenWidth'(EntryBeats - 1);
       req_d.tag   = fetch_q[want_idx][MemTagWidth-1:0];
+      req_d.exempt = 1'b0;
     end
   end
 

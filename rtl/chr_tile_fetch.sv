@@ -548,6 +548,7 @@ module chr_tile_fetch
       stream_req[s].ctx = ctx_q[s];
       stream_req[s].addr = {stream_q[s] + line_t'({chunks_q[s], {ChunkShift{1'b0}}}), 6'b0};
       stream_req[s].len = MemLenWidth'(recs) * MemLenWidth'(BeatsPerRec) - 1'b1;
+      stream_req[s].exempt = 1'b0;
       stream_req[s].tag = {
         TagStream,
         (MemTagWidth - 2 - SlotWidth - ChunkIdxWidth)'(0),
