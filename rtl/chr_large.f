@@ -2,6 +2,7 @@
 rtl/chr_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
+rtl/common/chr_ram_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv

@@ -21,49 +21,12 @@ module chr_ram_1rw #(
 
   // MACRO CHOICE
 `ifdef CHR_USE_MACROS
-  localparam int unsigned FlopLimitBits = 4096;
-  localparam bit UseMacros = (Width * Depth) > FlopLimitBits;
+  localparam bit UseMacros = (Width * Depth) > chr_ram_pkg::FlopLimitBits;
 `else
   localparam bit UseMacros = 1'b0;
 `endif
 
-  // SRAMs by depth, width and area in 0.001 um2
-  localparam int unsigned NumKinds = 9;
-  localparam int unsigned KindDepth[NumKinds] = '{64, 64, 64, 128, 256, 256, 64, 256, 2048};
-  localparam int unsigned KindWidth[NumKinds] = '{21, 25, 28, 64, 32, 34, 256, 256, 39};
-  localparam int unsigned KindArea[NumKinds] = '{
-      56435,
-      67185,
-      75247,
-      343985,
-      343985,
-      365484,
-      1517411,
-      2751883,
-      3353857
-  };
-
-  function automatic int unsigned pick_kind();
-    int unsigned best;
-    longint unsigned best_area;
-    longint unsigned area;
-    int unsigned rows;
-    int unsigned columns;
-    best = 0;
-    best_area = 0;
-    for (int unsigned kind = 0; kind < NumKinds; kind++) begin
-      rows = (Depth + KindDepth[kind] - 1) / KindDepth[kind];
-      columns = (Width + KindWidth[kind] - 1) / KindWidth[kind];
-      area = longint'(rows) * longint'(columns) * longint'(KindArea[kind]);
-      if (kind == 0 || area < best_area) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned Kind = pick_kind();
+  localparam int unsigned Kind = chr_ram_pkg::pick_kind(1'b0, Depth, Width);
 
   // Read data appears one clock after a read and holds until the next read.
   // A write leaves it unchanged.
@@ -71,15 +34,41 @@ module chr_ram_1rw #(
     logic [Width-1:0] storage_q[Depth];
     logic [Width-1:0] rdata_d;
     logic [Width-1:0] rdata_q;
+    logic [Width-1:0] storage_rdata;
 
-    // Storage is not reset
-    always_ff @(posedge clk_i) begin
-      if (req_i && we_i) begin
-        storage_q[addr_i] <= wdata_i;
+    // Entries are selected by compare where Depth is not a power of two, so an address past
+    // Depth reads zero and writes nothing.
+    if (Depth == (2 ** AddrWidth)) begin : g_full
+      // Storage is not reset
+      always_ff @(posedge clk_i) begin
+        if (req_i && we_i) begin
+          storage_q[addr_i] <= wdata_i;
+        end
+      end
+
+      assign storage_rdata = storage_q[addr_i];
+
+    end else begin : g_partial
+      for (genvar entry = 0; entry < Depth; entry++) begin : g_entry
+        // Storage is not reset
+        always_ff @(posedge clk_i) begin
+          if (req_i && we_i && (addr_i == AddrWidth'(entry))) begin
+            storage_q[entry] <= wdata_i;
+          end
+        end
+      end
+
+      always_comb begin
+        storage_rdata = '0;
+        for (int unsigned entry = 0; entry < Depth; entry++) begin
+          if (addr_i == AddrWidth'(entry)) begin
+            storage_rdata = storage_q[entry];
+          end
+        end
       end
     end
 
-    assign rdata_d = (req_i && !we_i) ? storage_q[addr_i] : rdata_q;
+    assign rdata_d = (req_i && !we_i) ? storage_rdata : rdata_q;
 
     always_ff @(posedge clk_i) begin
       rdata_q <= rdata_d;
@@ -88,8 +77,8 @@ module chr_ram_1rw #(
     assign rdata_o = rdata_q;
 
   end else begin : g_macros
-    localparam int unsigned MacroDepth = KindDepth[Kind];
-    localparam int unsigned MacroWidth = KindWidth[Kind];
+    localparam int unsigned MacroDepth = chr_ram_pkg::SramDepth[Kind];
+    localparam int unsigned MacroWidth = chr_ram_pkg::SramWidth[Kind];
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
     localparam int unsigned Banks = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;

@@ -16,6 +16,7 @@ module chr_rr_arb #(
   `include "chr_assert.svh"
 
   localparam logic [IdxWidth-1:0] LastIdx = IdxWidth'(N - 1);
+  localparam int unsigned Slots = 2 ** IdxWidth;
 
   logic [IdxWidth-1:0] next_d;  // requester with the highest priority
   logic [IdxWidth-1:0] next_q;
@@ -30,6 +31,9 @@ module chr_rr_arb #(
   logic [IdxWidth-1:0] any_idx;
   logic granted;
   logic [IdxWidth-1:0] winner;
+  logic [Slots-1:0] req_slots;  // every index value names a bit
+
+  assign req_slots = Slots'(req_i);
 
   // PRIORITY SEARCH
   always_comb begin
@@ -59,7 +63,7 @@ module chr_rr_arb #(
   // behind it is stable.
   always_comb begin
     granted = any_found;
-    if (hold_q && req_i[held_idx_q]) begin
+    if (hold_q && req_slots[held_idx_q]) begin
       winner = held_idx_q;
     end else if (upper_found) begin
       winner = upper_idx;
@@ -69,8 +73,9 @@ module chr_rr_arb #(
   end
 
   always_comb begin
-    gnt_o = '0;
-    gnt_o[winner] = granted;
+    for (int unsigned i = 0; i < N; i++) begin
+      gnt_o[i] = granted && (winner == IdxWidth'(i));
+    end
   end
 
   assign gnt_idx_o = winner;
@@ -105,9 +110,9 @@ module chr_rr_arb #(
   `CHR_ASSERT(grant_requested, (gnt_o & ~req_i) == '0)
   `CHR_ASSERT(grant_when_requested, (req_i != '0) |-> (gnt_o != '0))
   `CHR_ASSERT(lone_requester_granted, $onehot(req_i) |-> (gnt_o == req_i))
-  `CHR_ASSERT(index_matches_grant, (gnt_o != '0) |-> gnt_o[gnt_idx_o])
+  `CHR_ASSERT(index_matches_grant, (gnt_o != '0) |-> (32'(gnt_idx_o) < N) && gnt_o[gnt_idx_o])
   `CHR_ASSERT(accept_needs_grant, accept_i |-> (gnt_o != '0))
-  `CHR_ASSERT(grant_holds_until_accepted, hold_q && req_i[held_idx_q] |-> gnt_o[held_idx_q])
+  `CHR_ASSERT(grant_holds_until_accepted, hold_q && req_slots[held_idx_q] |-> gnt_o[held_idx_q])
   `CHR_ASSERT_KNOWN(request_known, req_i)
   `CHR_ASSERT_KNOWN(accept_known, accept_i)
 

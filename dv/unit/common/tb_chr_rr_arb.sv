@@ -1,8 +1,8 @@
 // Unit test of chr_rr_arb against a round-robin model, for several sizes at once.
 module tb_chr_rr_arb;
 
-  localparam int NumCfg = 5;
-  localparam int CfgN[NumCfg] = '{1, 2, 3, 5, 8};
+  localparam int NumCfg = 7;
+  localparam int CfgN[NumCfg] = '{1, 2, 3, 5, 8, 10, 28};  // 10 and 28 as in the memory port
   localparam int PhaseCycles = 2000;
   localparam int NumPhases = 4;
   localparam int RunCycles = PhaseCycles * NumPhases;

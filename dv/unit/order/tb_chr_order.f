@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/chr_pkg.sv
 dv/tb/chr_tb_pkg.sv
+rtl/common/chr_ram_pkg.sv
 rtl/common/chr_ram_1r1w.sv
 rtl/common/chr_fifo.sv
 rtl/chr_order_tagq.sv
