@@ -42,7 +42,7 @@ module tb_chr_regs;
   ctx_t [NumLanes-1:0] quad_cnt_ctx = '0;
   logic [NumTexUnits-1:0] texel_cnt_valid = '0;
   ctx_t [NumTexUnits-1:0] texel_cnt_ctx = '0;
-  logic [NumTexUnits-1:0][7:0] texel_cnt = '0;
+  logic [NumTexUnits-1:0][TexelCntWidth-1:0] texel_cnt = '0;
   logic [NumContexts-1:0] irq;
 
   always #5 clk_i = !clk_i;
@@ -332,6 +332,16 @@ module tb_chr_regs;
     expected = model_write(addr, data, strb);
     check(resp === expected, $sformatf(
           "write %03h = %08h strb %h: resp %0d, expected %0d", addr, data, strb, resp, expected));
+    // The memory port registers the regulator fields once, so they must be on
+    // cfg_o by the response to meet the 4-clock effect point.
+    if ((addr >> 8) < NumContexts) begin
+      int unsigned page;
+      page = (addr >> 8) * HdrCtxPageBytes;
+      check(32'(cfg[addr>>8].reg_rate) == model[page+offset_of("REG_RATE")], $sformatf(
+            "ctx %0d rate at the response of write %03h", addr >> 8, addr));
+      check(32'(cfg[addr>>8].reg_burst) == model[page+offset_of("REG_BURST")], $sformatf(
+            "ctx %0d bucket at the response of write %03h", addr >> 8, addr));
+    end
   endtask
 
   task automatic read_check(input int unsigned addr);
@@ -453,7 +463,7 @@ module tb_chr_regs;
           ) ? ctx_t'(0) : ctx_t'($urandom_range(
               NumContexts - 1, 0
           ));
-          texel_cnt[unit] <= chance(20) ? 8'hFF : 8'($urandom);
+          texel_cnt[unit] <= chance(20) ? '1 : TexelCntWidth'($urandom);
         end
       end
     end
