@@ -1,19 +1,18 @@
 // AXI4 memory master shared by the read and write clients of the block.
 module chr_mem_port
   import chr_pkg::*;
+  import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RdRouteDepth = 128,
-    parameter int unsigned WrRouteDepth = 64
+    parameter int unsigned WrRouteDepth = 64,
+    parameter int unsigned QueueDepth   = 2
 ) (
     input logic                       clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
     input logic                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // Only the windows are read. REG_RATE and REG_BURST stay unused because the
-    // token-bucket regulators are not built.
-    /* verilator lint_off UNUSEDSIGNAL */
     input ctx_cfg_t [NumContexts-1:0] cfg_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input logic     [NumContexts-1:0] ctx_reset_i,
 
     // READ CLIENTS
     input  logic        [NumRdClients-1:0] rd_req_valid_i,
@@ -76,11 +75,8 @@ module chr_mem_port
 
   `include "chr_assert.svh"
 
-  /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
-
-  localparam int unsigned BusyWidth = 16;
-  localparam int unsigned NumSources = 4;
-  localparam int unsigned BeatShift = $clog2(AxiBeatBytes);
+  localparam int unsigned BusyWidth = 10;
+  localparam int unsigned NumSources = NumRdClients + NumWrClients + 2;
   localparam logic [2:0] BurstSize = 3'(BeatShift);
   localparam logic [1:0] BurstIncr = 2'b01;
   localparam logic [3:0] CacheBufferable = 4'b0011;
@@ -98,14 +94,30 @@ module chr_mem_port
     end
   end
 
+  // REGULATORS
+  bucket_state_t [NumContexts-1:0] bucket;
+  mem_charge_t rd_charge;
+  mem_charge_t wr_charge;
+  logic [NumContexts-1:0] rd_want;
+  logic [NumContexts-1:0] wr_want;
+
+  chr_mem_port_bucket u_bucket (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .cfg_i      (cfg_i),
+      .ctx_reset_i(ctx_reset_i),
+      .rd_charge_i(rd_charge),
+      .wr_charge_i(wr_charge),
+      .state_o    (bucket)
+  );
+
   // READ PATH
-  logic rd_accept;
-  ctx_t rd_accept_ctx;
-  fault_evt_t rd_win_fault;
+  fault_evt_t [NumRdClients-1:0] rd_win_fault;
   fault_evt_t rd_axi_fault;
 
   chr_mem_port_rd #(
-      .RouteDepth(RdRouteDepth)
+      .RouteDepth(RdRouteDepth),
+      .QueueDepth(QueueDepth)
   ) u_rd (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -117,8 +129,10 @@ module chr_mem_port
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_ready_i(rd_rsp_ready_i),
       .rd_rsp_o      (rd_rsp_o),
-      .accept_o      (rd_accept),
-      .accept_ctx_o  (rd_accept_ctx),
+      .bucket_i      (bucket),
+      .other_want_i  (wr_want),
+      .want_o        (rd_want),
+      .charge_o      (rd_charge),
       .ar_valid_o    (m_axi_arvalid_o),
       .ar_ready_i    (m_axi_arready_i),
       .ar_id_o       (m_axi_arid_o),
@@ -140,13 +154,12 @@ module chr_mem_port
   assign m_axi_arprot_o  = '0;
 
   // WRITE PATH
-  logic wr_accept;
-  ctx_t wr_accept_ctx;
-  fault_evt_t wr_win_fault;
+  fault_evt_t [NumWrClients-1:0] wr_win_fault;
   fault_evt_t wr_axi_fault;
 
   chr_mem_port_wr #(
-      .RouteDepth(WrRouteDepth)
+      .RouteDepth(WrRouteDepth),
+      .QueueDepth(QueueDepth)
   ) u_wr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -161,8 +174,10 @@ module chr_mem_port
       .wr_rsp_valid_o(wr_rsp_valid_o),
       .wr_rsp_ready_i(wr_rsp_ready_i),
       .wr_rsp_o      (wr_rsp_o),
-      .accept_o      (wr_accept),
-      .accept_ctx_o  (wr_accept_ctx),
+      .bucket_i      (bucket),
+      .other_want_i  (rd_want),
+      .want_o        (wr_want),
+      .charge_o      (wr_charge),
       .aw_valid_o    (m_axi_awvalid_o),
       .aw_ready_i    (m_axi_awready_i),
       .aw_id_o       (m_axi_awid_o),
@@ -230,31 +245,35 @@ module chr_mem_port
   assign fault_o = fault_q;
 
   // BUSY COUNTS
-  logic [NumContexts-1:0][BusyWidth-1:0] rd_busy_d, rd_busy_q;
-  logic [NumContexts-1:0][BusyWidth-1:0] wr_busy_d, wr_busy_q;
+  // Requests are counted per client and context, from acceptance to the last
+  // response beat or the write response.
+  logic [NumRdClients-1:0][NumContexts-1:0][BusyWidth-1:0] rd_busy_d, rd_busy_q;
+  logic [NumWrClients-1:0][NumContexts-1:0][BusyWidth-1:0] wr_busy_d, wr_busy_q;
 
   always_comb begin
-    for (int c = 0; c < NumContexts; c++) begin
-      rd_busy_d[c] = rd_busy_q[c];
-      wr_busy_d[c] = wr_busy_q[c];
-      if (rd_accept && (rd_accept_ctx == ctx_t'(c))) begin
-        rd_busy_d[c] = rd_busy_d[c] + 1'b1;
-      end
-      if (wr_accept && (wr_accept_ctx == ctx_t'(c))) begin
-        wr_busy_d[c] = wr_busy_d[c] + 1'b1;
-      end
-      for (int k = 0; k < NumRdClients; k++) begin
+    ctx_busy_o = '0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      for (int unsigned k = 0; k < NumRdClients; k++) begin
+        rd_busy_d[k][c] = rd_busy_q[k][c];
+        if (rd_req_valid_i[k] && rd_req_ready_o[k] && (rd_req_i[k].ctx == ctx_t'(c))) begin
+          rd_busy_d[k][c] = rd_busy_d[k][c] + 1'b1;
+        end
         if (rd_rsp_valid_o[k] && rd_rsp_ready_i[k] && rd_rsp_o[k].last &&
             (rd_rsp_o[k].ctx == ctx_t'(c))) begin
-          rd_busy_d[c] = rd_busy_d[c] - 1'b1;
+          rd_busy_d[k][c] = rd_busy_d[k][c] - 1'b1;
         end
+        ctx_busy_o[c] = ctx_busy_o[c] || (rd_busy_q[k][c] != '0);
       end
-      for (int k = 0; k < NumWrClients; k++) begin
+      for (int unsigned k = 0; k < NumWrClients; k++) begin
+        wr_busy_d[k][c] = wr_busy_q[k][c];
+        if (wr_req_valid_i[k] && wr_req_ready_o[k] && (wr_req_i[k].ctx == ctx_t'(c))) begin
+          wr_busy_d[k][c] = wr_busy_d[k][c] + 1'b1;
+        end
         if (wr_rsp_valid_o[k] && wr_rsp_ready_i[k] && (wr_rsp_o[k].ctx == ctx_t'(c))) begin
-          wr_busy_d[c] = wr_busy_d[c] - 1'b1;
+          wr_busy_d[k][c] = wr_busy_d[k][c] - 1'b1;
         end
+        ctx_busy_o[c] = ctx_busy_o[c] || (wr_busy_q[k][c] != '0);
       end
-      ctx_busy_o[c] = (rd_busy_q[c] != '0) || (wr_busy_q[c] != '0);
     end
   end
 
@@ -289,8 +308,12 @@ module chr_mem_port
   `CHR_ASSERT(ar_aligned, m_axi_arvalid_o |-> (m_axi_araddr_o[BeatShift-1:0] == '0))
   `CHR_ASSERT(aw_aligned, m_axi_awvalid_o |-> (m_axi_awaddr_o[BeatShift-1:0] == '0))
   for (genvar c = 0; c < NumContexts; c++) begin : g_busy_check
-    `CHR_ASSERT(rd_busy_no_wrap, (rd_busy_q[c] == '0) |=> (rd_busy_q[c] != '1))
-    `CHR_ASSERT(wr_busy_no_wrap, (wr_busy_q[c] == '0) |=> (wr_busy_q[c] != '1))
+    for (genvar k = 0; k < NumRdClients; k++) begin : g_rd
+      `CHR_ASSERT(rd_busy_no_wrap, (rd_busy_q[k][c] == '0) |=> (rd_busy_q[k][c] != '1))
+    end
+    for (genvar k = 0; k < NumWrClients; k++) begin : g_wr
+      `CHR_ASSERT(wr_busy_no_wrap, (wr_busy_q[k][c] == '0) |=> (wr_busy_q[k][c] != '1))
+    end
   end
   `CHR_ASSERT_KNOWN(arvalid_known, m_axi_arvalid_o)
   `CHR_ASSERT_KNOWN(awvalid_known, m_axi_awvalid_o)

@@ -1,142 +1,149 @@
-// Memory port read path: AR issue, per-context routing of read data and client buffers.
+// Memory port read path: client queues, AR issue, per-context routing of read data and client buffers.
 module chr_mem_port_rd
   import chr_pkg::*;
+  import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth = 128,
-    parameter int unsigned RspDepth   = 2
+    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned RspDepth   = PageBeats
 ) (
-    input  logic                           clk_i,
+    input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
-    input  logic                           rst_ni,
+    input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  ctx_cfg_t    [ NumContexts-1:0] cfg_i,
-    input  logic                           active_i,
-    input  logic        [NumRdClients-1:0] rd_req_valid_i,
-    output logic        [NumRdClients-1:0] rd_req_ready_o,
-    input  mem_rd_req_t [NumRdClients-1:0] rd_req_i,
-    output logic        [NumRdClients-1:0] rd_rsp_valid_o,
-    input  logic        [NumRdClients-1:0] rd_rsp_ready_i,
-    output mem_rd_rsp_t [NumRdClients-1:0] rd_rsp_o,
-    output logic                           accept_o,
-    output ctx_t                           accept_ctx_o,
-    output logic                           ar_valid_o,
-    input  logic                           ar_ready_i,
-    output ctx_t                           ar_id_o,
-    output addr_t                          ar_addr_o,
-    output logic        [             7:0] ar_len_o,
-    input  logic                           r_valid_i,
-    output logic                           r_ready_o,
-    input  ctx_t                           r_id_i,
-    input  logic        [AxiDataWidth-1:0] r_data_i,
+    input  ctx_cfg_t      [ NumContexts-1:0] cfg_i,
+    input  logic                             active_i,
+    input  logic          [NumRdClients-1:0] rd_req_valid_i,
+    output logic          [NumRdClients-1:0] rd_req_ready_o,
+    input  mem_rd_req_t   [NumRdClients-1:0] rd_req_i,
+    output logic          [NumRdClients-1:0] rd_rsp_valid_o,
+    input  logic          [NumRdClients-1:0] rd_rsp_ready_i,
+    output mem_rd_rsp_t   [NumRdClients-1:0] rd_rsp_o,
+    input  bucket_state_t [ NumContexts-1:0] bucket_i,
+    input  logic          [ NumContexts-1:0] other_want_i,
+    output logic          [ NumContexts-1:0] want_o,
+    output mem_charge_t                      charge_o,
+    output logic                             ar_valid_o,
+    input  logic                             ar_ready_i,
+    output ctx_t                             ar_id_o,
+    output addr_t                            ar_addr_o,
+    output logic          [             7:0] ar_len_o,
+    input  logic                             r_valid_i,
+    output logic                             r_ready_o,
+    input  ctx_t                             r_id_i,
+    input  logic          [AxiDataWidth-1:0] r_data_i,
     /* verilator lint_off UNUSEDSIGNAL */  // bit 1 alone marks SLVERR and DECERR
-    input  logic        [             1:0] r_resp_i,
+    input  logic          [             1:0] r_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                           r_last_i,
-    output fault_evt_t                     win_fault_o,
-    output fault_evt_t                     axi_fault_o
+    input  logic                             r_last_i,
+    output fault_evt_t    [NumRdClients-1:0] win_fault_o,
+    output fault_evt_t                       axi_fault_o
 );
 
   `include "chr_assert.svh"
 
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
-  localparam int unsigned ClientWidth = (NumRdClients > 1) ? $clog2(NumRdClients) : 1;
+  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
 
-  typedef struct packed {
-    ctx_t                   id;
-    addr_t                  addr;
-    logic [MemLenWidth-1:0] len;
-  } ar_t;
+  // CLIENT QUEUES
+  logic [NumRdClients-1:0][NumContexts-1:0] head_valid;
+  logic [NumRdClients-1:0][NumContexts-1:0] head_pop;
+  mem_burst_t [NumRdClients-1:0][NumContexts-1:0] head;
 
-  typedef struct packed {
-    logic [ClientWidth-1:0] client;
-    logic [MemTagWidth-1:0] tag;
-    logic [MemLenWidth-1:0] len;       // beats minus one
-    logic                   last;      // last burst of the request
-    logic                   internal;  // failed the window check, answered here
-    addr_t                  addr;
-  } route_t;
-
-  typedef struct packed {
-    ctx_t                    id;
-    logic [AxiDataWidth-1:0] data;
-    logic                    err;
-    logic                    last;
-  } beat_t;
-
-  // REQUESTS
-  logic [NumRdClients-1:0][MemLenWidth-1:0] req_len;
-  logic [NumRdClients-1:0][MemTagWidth-1:0] req_tag;
-  ctx_t [NumRdClients-1:0] req_ctx;
-  addr_t [NumRdClients-1:0] req_addr;
-
-  for (genvar k = 0; k < NumRdClients; k++) begin : g_req
-    assign req_ctx[k]  = rd_req_i[k].ctx;
-    assign req_addr[k] = rd_req_i[k].addr;
-    assign req_len[k]  = rd_req_i[k].len;
-    assign req_tag[k]  = rd_req_i[k].tag;
+  for (genvar k = 0; k < NumRdClients; k++) begin : g_client
+    chr_mem_port_req #(
+        .IsWrite   (1'b0),
+        .QueueDepth(QueueDepth)
+    ) u_req (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (cfg_i),
+        .active_i    (active_i),
+        .allow_i     (1'b1),
+        .req_valid_i (rd_req_valid_i[k]),
+        .req_ready_o (rd_req_ready_o[k]),
+        .req_ctx_i   (rd_req_i[k].ctx),
+        .req_addr_i  (rd_req_i[k].addr),
+        .req_len_i   (rd_req_i[k].len),
+        .req_tag_i   (rd_req_i[k].tag),
+        .req_exempt_i(rd_req_i[k].exempt),
+        .head_valid_o(head_valid[k]),
+        .head_pop_i  (head_pop[k]),
+        .head_o      (head[k]),
+        .fault_o     (win_fault_o[k])
+    );
   end
 
-  logic burst_valid;
-  logic burst_ready;
-  logic [ClientWidth-1:0] burst_client;
-  ctx_t burst_ctx;
-  logic [MemTagWidth-1:0] burst_tag;
-  addr_t burst_addr;
-  logic [MemLenWidth-1:0] burst_len;
-  logic burst_last;
-  logic burst_internal;
+  // RESPONSE ROOM
+  // Each client has credits for the free beats of its buffer. A burst takes
+  // its beats at issue, so every beat that returns has room and R never waits
+  // for a client.
+  logic [NumRdClients-1:0][CreditWidth-1:0] credit_d, credit_q;
+  logic [NumRdClients-1:0][NumContexts-1:0] room;
+  logic issue;
+  logic [RdClientWidth-1:0] issue_client;
+  /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
+  mem_burst_t issue_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  chr_mem_port_req #(
+  // A burst of len + 1 beats fits when len is below the credits, and it
+  // takes ~len + 1 of them, with the freed beat as the carry.
+  always_comb begin
+    for (int unsigned k = 0; k < NumRdClients; k++) begin
+      logic [MemLenWidth-1:0] taken_len;
+      logic taken;
+      taken_len = '0;
+      taken = 1'b0;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+        if (head_pop[k][c]) begin
+          taken_len = taken_len | head[k][c].len;
+          taken = 1'b1;
+        end
+      end
+      credit_d[k] = credit_q[k] + (taken ? ~CreditWidth'(taken_len) : '0) +
+          CreditWidth'(rd_rsp_valid_o[k] && rd_rsp_ready_i[k]);
+    end
+  end
+
+  // ISSUE
+  logic ar_push_ready;
+  logic [NumContexts-1:0] route_push_ready;
+
+  chr_mem_port_issue #(
       .NumClients(NumRdClients),
       .IsWrite   (1'b0)
-  ) u_req (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
-      .active_i        (active_i),
-      .req_valid_i     (rd_req_valid_i),
-      .req_ready_o     (rd_req_ready_o),
-      .req_ctx_i       (req_ctx),
-      .req_addr_i      (req_addr),
-      .req_len_i       (req_len),
-      .req_tag_i       (req_tag),
-      .accept_o        (accept_o),
-      .accept_ctx_o    (accept_ctx_o),
-      .burst_valid_o   (burst_valid),
-      .burst_ready_i   (burst_ready),
-      .burst_client_o  (burst_client),
-      .burst_ctx_o     (burst_ctx),
-      .burst_tag_o     (burst_tag),
-      .burst_addr_o    (burst_addr),
-      .burst_len_o     (burst_len),
-      .burst_last_o    (burst_last),
-      .burst_internal_o(burst_internal),
-      .fault_o         (win_fault_o)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_valid_i  (head_valid),
+      .head_i        (head),
+      .head_pop_o    (head_pop),
+      .room_i        (room),
+      .route_ready_i (route_push_ready),
+      .axi_ready_i   (ar_push_ready),
+      .bucket_i      (bucket_i),
+      .other_want_i  (other_want_i),
+      .want_o        (want_o),
+      .issue_o       (issue),
+      .issue_client_o(issue_client),
+      .issue_burst_o (issue_burst),
+      .charge_o      (charge_o)
   );
 
   // AR QUEUE
-  logic ar_push_ready;
-  logic ar_push;
-  ar_t ar_push_data;
-  ar_t ar_head;
-  logic [NumContexts-1:0] route_push_ready;
-  logic burst_take;
-
-  assign burst_ready = route_push_ready[burst_ctx] && (burst_internal || ar_push_ready);
-  assign burst_take = burst_valid && burst_ready;
-  assign ar_push = burst_take && !burst_internal;
-  assign ar_push_data = '{id: burst_ctx, addr: burst_addr, len: burst_len};
+  axi_addr_t ar_head;
 
   chr_fifo #(
-      .Width($bits(ar_t)),
+      .Width($bits(axi_addr_t)),
       .Depth(2)
   ) u_ar_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(ar_push),
+      .push_valid_i(issue && !issue_burst.internal),
       .push_ready_o(ar_push_ready),
-      .push_data_i (ar_push_data),
+      .push_data_i (axi_addr_t'{id: issue_burst.ctx, addr: issue_burst.addr, len: issue_burst.len}),
       .pop_valid_o (ar_valid_o),
       .pop_ready_i (ar_ready_i),
       .pop_data_o  (ar_head),
@@ -149,29 +156,29 @@ module chr_mem_port_rd
   assign ar_len_o  = 8'(ar_head.len);
 
   // ROUTE QUEUES
-  route_t route_push_data;
+  rd_route_t route_push_data;
   logic [NumContexts-1:0] route_valid;
   logic [NumContexts-1:0] route_pop;
-  route_t [NumContexts-1:0] route_head;
+  rd_route_t [NumContexts-1:0] route_head;
 
   assign route_push_data = '{
-          client: burst_client,
-          tag: burst_tag,
-          len: burst_len,
-          last: burst_last,
-          internal: burst_internal,
-          addr: burst_addr
+          client: issue_client,
+          tag: issue_burst.tag,
+          len: issue_burst.len,
+          last: issue_burst.last,
+          internal: issue_burst.internal,
+          addr: issue_burst.addr
       };
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_route
     chr_fifo #(
-        .Width ($bits(route_t)),
+        .Width ($bits(rd_route_t)),
         .Depth (RouteDepth),
         .UseRam(1'b1)
     ) u_route_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(burst_take && (burst_ctx == ctx_t'(c))),
+        .push_valid_i(issue && (issue_burst.ctx == ctx_t'(c))),
         .push_ready_o(route_push_ready[c]),
         .push_data_i (route_push_data),
         .pop_valid_o (route_valid[c]),
@@ -183,24 +190,22 @@ module chr_mem_port_rd
   end
 
   // READ DATA INPUT
-  logic  beat_push_ready;
-  logic  beat_valid;
-  logic  beat_pop;
-  beat_t beat_push_data;
-  beat_t beat;
+  logic beat_push_ready;
+  logic beat_valid;
+  logic beat_pop;
+  rd_beat_t beat;
 
   assign r_ready_o = active_i && beat_push_ready;
-  assign beat_push_data = '{id: r_id_i, data: r_data_i, err: r_resp_i[1], last: r_last_i};
 
   chr_fifo #(
-      .Width($bits(beat_t)),
+      .Width($bits(rd_beat_t)),
       .Depth(2)
   ) u_beat_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(r_valid_i && r_ready_o),
       .push_ready_o(beat_push_ready),
-      .push_data_i (beat_push_data),
+      .push_data_i (rd_beat_t'{id: r_id_i, data: r_data_i, err: r_resp_i[1], last: r_last_i}),
       .pop_valid_o (beat_valid),
       .pop_ready_i (beat_pop),
       .pop_data_o  (beat),
@@ -213,12 +218,8 @@ module chr_mem_port_rd
   // an internal answer. A route head that is internal must be answered before
   // later AXI beats of its context, and the two sources take turns when both
   // can go.
-  // A client buffer holds RspDepth beats. A client that keeps its ready low
-  // for longer still stalls the R channel, and with it every other client,
-  // once a beat for it reaches the head of the input queue.
-  logic [NumRdClients-1:0] rsp_room;
   /* verilator lint_off UNUSEDSIGNAL */  // each view reads a few fields of the head
-  route_t beat_route;
+  rd_route_t beat_route;
   /* verilator lint_on UNUSEDSIGNAL */
   logic beat_can;
   logic [NumContexts-1:0] internal_req;
@@ -232,12 +233,10 @@ module chr_mem_port_rd
   logic [NumContexts-1:0] burst_err_d, burst_err_q;
 
   assign beat_route = route_head[beat.id];
-  assign beat_can = beat_valid && route_valid[beat.id] && !beat_route.internal &&
-      rsp_room[beat_route.client];
+  assign beat_can = beat_valid && route_valid[beat.id] && !beat_route.internal;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_internal_req
-    assign internal_req[c] = route_valid[c] && route_head[c].internal &&
-        rsp_room[route_head[c].client];
+    assign internal_req[c] = route_valid[c] && route_head[c].internal;
   end
 
   assign internal_any = |internal_req;
@@ -260,7 +259,7 @@ module chr_mem_port_rd
   logic deliver;
   ctx_t deliver_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // each view reads a few fields of the head
-  route_t deliver_route;
+  rd_route_t deliver_route;
   /* verilator lint_on UNUSEDSIGNAL */
   logic deliver_entry_end;
   mem_rd_rsp_t deliver_rsp;
@@ -299,64 +298,58 @@ module chr_mem_port_rd
   end
 
   // CLIENT BUFFERS
-  for (genvar k = 0; k < NumRdClients; k++) begin : g_rsp
-    chr_fifo #(
-        .Width($bits(mem_rd_rsp_t)),
-        .Depth(RspDepth)
-    ) u_rsp_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(deliver && (deliver_route.client == ClientWidth'(k))),
-        .push_ready_o(rsp_room[k]),
-        .push_data_i (deliver_rsp),
-        .pop_valid_o (rd_rsp_valid_o[k]),
-        .pop_ready_i (rd_rsp_ready_i[k]),
-        .pop_data_o  (rd_rsp_o[k]),
-        .count_o     (),
-        .full_o      ()
-    );
-  end
+  logic [NumRdClients-1:0] rsp_room;
 
-  // RESPONSE FAULT
-  fault_evt_t axi_fault_d, axi_fault_q;
-
-  always_comb begin
-    axi_fault_d = '0;
-    if (beat_go && beat.err && !burst_err_q[beat.id]) begin
-      axi_fault_d.valid = 1'b1;
-      axi_fault_d.ctx   = beat.id;
-      axi_fault_d.cause = FAULT_AXI_READ;
-      axi_fault_d.addr  = beat_route.addr;
-    end
-  end
-
-  assign axi_fault_o = axi_fault_q;
+  chr_mem_port_rsp #(
+      .NumClients(NumRdClients),
+      .Width     ($bits(mem_rd_rsp_t)),
+      .Depth     (RspDepth),
+      .UseRam    (1'b1),
+      .Cause     (FAULT_AXI_READ)
+  ) u_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (deliver),
+      .push_client_i(deliver_route.client),
+      .push_data_i  (deliver_rsp),
+      .push_ready_o (rsp_room),
+      .rsp_valid_o  (rd_rsp_valid_o),
+      .rsp_ready_i  (rd_rsp_ready_i),
+      .rsp_o        (rd_rsp_o),
+      .fault_valid_i(beat_go && beat.err && !burst_err_q[beat.id]),
+      .fault_ctx_i  (beat.id),
+      .fault_addr_i (beat_route.addr),
+      .fault_o      (axi_fault_o)
+  );
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      credit_q <= {NumRdClients{CreditWidth'(RspDepth)}};
       turn_q <= 1'b0;
       count_q <= '0;
       req_err_q <= '0;
       burst_err_q <= '0;
-      axi_fault_q <= '0;
     end else begin
+      credit_q <= credit_d;
       turn_q <= turn_d;
       count_q <= count_d;
       req_err_q <= req_err_d;
       burst_err_q <= burst_err_d;
-      axi_fault_q <= axi_fault_d;
     end
   end
 
   // ASSERTIONS
   `CHR_ASSERT(beat_has_route, beat_valid |-> route_valid[beat.id])
-  `CHR_ASSERT(route_push_has_room, burst_take |-> route_push_ready[burst_ctx])
+  `CHR_ASSERT(route_push_has_room, issue |-> route_push_ready[issue_burst.ctx])
   `CHR_ASSERT(beat_count_matches, beat_go |-> (beat.last == (count_q[beat.id] == beat_route.len)))
   `CHR_ASSERT(internal_grant_valid, internal_go |-> internal_req[internal_idx])
   `CHR_ASSERT(one_delivery, !(beat_go && internal_go))
   `CHR_ASSERT(delivery_has_room, deliver |-> rsp_room[deliver_route.client])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
+  for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) <= RspDepth)
+  end
   `CHR_ASSERT_KNOWN(r_ready_known, r_ready_o)
   `CHR_COVER(internal_answer, internal_go)
   `CHR_COVER(contention, beat_can && internal_any)

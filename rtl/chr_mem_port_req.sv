@@ -1,111 +1,65 @@
-// Memory port request path: client arbitration, window check and 4 KiB burst split.
+// Request path of one memory-port client: window check, 4 KiB split and per-context burst queues.
 module chr_mem_port_req
   import chr_pkg::*;
+  import chr_mem_port_pkg::*;
 #(
-    parameter  int unsigned NumClients  = 1,
-    parameter  bit          IsWrite     = 1'b0,
-    localparam int unsigned ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1
+    parameter bit          IsWrite    = 1'b0,
+    parameter int unsigned QueueDepth = 2
 ) (
-    input  logic                                          clk_i,
+    input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
-    input  logic                                          rst_ni,
+    input  logic                         rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     /* verilator lint_off UNUSEDSIGNAL */  // only the windows are read here
-    input  ctx_cfg_t   [NumContexts-1:0]                  cfg_i,
+    input  ctx_cfg_t   [NumContexts-1:0] cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                          active_i,
-    input  logic       [ NumClients-1:0]                  req_valid_i,
-    output logic       [ NumClients-1:0]                  req_ready_o,
-    input  ctx_t       [ NumClients-1:0]                  req_ctx_i,
-    input  addr_t      [ NumClients-1:0]                  req_addr_i,
-    input  logic       [ NumClients-1:0][MemLenWidth-1:0] req_len_i,
-    input  logic       [ NumClients-1:0][MemTagWidth-1:0] req_tag_i,
-    output logic                                          accept_o,
-    output ctx_t                                          accept_ctx_o,
-    output logic                                          burst_valid_o,
-    input  logic                                          burst_ready_i,
-    output logic       [ClientWidth-1:0]                  burst_client_o,
-    output ctx_t                                          burst_ctx_o,
-    output logic       [MemTagWidth-1:0]                  burst_tag_o,
-    output addr_t                                         burst_addr_o,
-    output logic       [MemLenWidth-1:0]                  burst_len_o,
-    output logic                                          burst_last_o,
-    output logic                                          burst_internal_o,
-    output fault_evt_t                                    fault_o
+    input  logic                         active_i,
+    input  logic                         allow_i,      // room to track the request's data
+    input  logic                         req_valid_i,
+    output logic                         req_ready_o,
+    input  ctx_t                         req_ctx_i,
+    input  addr_t                        req_addr_i,
+    input  logic       [MemLenWidth-1:0] req_len_i,
+    input  logic       [MemTagWidth-1:0] req_tag_i,
+    input  logic                         req_exempt_i,
+    output logic       [NumContexts-1:0] head_valid_o,
+    input  logic       [NumContexts-1:0] head_pop_i,
+    output mem_burst_t [NumContexts-1:0] head_o,
+    output fault_evt_t                   fault_o
 );
 
   `include "chr_assert.svh"
 
-  localparam int unsigned BeatShift = $clog2(AxiBeatBytes);
-  localparam int unsigned PageShift = 12;
-  localparam int unsigned PageIdxWidth = PageShift - BeatShift;  // beat index in_window a page
+  /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
+
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
   localparam int unsigned CountWidth = MemLenWidth + 2;
-  localparam logic [CountWidth-1:0] PageBeats = CountWidth'(1 << PageIdxWidth);
-
-  // ARBITRATION
-  logic [NumClients-1:0] grant;
-  logic [ClientWidth-1:0] grant_idx;
-  logic any_request;
-  logic take;
-  logic acc_ready;
-
-  assign any_request = |req_valid_i;
-  assign take = active_i && acc_ready && any_request;
-
-  chr_rr_arb #(
-      .N(NumClients)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (req_valid_i),
-      .accept_i (take),
-      .gnt_o    (grant),
-      .gnt_idx_o(grant_idx)
-  );
-
-  assign req_ready_o = grant & {NumClients{active_i && acc_ready}};
-  assign accept_o = take;
-  assign accept_ctx_o = req_ctx_i[grant_idx];
+  localparam logic [CountWidth-1:0] PageCount = CountWidth'(PageBeats);
 
   // ACCEPT STAGE
+  logic take;
+  logic acc_ready;
   logic acc_valid_d, acc_valid_q;
-  logic [ClientWidth-1:0] acc_client_d, acc_client_q;
-  ctx_t acc_ctx_d, acc_ctx_q;
-  addr_t acc_addr_d, acc_addr_q;
-  logic [MemLenWidth-1:0] acc_len_d, acc_len_q;
-  logic [MemTagWidth-1:0] acc_tag_d, acc_tag_q;
-  logic [BeatAddrWidth:0] acc_end_d, acc_end_q;  // last beat address with carry
+  ctx_t acc_ctx_q;
+  addr_t acc_addr_q;
+  logic [MemLenWidth-1:0] acc_len_q;
+  logic [MemTagWidth-1:0] acc_tag_q;
+  logic acc_exempt_q;
+  logic [BeatAddrWidth:0] acc_end_q;  // last beat address with carry
   logic chk_ready;
 
-  assign acc_ready   = !acc_valid_q || chk_ready;
+  assign req_ready_o = active_i && allow_i && acc_ready;
+  assign take = req_valid_i && req_ready_o;
+  assign acc_ready = !acc_valid_q || chk_ready;
   assign acc_valid_d = take ? 1'b1 : (chk_ready ? 1'b0 : acc_valid_q);
-
-  always_comb begin
-    acc_client_d = acc_client_q;
-    acc_ctx_d = acc_ctx_q;
-    acc_addr_d = acc_addr_q;
-    acc_len_d = acc_len_q;
-    acc_tag_d = acc_tag_q;
-    acc_end_d = acc_end_q;
-    if (take) begin
-      acc_client_d = grant_idx;
-      acc_ctx_d = req_ctx_i[grant_idx];
-      acc_addr_d = req_addr_i[grant_idx];
-      acc_len_d = req_len_i[grant_idx];
-      acc_tag_d = req_tag_i[grant_idx];
-      acc_end_d = {1'b0, req_addr_i[grant_idx][AddrWidth-1:BeatShift]} +
-          (BeatAddrWidth + 1)'(req_len_i[grant_idx]);
-    end
-  end
 
   // WINDOW CHECK STAGE
   logic chk_valid_d, chk_valid_q;
-  logic [ClientWidth-1:0] chk_client_q;
   ctx_t chk_ctx_q;
   addr_t chk_addr_q;
   logic [MemLenWidth-1:0] chk_len_q;
   logic [MemTagWidth-1:0] chk_tag_q;
+  logic chk_exempt_q;
   logic chk_ok_d, chk_ok_q;
   logic split_ready;
   logic [3:0] in_window;
@@ -114,8 +68,16 @@ module chr_mem_port_req
 
   assign chk_ready = !chk_valid_q || split_ready;
   assign chk_valid_d = acc_valid_q ? 1'b1 : (split_ready ? 1'b0 : chk_valid_q);
-  assign windows = cfg_i[acc_ctx_q].win;
   assign last_byte = {acc_end_q[BeatAddrWidth-1:0], {BeatShift{1'b1}}};
+
+  always_comb begin
+    windows = '0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (acc_ctx_q == ctx_t'(c)) begin
+        windows = cfg_i[c].win;
+      end
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < 4; w++) begin
@@ -127,58 +89,93 @@ module chr_mem_port_req
   assign chk_ok_d = |in_window;
 
   // SPLIT STAGE
+  // Failed requests are split as well, so that no burst of either kind
+  // passes 4 KiB and every one fits a client buffer.
   logic split_valid_d, split_valid_q;
-  logic [ClientWidth-1:0] split_client_d, split_client_q;
-  ctx_t split_ctx_d, split_ctx_q;
+  ctx_t split_ctx_q;
   addr_t split_addr_d, split_addr_q;
   logic [MemLenWidth-1:0] split_left_d, split_left_q;  // beats left minus one
-  logic [MemTagWidth-1:0] split_tag_d, split_tag_q;
-  logic split_internal_d, split_internal_q;
-  logic [CountWidth-1:0] page_left;
-  logic fits;
+  logic [MemTagWidth-1:0] split_tag_q;
+  logic split_internal_q;
+  logic split_exempt_q;
+  logic [CountWidth-1:0] page_left_d, page_left_q;  // beats to the end of the page
+  logic [CountWidth-1:0] chk_page_left;
+  logic fits_d, fits_q;  // the rest of the request fits its page
+  logic burst_ready;
   logic burst_done;
   logic chk_move;
+  logic [NumContexts-1:0] queue_ready;
+  mem_burst_t burst;
 
-  assign page_left = PageBeats - CountWidth'(split_addr_q[PageShift-1:BeatShift]);
-  assign fits = split_internal_q || (CountWidth'(split_left_q) < page_left);
-  assign burst_done = split_valid_q && burst_ready_i;
-  assign split_ready = !split_valid_q || (burst_ready_i && fits);
-  assign chk_move = chk_valid_q && split_ready;
-
-  assign burst_valid_o = split_valid_q;
-  assign burst_client_o = split_client_q;
-  assign burst_ctx_o = split_ctx_q;
-  assign burst_tag_o = split_tag_q;
-  assign burst_addr_o = split_addr_q;
-  assign burst_len_o = fits ? split_left_q : MemLenWidth'(page_left - 1'b1);
-  assign burst_last_o = fits;
-  assign burst_internal_o = split_internal_q;
+  assign chk_page_left = PageCount - CountWidth'(chk_addr_q[PageShift-1:BeatShift]);
 
   always_comb begin
+    burst_ready = 1'b0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (split_ctx_q == ctx_t'(c)) begin
+        burst_ready = queue_ready[c];
+      end
+    end
+  end
+
+  assign burst_done = split_valid_q && burst_ready;
+  assign split_ready = !split_valid_q || (burst_ready && fits_q);
+  assign chk_move = chk_valid_q && split_ready;
+
+  assign burst = '{
+          ctx: split_ctx_q,
+          addr: split_addr_q,
+          len: fits_q ? split_left_q : MemLenWidth'(page_left_q - 1'b1),
+          tag: split_tag_q,
+          last: fits_q,
+          internal: split_internal_q,
+          exempt: split_exempt_q
+      };
+
+  // The page room and the fit of the next burst are computed a clock ahead,
+  // so that the client's ready does not wait for them.
+  always_comb begin
     split_valid_d = split_valid_q;
-    split_client_d = split_client_q;
-    split_ctx_d = split_ctx_q;
-    split_addr_d = split_addr_q;
-    split_left_d = split_left_q;
-    split_tag_d = split_tag_q;
-    split_internal_d = split_internal_q;
+    split_addr_d  = split_addr_q;
+    split_left_d  = split_left_q;
+    page_left_d   = page_left_q;
+    fits_d        = fits_q;
     if (burst_done) begin
-      if (fits) begin
+      if (fits_q) begin
         split_valid_d = 1'b0;
       end else begin
         split_addr_d = {split_addr_q[AddrWidth-1:PageShift] + 1'b1, {PageShift{1'b0}}};
-        split_left_d = MemLenWidth'(CountWidth'(split_left_q) - page_left);
+        split_left_d = MemLenWidth'(CountWidth'(split_left_q) - page_left_q);
+        page_left_d  = PageCount;
+        fits_d       = CountWidth'(split_left_d) < PageCount;
       end
     end
     if (chk_move) begin
       split_valid_d = 1'b1;
-      split_client_d = chk_client_q;
-      split_ctx_d = chk_ctx_q;
-      split_addr_d = chk_addr_q;
-      split_left_d = chk_len_q;
-      split_tag_d = chk_tag_q;
-      split_internal_d = !chk_ok_q;
+      split_addr_d  = chk_addr_q;
+      split_left_d  = chk_len_q;
+      page_left_d   = chk_page_left;
+      fits_d        = CountWidth'(chk_len_q) < chk_page_left;
     end
+  end
+
+  // CONTEXT QUEUES
+  for (genvar c = 0; c < NumContexts; c++) begin : g_queue
+    chr_fifo #(
+        .Width($bits(mem_burst_t)),
+        .Depth(QueueDepth)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(burst_done && (split_ctx_q == ctx_t'(c))),
+        .push_ready_o(queue_ready[c]),
+        .push_data_i (burst),
+        .pop_valid_o (head_valid_o[c]),
+        .pop_ready_i (head_pop_i[c]),
+        .pop_data_o  (head_o[c]),
+        .count_o     (),
+        .full_o      ()
+    );
   end
 
   // WINDOW FAULT
@@ -202,55 +199,59 @@ module chr_mem_port_req
       acc_valid_q <= 1'b0;
       chk_valid_q <= 1'b0;
       split_valid_q <= 1'b0;
+      page_left_q <= '0;
+      fits_q <= 1'b0;
       fault_q <= '0;
     end else begin
       acc_valid_q <= acc_valid_d;
       chk_valid_q <= chk_valid_d;
       split_valid_q <= split_valid_d;
+      page_left_q <= page_left_d;
+      fits_q <= fits_d;
       fault_q <= fault_d;
     end
   end
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    acc_client_q <= acc_client_d;
-    acc_ctx_q <= acc_ctx_d;
-    acc_addr_q <= acc_addr_d;
-    acc_len_q <= acc_len_d;
-    acc_tag_q <= acc_tag_d;
-    acc_end_q <= acc_end_d;
+    if (take) begin
+      acc_ctx_q <= req_ctx_i;
+      acc_addr_q <= req_addr_i;
+      acc_len_q <= req_len_i;
+      acc_tag_q <= req_tag_i;
+      acc_exempt_q <= req_exempt_i;
+      acc_end_q <= {1'b0, req_addr_i[AddrWidth-1:BeatShift]} + (BeatAddrWidth + 1)'(req_len_i);
+    end
     if (chk_ready) begin
-      chk_client_q <= acc_client_q;
       chk_ctx_q <= acc_ctx_q;
       chk_addr_q <= acc_addr_q;
       chk_len_q <= acc_len_q;
       chk_tag_q <= acc_tag_q;
+      chk_exempt_q <= acc_exempt_q;
       chk_ok_q <= chk_ok_d;
     end
-    split_client_q <= split_client_d;
-    split_ctx_q <= split_ctx_d;
+    if (chk_move) begin
+      split_ctx_q <= chk_ctx_q;
+      split_tag_q <= chk_tag_q;
+      split_internal_q <= !chk_ok_q;
+      split_exempt_q <= chk_exempt_q;
+    end
     split_addr_q <= split_addr_d;
     split_left_q <= split_left_d;
-    split_tag_q <= split_tag_d;
-    split_internal_q <= split_internal_d;
   end
 
   // ASSERTIONS
-  `CHR_ASSERT(request_aligned,
-              req_valid_i[grant_idx] && take |-> (req_addr_i[grant_idx][BeatShift-1:0] == '0))
-  for (genvar k = 0; k < NumClients; k++) begin : g_client_check
-    `CHR_ASSERT(request_stable,
-                req_valid_i[k] && !req_ready_o[k] |=> req_valid_i[k] && $stable(
-                    {req_ctx_i[k], req_addr_i[k], req_len_i[k], req_tag_i[k]}
-                ))
-  end
-  `CHR_ASSERT(burst_stable,
-              burst_valid_o && !burst_ready_i |=> burst_valid_o && $stable
-              ({burst_ctx_o, burst_addr_o, burst_len_o, burst_last_o, burst_internal_o}))
-  `CHR_ASSERT(
-      burst_in_page,
-      burst_valid_o && !burst_internal_o |-> (CountWidth'(burst_addr_o[PageShift-1:BeatShift]) + CountWidth'(burst_len_o)) < PageBeats)
-  `CHR_ASSERT_KNOWN(burst_valid_known, burst_valid_o)
+  `CHR_ASSERT(request_aligned, take |-> (req_addr_i[BeatShift-1:0] == '0))
+  `CHR_ASSERT(request_stable,
+              req_valid_i && !req_ready_o |=> req_valid_i && $stable(
+                  {req_ctx_i, req_addr_i, req_len_i, req_tag_i, req_exempt_i}
+              ))
+  `CHR_ASSERT(page_left_matches, split_valid_q |->
+              (page_left_q == PageCount - CountWidth'(split_addr_q[PageShift-1:BeatShift])))
+  `CHR_ASSERT(fits_matches, split_valid_q |-> (fits_q == (CountWidth'(split_left_q) < page_left_q)))
+  `CHR_ASSERT(split_stable, split_valid_q && !burst_ready |=> split_valid_q && $stable(burst))
+  `CHR_ASSERT(burst_in_page, burst_done |->
+              (CountWidth'(burst.addr[PageShift-1:BeatShift]) + CountWidth'(burst.len)) < PageCount)
   `CHR_ASSERT_KNOWN(request_valid_known, req_valid_i)
 
 endmodule

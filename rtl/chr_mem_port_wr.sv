@@ -1,155 +1,218 @@
-// Memory port write path: AW issue, write data steering, per-context write responses.
+// Memory port write path: client queues and data buffers, AW and W issue, per-context write responses.
 module chr_mem_port_wr
   import chr_pkg::*;
+  import chr_mem_port_pkg::*;
 #(
-    parameter int unsigned RouteDepth = 64,
-    parameter int unsigned DataDepth  = 4,
-    parameter int unsigned RspDepth   = 2
+    parameter int unsigned RouteDepth  = 64,
+    parameter int unsigned QueueDepth  = 2,
+    parameter int unsigned ExpectDepth = 4,
+    parameter int unsigned DataDepth   = PageBeats,
+    parameter int unsigned SendDepth   = 4,
+    parameter int unsigned RspDepth    = 2
 ) (
-    input  logic                           clk_i,
+    input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
-    input  logic                           rst_ni,
+    input  logic                             rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  ctx_cfg_t    [ NumContexts-1:0] cfg_i,
-    input  logic                           active_i,
-    input  logic        [NumWrClients-1:0] wr_req_valid_i,
-    output logic        [NumWrClients-1:0] wr_req_ready_o,
-    input  mem_wr_req_t [NumWrClients-1:0] wr_req_i,
-    input  logic        [NumWrClients-1:0] wr_dat_valid_i,
-    output logic        [NumWrClients-1:0] wr_dat_ready_o,
-    input  mem_wr_dat_t [NumWrClients-1:0] wr_dat_i,
-    output logic        [NumWrClients-1:0] wr_rsp_valid_o,
-    input  logic        [NumWrClients-1:0] wr_rsp_ready_i,
-    output mem_wr_rsp_t [NumWrClients-1:0] wr_rsp_o,
-    output logic                           accept_o,
-    output ctx_t                           accept_ctx_o,
-    output logic                           aw_valid_o,
-    input  logic                           aw_ready_i,
-    output ctx_t                           aw_id_o,
-    output addr_t                          aw_addr_o,
-    output logic        [             7:0] aw_len_o,
-    output logic                           w_valid_o,
-    input  logic                           w_ready_i,
-    output logic        [AxiDataWidth-1:0] w_data_o,
-    output logic        [AxiStrbWidth-1:0] w_strb_o,
-    output logic                           w_last_o,
-    input  logic                           b_valid_i,
-    output logic                           b_ready_o,
-    input  ctx_t                           b_id_i,
+    input  ctx_cfg_t      [ NumContexts-1:0] cfg_i,
+    input  logic                             active_i,
+    input  logic          [NumWrClients-1:0] wr_req_valid_i,
+    output logic          [NumWrClients-1:0] wr_req_ready_o,
+    input  mem_wr_req_t   [NumWrClients-1:0] wr_req_i,
+    input  logic          [NumWrClients-1:0] wr_dat_valid_i,
+    output logic          [NumWrClients-1:0] wr_dat_ready_o,
+    input  mem_wr_dat_t   [NumWrClients-1:0] wr_dat_i,
+    output logic          [NumWrClients-1:0] wr_rsp_valid_o,
+    input  logic          [NumWrClients-1:0] wr_rsp_ready_i,
+    output mem_wr_rsp_t   [NumWrClients-1:0] wr_rsp_o,
+    input  bucket_state_t [ NumContexts-1:0] bucket_i,
+    input  logic          [ NumContexts-1:0] other_want_i,
+    output logic          [ NumContexts-1:0] want_o,
+    output mem_charge_t                      charge_o,
+    output logic                             aw_valid_o,
+    input  logic                             aw_ready_i,
+    output ctx_t                             aw_id_o,
+    output addr_t                            aw_addr_o,
+    output logic          [             7:0] aw_len_o,
+    output logic                             w_valid_o,
+    input  logic                             w_ready_i,
+    output logic          [AxiDataWidth-1:0] w_data_o,
+    output logic          [AxiStrbWidth-1:0] w_strb_o,
+    output logic                             w_last_o,
+    input  logic                             b_valid_i,
+    output logic                             b_ready_o,
+    input  ctx_t                             b_id_i,
     /* verilator lint_off UNUSEDSIGNAL */  // bit 1 alone marks SLVERR and DECERR
-    input  logic        [             1:0] b_resp_i,
+    input  logic          [             1:0] b_resp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    output fault_evt_t                     win_fault_o,
-    output fault_evt_t                     axi_fault_o
+    output fault_evt_t    [NumWrClients-1:0] win_fault_o,
+    output fault_evt_t                       axi_fault_o
 );
 
   `include "chr_assert.svh"
 
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
-  localparam int unsigned ClientWidth = (NumWrClients > 1) ? $clog2(NumWrClients) : 1;
+  localparam int unsigned AvailWidth = $clog2(DataDepth + 1);
   localparam int unsigned DropWidth = $clog2(RouteDepth + 1);
 
-  typedef struct packed {
-    ctx_t                   id;
-    addr_t                  addr;
-    logic [MemLenWidth-1:0] len;
-  } aw_t;
+  // CLIENT QUEUES
+  logic [NumWrClients-1:0] expect_push_ready;
+  logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
+  logic [NumWrClients-1:0][NumContexts-1:0] head_pop;
+  mem_burst_t [NumWrClients-1:0][NumContexts-1:0] head;
 
-  typedef struct packed {
-    logic [ClientWidth-1:0] client;
-    ctx_t                   ctx;
-    logic [MemLenWidth-1:0] len;     // beats minus one
-    logic                   last;    // last burst of the request
-    logic                   drop;    // failed the window check, data is dropped
-  } wburst_t;
-
-  typedef struct packed {
-    logic [ClientWidth-1:0] client;
-    logic                   last;
-    logic                   internal;
-    addr_t                  addr;
-  } route_t;
-
-  typedef struct packed {
-    logic [AxiDataWidth-1:0] data;
-    logic [AxiStrbWidth-1:0] strb;
-    logic                    last;
-  } wbeat_t;
-
-  typedef struct packed {
-    ctx_t id;
-    logic err;
-  } bresp_t;
-
-  // REQUESTS
-  logic [NumWrClients-1:0][MemLenWidth-1:0] req_len;
-  ctx_t [NumWrClients-1:0] req_ctx;
-  addr_t [NumWrClients-1:0] req_addr;
-
-  for (genvar k = 0; k < NumWrClients; k++) begin : g_req
-    assign req_ctx[k]  = wr_req_i[k].ctx;
-    assign req_addr[k] = wr_req_i[k].addr;
-    assign req_len[k]  = wr_req_i[k].len;
+  for (genvar k = 0; k < NumWrClients; k++) begin : g_client
+    chr_mem_port_req #(
+        .IsWrite   (1'b1),
+        .QueueDepth(QueueDepth)
+    ) u_req (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .cfg_i       (cfg_i),
+        .active_i    (active_i),
+        .allow_i     (expect_push_ready[k]),
+        .req_valid_i (wr_req_valid_i[k]),
+        .req_ready_o (wr_req_ready_o[k]),
+        .req_ctx_i   (wr_req_i[k].ctx),
+        .req_addr_i  (wr_req_i[k].addr),
+        .req_len_i   (wr_req_i[k].len),
+        .req_tag_i   ('0),
+        .req_exempt_i(wr_req_i[k].exempt),
+        .head_valid_o(head_valid[k]),
+        .head_pop_i  (head_pop[k]),
+        .head_o      (head[k]),
+        .fault_o     (win_fault_o[k])
+    );
   end
 
-  logic burst_valid;
-  logic burst_ready;
-  logic [ClientWidth-1:0] burst_client;
-  ctx_t burst_ctx;
-  addr_t burst_addr;
-  logic [MemLenWidth-1:0] burst_len;
-  logic burst_last;
-  logic burst_internal;
+  // CLIENT DATA
+  // A client's data beats follow its requests in order. Each beat goes into
+  // the buffer of its request's context, so that a burst goes to AW only once
+  // all of its data is in the port and W never waits for a client.
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_push;
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_push_ready;
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_valid;
+  wr_beat_t [NumWrClients-1:0][NumContexts-1:0] buf_head;
+  logic [NumWrClients-1:0][NumContexts-1:0][AvailWidth-1:0] avail_d, avail_q;  // beats not yet issued
+  logic [NumWrClients-1:0][MemLenWidth-1:0] dcount_d, dcount_q;
 
-  chr_mem_port_req #(
+  for (genvar k = 0; k < NumWrClients; k++) begin : g_data
+    logic expect_valid;
+    logic expect_end;
+    logic take;
+    logic room;
+    wr_expect_t expected;
+
+    chr_fifo #(
+        .Width($bits(wr_expect_t)),
+        .Depth(ExpectDepth)
+    ) u_expect_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(wr_req_valid_i[k] && wr_req_ready_o[k]),
+        .push_ready_o(expect_push_ready[k]),
+        .push_data_i (wr_expect_t'{ctx: wr_req_i[k].ctx, len: wr_req_i[k].len}),
+        .pop_valid_o (expect_valid),
+        .pop_ready_i (take && expect_end),
+        .pop_data_o  (expected),
+        .count_o     (),
+        .full_o      ()
+    );
+
+    always_comb begin
+      room = 1'b0;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if (expected.ctx == ctx_t'(c)) begin
+          room = buf_push_ready[k][c];
+        end
+      end
+    end
+
+    assign wr_dat_ready_o[k] = active_i && expect_valid && room;
+    assign take = wr_dat_valid_i[k] && wr_dat_ready_o[k];
+    assign expect_end = (dcount_q[k] == expected.len);
+    assign dcount_d[k] = take ? (expect_end ? '0 : dcount_q[k] + 1'b1) : dcount_q[k];
+
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      assign buf_push[k][c] = take && (expected.ctx == ctx_t'(c));
+
+      chr_fifo #(
+          .Width ($bits(wr_beat_t)),
+          .Depth (DataDepth),
+          .UseRam(1'b1)
+      ) u_data_fifo (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .push_valid_i(buf_push[k][c]),
+          .push_ready_o(buf_push_ready[k][c]),
+          .push_data_i (wr_beat_t'{data: wr_dat_i[k].data, strb: wr_dat_i[k].strb}),
+          .pop_valid_o (buf_valid[k][c]),
+          .pop_ready_i (buf_pop[k][c]),
+          .pop_data_o  (buf_head[k][c]),
+          .count_o     (),
+          .full_o      ()
+      );
+    end
+
+    `CHR_ASSERT(client_last_matches, take |-> (wr_dat_i[k].last == expect_end))
+  end
+
+  // ISSUE
+  logic issue;
+  logic [WrClientWidth-1:0] issue_client;
+  /* verilator lint_off UNUSEDSIGNAL */  // writes carry no tag, and exempt only matters at issue
+  mem_burst_t issue_burst;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic aw_push_ready;
+  logic send_push_ready;
+  logic [NumContexts-1:0] route_push_ready;
+  logic [NumWrClients-1:0][NumContexts-1:0] room;
+
+  always_comb begin
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        room[k][c] = send_push_ready && (AvailWidth'(head[k][c].len) < avail_q[k][c]);
+        avail_d[k][c] = avail_q[k][c] + (head_pop[k][c] ? ~AvailWidth'(head[k][c].len) : '0) +
+            AvailWidth'(buf_push[k][c]);
+      end
+    end
+  end
+
+  chr_mem_port_issue #(
       .NumClients(NumWrClients),
       .IsWrite   (1'b1)
-  ) u_req (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
-      .active_i        (active_i),
-      .req_valid_i     (wr_req_valid_i),
-      .req_ready_o     (wr_req_ready_o),
-      .req_ctx_i       (req_ctx),
-      .req_addr_i      (req_addr),
-      .req_len_i       (req_len),
-      .req_tag_i       ('0),
-      .accept_o        (accept_o),
-      .accept_ctx_o    (accept_ctx_o),
-      .burst_valid_o   (burst_valid),
-      .burst_ready_i   (burst_ready),
-      .burst_client_o  (burst_client),
-      .burst_ctx_o     (burst_ctx),
-      .burst_tag_o     (),
-      .burst_addr_o    (burst_addr),
-      .burst_len_o     (burst_len),
-      .burst_last_o    (burst_last),
-      .burst_internal_o(burst_internal),
-      .fault_o         (win_fault_o)
+  ) u_issue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .head_valid_i  (head_valid),
+      .head_i        (head),
+      .head_pop_o    (head_pop),
+      .room_i        (room),
+      .route_ready_i (route_push_ready),
+      .axi_ready_i   (aw_push_ready),
+      .bucket_i      (bucket_i),
+      .other_want_i  (other_want_i),
+      .want_o        (want_o),
+      .issue_o       (issue),
+      .issue_client_o(issue_client),
+      .issue_burst_o (issue_burst),
+      .charge_o      (charge_o)
   );
 
   // AW QUEUE
-  logic aw_push_ready;
-  logic wburst_push_ready;
-  logic [NumContexts-1:0] route_push_ready;
-  logic burst_take;
-  aw_t aw_head;
-
-  assign burst_ready = route_push_ready[burst_ctx] && wburst_push_ready &&
-      (burst_internal || aw_push_ready);
-  assign burst_take = burst_valid && burst_ready;
+  axi_addr_t aw_head;
 
   chr_fifo #(
-      .Width($bits(aw_t)),
+      .Width($bits(axi_addr_t)),
       .Depth(2)
   ) u_aw_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(burst_take && !burst_internal),
+      .push_valid_i(issue && !issue_burst.internal),
       .push_ready_o(aw_push_ready),
-      .push_data_i (aw_t'{id: burst_ctx, addr: burst_addr, len: burst_len}),
+      .push_data_i (axi_addr_t'{id: issue_burst.ctx, addr: issue_burst.addr, len: issue_burst.len}),
       .pop_valid_o (aw_valid_o),
       .pop_ready_i (aw_ready_i),
       .pop_data_o  (aw_head),
@@ -162,68 +225,80 @@ module chr_mem_port_wr
   assign aw_len_o  = 8'(aw_head.len);
 
   // WRITE DATA
-  // Bursts queue here in AW order. The head burst takes its beats from its
-  // client and either passes them to W or, for a failed request, drops them.
-  // A client that is late with its data holds W for every later burst.
-  logic wburst_valid;
-  logic wburst_pop;
-  wburst_t wburst;
+  // Issued bursts queue here in AW order. The head burst moves its beats from
+  // the buffer to W or, for a failed request, drops them.
+  logic send_valid;
+  logic send_pop;
+  wr_send_t send;
   logic [MemLenWidth-1:0] wcount_d, wcount_q;
   logic wout_ready;
-  logic wdat_valid;
-  logic wdat_take;
-  logic wburst_end;
-  mem_wr_dat_t wdat;
-  wbeat_t wbeat;
-  wbeat_t w_head;
+  logic send_take;
+  logic send_end;
+  logic send_beat_valid;
+  wr_beat_t send_beat;
+  wr_out_t w_head;
   logic [NumContexts-1:0] drop_done;
 
   chr_fifo #(
-      .Width($bits(wburst_t)),
-      .Depth(DataDepth)
-  ) u_wburst_fifo (
-      .clk_i(clk_i),
-      .rst_ni(rst_ni),
-      .push_valid_i(burst_take),
-      .push_ready_o(wburst_push_ready),
-      .push_data_i(wburst_t
-'{client: burst_client, ctx: burst_ctx, len: burst_len, last: burst_last, drop: burst_internal}
-      ),
-      .pop_valid_o(wburst_valid),
-      .pop_ready_i(wburst_pop),
-      .pop_data_o(wburst),
-      .count_o(),
-      .full_o()
+      .Width($bits(wr_send_t)),
+      .Depth(SendDepth)
+  ) u_send_fifo (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(issue),
+      .push_ready_o(send_push_ready),
+      .push_data_i (wr_send_t'{
+          client: issue_client,
+          ctx: issue_burst.ctx,
+          len: issue_burst.len,
+          drop: issue_burst.internal
+      }),
+      .pop_valid_o (send_valid),
+      .pop_ready_i (send_pop),
+      .pop_data_o  (send),
+      .count_o     (),
+      .full_o      ()
   );
 
-  assign wdat_valid = wr_dat_valid_i[wburst.client];
-  assign wdat = wr_dat_i[wburst.client];
-  assign wdat_take = active_i && wburst_valid && wdat_valid && (wburst.drop || wout_ready);
-  assign wburst_end = wcount_q == wburst.len;
-  assign wburst_pop = wdat_take && wburst_end;
-  assign wcount_d = wdat_take ? (wburst_end ? '0 : wcount_q + 1'b1) : wcount_q;
-
   always_comb begin
-    wr_dat_ready_o = '0;
-    wr_dat_ready_o[wburst.client] = active_i && wburst_valid && (wburst.drop || wout_ready);
+    send_beat_valid = 1'b0;
+    send_beat = '0;
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if ((send.client == WrClientWidth'(k)) && (send.ctx == ctx_t'(c))) begin
+          send_beat_valid = buf_valid[k][c];
+          send_beat = buf_head[k][c];
+        end
+      end
+    end
   end
 
-  always_comb begin
-    drop_done = '0;
-    drop_done[wburst.ctx] = wburst_pop && wburst.drop;
-  end
+  assign send_take = send_valid && send_beat_valid && (send.drop || wout_ready);
+  assign send_end = (wcount_q == send.len);
+  assign send_pop = send_take && send_end;
+  assign wcount_d = send_take ? (send_end ? '0 : wcount_q + 1'b1) : wcount_q;
 
-  assign wbeat = '{data: wdat.data, strb: wdat.strb, last: wburst_end};
+  always_comb begin
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        buf_pop[k][c] = send_take && (send.client == WrClientWidth'(k)) &&
+            (send.ctx == ctx_t'(c));
+      end
+    end
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      drop_done[c] = send_pop && send.drop && (send.ctx == ctx_t'(c));
+    end
+  end
 
   chr_fifo #(
-      .Width($bits(wbeat_t)),
+      .Width($bits(wr_out_t)),
       .Depth(2)
   ) u_w_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(wdat_take && !wburst.drop),
+      .push_valid_i(send_take && !send.drop),
       .push_ready_o(wout_ready),
-      .push_data_i (wbeat),
+      .push_data_i (wr_out_t'{data: send_beat.data, strb: send_beat.strb, last: send_end}),
       .pop_valid_o (w_valid_o),
       .pop_ready_i (w_ready_i),
       .pop_data_o  (w_head),
@@ -236,48 +311,51 @@ module chr_mem_port_wr
   assign w_last_o = w_head.last;
 
   // ROUTE QUEUES
-  logic   [NumContexts-1:0] route_valid;
-  logic   [NumContexts-1:0] route_pop;
-  route_t [NumContexts-1:0] route_head;
+  logic [NumContexts-1:0] route_valid;
+  logic [NumContexts-1:0] route_pop;
+  wr_route_t [NumContexts-1:0] route_head;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_route
     chr_fifo #(
-        .Width ($bits(route_t)),
+        .Width ($bits(wr_route_t)),
         .Depth (RouteDepth),
         .UseRam(1'b1)
     ) u_route_fifo (
-        .clk_i(clk_i),
-        .rst_ni(rst_ni),
-        .push_valid_i(burst_take && (burst_ctx == ctx_t'(c))),
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(issue && (issue_burst.ctx == ctx_t'(c))),
         .push_ready_o(route_push_ready[c]),
-        .push_data_i(route_t
-'{client: burst_client, last: burst_last, internal: burst_internal, addr: burst_addr}
-        ),
-        .pop_valid_o(route_valid[c]),
-        .pop_ready_i(route_pop[c]),
-        .pop_data_o(route_head[c]),
-        .count_o(),
-        .full_o()
+        .push_data_i (wr_route_t'{
+            client: issue_client,
+            last: issue_burst.last,
+            internal: issue_burst.internal,
+            addr: issue_burst.addr
+        }),
+        .pop_valid_o (route_valid[c]),
+        .pop_ready_i (route_pop[c]),
+        .pop_data_o  (route_head[c]),
+        .count_o     (),
+        .full_o      ()
     );
   end
 
   // WRITE RESPONSE INPUT
-  logic   bresp_push_ready;
-  logic   bresp_valid;
-  logic   bresp_pop;
-  bresp_t bresp;
+  logic bresp_push_ready;
+  logic bresp_valid;
+  logic bresp_pop;
+  wr_bresp_t bresp;
 
   assign b_ready_o = active_i && bresp_push_ready;
 
   chr_fifo #(
-      .Width($bits(bresp_t)),
+      .Width($bits(wr_bresp_t)),
       .Depth(2)
   ) u_bresp_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(b_valid_i && b_ready_o),
       .push_ready_o(bresp_push_ready),
-      .push_data_i (bresp_t'{id: b_id_i, err: b_resp_i[1]}),
+      .push_data_i (wr_bresp_t'{id: b_id_i, err: b_resp_i[1]}),
       .pop_valid_o (bresp_valid),
       .pop_ready_i (bresp_pop),
       .pop_data_o  (bresp),
@@ -292,22 +370,37 @@ module chr_mem_port_wr
   logic [NumWrClients-1:0] rsp_room;
   logic [NumContexts-1:0][DropWidth-1:0] drop_count_d, drop_count_q;
   logic [NumContexts-1:0] err_d, err_q;  // error seen in an earlier burst
-  route_t bresp_route;
-  logic bresp_can;
+  wr_route_t bresp_route;
+  logic bresp_client_room;
   logic [NumContexts-1:0] internal_req;
   logic [CtxWidth-1:0] internal_idx;
   logic internal_any;
+  logic bresp_can;
   logic bresp_go;
   logic internal_go;
   logic turn_d, turn_q;
 
+  // Client rooms are looked up by compare, so that any client field stays in range.
+  function automatic logic client_room(input logic [WrClientWidth-1:0] client,
+                                       input logic [NumWrClients-1:0] rooms);
+    logic found;
+    found = 1'b0;
+    for (int unsigned k = 0; k < NumWrClients; k++) begin
+      if (client == WrClientWidth'(k)) begin
+        found = rooms[k];
+      end
+    end
+    return found;
+  endfunction
+
   assign bresp_route = route_head[bresp.id];
+  assign bresp_client_room = client_room(bresp_route.client, rsp_room);
   assign bresp_can = bresp_valid && route_valid[bresp.id] && !bresp_route.internal &&
-      (!bresp_route.last || rsp_room[bresp_route.client]);
+      (!bresp_route.last || bresp_client_room);
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_internal_req
     assign internal_req[c] = route_valid[c] && route_head[c].internal &&
-        (drop_count_q[c] != '0) && rsp_room[route_head[c].client];
+        (drop_count_q[c] != '0) && client_room(route_head[c].client, rsp_room);
   end
 
   assign internal_any = |internal_req;
@@ -329,7 +422,7 @@ module chr_mem_port_wr
 
   ctx_t done_ctx;
   /* verilator lint_off UNUSEDSIGNAL */  // each view reads a few fields of the head
-  route_t done_route;
+  wr_route_t done_route;
   /* verilator lint_on UNUSEDSIGNAL */
   logic rsp_push;
   mem_wr_rsp_t rsp;
@@ -361,61 +454,55 @@ module chr_mem_port_wr
   end
 
   // CLIENT BUFFERS
-  for (genvar k = 0; k < NumWrClients; k++) begin : g_rsp
-    chr_fifo #(
-        .Width($bits(mem_wr_rsp_t)),
-        .Depth(RspDepth)
-    ) u_rsp_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(rsp_push && (done_route.client == ClientWidth'(k))),
-        .push_ready_o(rsp_room[k]),
-        .push_data_i (rsp),
-        .pop_valid_o (wr_rsp_valid_o[k]),
-        .pop_ready_i (wr_rsp_ready_i[k]),
-        .pop_data_o  (wr_rsp_o[k]),
-        .count_o     (),
-        .full_o      ()
-    );
-  end
-
-  // RESPONSE FAULT
-  fault_evt_t axi_fault_d, axi_fault_q;
-
-  always_comb begin
-    axi_fault_d = '0;
-    if (bresp_go && bresp.err) begin
-      axi_fault_d.valid = 1'b1;
-      axi_fault_d.ctx   = bresp.id;
-      axi_fault_d.cause = FAULT_AXI_WRITE;
-      axi_fault_d.addr  = bresp_route.addr;
-    end
-  end
-
-  assign axi_fault_o = axi_fault_q;
+  chr_mem_port_rsp #(
+      .NumClients(NumWrClients),
+      .Width     ($bits(mem_wr_rsp_t)),
+      .Depth     (RspDepth),
+      .UseRam    (1'b0),
+      .Cause     (FAULT_AXI_WRITE)
+  ) u_rsp (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (rsp_push),
+      .push_client_i(done_route.client),
+      .push_data_i  (rsp),
+      .push_ready_o (rsp_room),
+      .rsp_valid_o  (wr_rsp_valid_o),
+      .rsp_ready_i  (wr_rsp_ready_i),
+      .rsp_o        (wr_rsp_o),
+      .fault_valid_i(bresp_go && bresp.err),
+      .fault_ctx_i  (bresp.id),
+      .fault_addr_i (bresp_route.addr),
+      .fault_o      (axi_fault_o)
+  );
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      avail_q <= '0;
+      dcount_q <= '0;
       wcount_q <= '0;
       drop_count_q <= '0;
       err_q <= '0;
       turn_q <= 1'b0;
-      axi_fault_q <= '0;
     end else begin
+      avail_q <= avail_d;
+      dcount_q <= dcount_d;
       wcount_q <= wcount_d;
       drop_count_q <= drop_count_d;
       err_q <= err_d;
       turn_q <= turn_d;
-      axi_fault_q <= axi_fault_d;
     end
   end
 
   // ASSERTIONS
   `CHR_ASSERT(bresp_has_route, bresp_valid |-> route_valid[bresp.id])
-  `CHR_ASSERT(route_push_has_room, burst_take |-> route_push_ready[burst_ctx])
-  `CHR_ASSERT(client_last_matches, wdat_take |-> (wdat.last == (wburst_end && wburst.last)))
-  `CHR_ASSERT(data_has_burst, |(wr_dat_ready_o) |-> wburst_valid)
+  `CHR_ASSERT(route_push_has_room, issue |-> route_push_ready[issue_burst.ctx])
+  for (genvar k = 0; k < NumWrClients; k++) begin : g_avail_check
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      `CHR_ASSERT(avail_bounded, 32'(avail_q[k][c]) <= DataDepth)
+    end
+  end
   `CHR_ASSERT(one_completion, !(bresp_go && internal_go))
   `CHR_ASSERT(drop_count_bounded, drop_count_q[done_ctx] <= DropWidth'(RouteDepth))
   `CHR_ASSERT_KNOWN(b_ready_known, b_ready_o)

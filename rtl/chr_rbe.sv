@@ -258,6 +258,7 @@ module chr_rbe
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
     .cfg_i          (cfg),
+    .ctx_reset_i    (ctx_reset),
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
     .rd_req_i       (rd_req),

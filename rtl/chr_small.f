@@ -3,6 +3,7 @@
 rtl/chr_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
+rtl/chr_mem_port_pkg.sv
 rtl/common/chr_ram_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
@@ -21,8 +22,11 @@ rtl/chr_ctx_sched_grant.sv
 rtl/chr_dispatch.sv
 rtl/chr_hiz.sv
 rtl/chr_mem_port.sv
+rtl/chr_mem_port_bucket.sv
+rtl/chr_mem_port_issue.sv
 rtl/chr_mem_port_rd.sv
 rtl/chr_mem_port_req.sv
+rtl/chr_mem_port_rsp.sv
 rtl/chr_mem_port_wr.sv
 rtl/chr_order.sv
 rtl/chr_order_lane.sv

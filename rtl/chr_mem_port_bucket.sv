@@ -1,0 +1,142 @@
+// Token-bucket regulators of the memory port, one per context, shared by reads and writes.
+module chr_mem_port_bucket
+  import chr_pkg::*;
+  import chr_mem_port_pkg::*;
+(
+    input  logic                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input  logic                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    /* verilator lint_off UNUSEDSIGNAL */  // only REG_RATE and REG_BURST are read here
+    input  ctx_cfg_t      [NumContexts-1:0] cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic          [NumContexts-1:0] ctx_reset_i,
+    input  mem_charge_t                     rd_charge_i,
+    input  mem_charge_t                     wr_charge_i,
+    output bucket_state_t [NumContexts-1:0] state_o
+);
+
+  `include "chr_assert.svh"
+
+  localparam logic signed [BucketWidth-1:0] Floor = -(BucketWidth'(65536) <<< 8);
+
+  typedef logic signed [BucketWidth-1:0] bucket_t;
+
+  // CONFIGURATION
+  // REG_RATE and REG_BURST are registered here, so a register write reaches
+  // the bucket two clocks after its response is sent.
+  logic [NumContexts-1:0] on_q;
+  logic [NumContexts-1:0][15:0] rate_q;
+  bucket_t [NumContexts-1:0] cap_q;  // REG_BURST in 1/256 byte
+  bucket_t [NumContexts-1:0] limit_q;  // a bucket at or above this refills to the cap
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      on_q <= '0;
+      rate_q <= '0;
+      cap_q <= '0;
+      limit_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        on_q[c] <= (cfg_i[c].reg_rate != '0);
+        rate_q[c] <= cfg_i[c].reg_rate;
+        cap_q[c] <= bucket_t'({cfg_i[c].reg_burst, 8'd0});
+        limit_q[c] <= bucket_t'({cfg_i[c].reg_burst, 8'd0}) - bucket_t'(cfg_i[c].reg_rate);
+      end
+    end
+  end
+
+  // CHARGES
+  // A burst is charged the clock after its issue. Its context is marked
+  // pending meanwhile, so no regulated burst of it is issued against a bucket
+  // that does not yet show the charge.
+  beats_t [NumContexts-1:0] rd_beats_q;
+  beats_t [NumContexts-1:0] wr_beats_q;
+  logic [NumContexts-1:0] turn_wr_d, turn_wr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_beats_q <= '0;
+      wr_beats_q <= '0;
+      turn_wr_q <= '0;
+    end else begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        rd_beats_q[c] <= (rd_charge_i.valid && on_q[c] && (rd_charge_i.ctx == ctx_t'(c))) ?
+            rd_charge_i.beats : '0;
+        wr_beats_q[c] <= (wr_charge_i.valid && on_q[c] && (wr_charge_i.ctx == ctx_t'(c))) ?
+            wr_charge_i.beats : '0;
+      end
+      turn_wr_q <= turn_wr_d;
+    end
+  end
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_turn
+    logic rd_issued;
+    logic wr_issued;
+
+    assign rd_issued = rd_charge_i.valid && (rd_charge_i.ctx == ctx_t'(c));
+    assign wr_issued = wr_charge_i.valid && (wr_charge_i.ctx == ctx_t'(c));
+    assign turn_wr_d[c] = (rd_issued != wr_issued) ? rd_issued : turn_wr_q[c];
+  end
+
+  // BUCKETS
+  bucket_t [NumContexts-1:0] bucket_d, bucket_q;
+  logic [NumContexts-1:0] full_d, full_q;
+
+  // The capped and the open refill are charged in parallel, so one
+  // multi-operand add lies between the flops and the floor.
+  for (genvar c = 0; c < NumContexts; c++) begin : g_bucket
+    bucket_t rd_cost;
+    bucket_t wr_cost;
+    bucket_t left;
+    logic at_cap;
+    logic charged;
+
+    assign rd_cost = bucket_t'(rd_beats_q[c]) <<< CostShift;
+    assign wr_cost = bucket_t'(wr_beats_q[c]) <<< CostShift;
+    assign charged = (rd_beats_q[c] != '0) || (wr_beats_q[c] != '0);
+    assign at_cap = (bucket_q[c] >= limit_q[c]);
+    assign left = at_cap ? cap_q[c] - rd_cost - wr_cost :
+        bucket_q[c] + bucket_t'(rate_q[c]) - rd_cost - wr_cost;
+
+    always_comb begin
+      if (!on_q[c] || ctx_reset_i[c]) begin
+        bucket_d[c] = cap_q[c];
+        full_d[c] = 1'b1;
+      end else begin
+        bucket_d[c] = (left < Floor) ? Floor : left;
+        full_d[c] = at_cap && !charged;
+      end
+    end
+
+    assign state_o[c] = '{
+            on: on_q[c],
+            pending: charged,
+            turn_wr: turn_wr_q[c],
+            full: full_q[c],
+            beats: bucket_q[c][BucketWidth-1:CostShift],
+            burst_beats: cap_q[c][CostShift+BurstBeatsWidth-1:CostShift]
+        };
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bucket_q <= '0;
+      full_q <= '1;
+    end else begin
+      bucket_q <= bucket_d;
+      full_q <= full_d;
+    end
+  end
+
+  // ASSERTIONS
+  for (genvar c = 0; c < NumContexts; c++) begin : g_check
+    // A lowered REG_BURST cuts the bucket one clock after it arrives.
+    `CHR_ASSERT(bucket_in_range,
+                $stable(cap_q[c]) |-> (bucket_q[c] >= Floor) && (bucket_q[c] <= cap_q[c]))
+    `CHR_ASSERT(full_matches, $stable(cap_q[c]) && full_q[c] |-> (bucket_q[c] == cap_q[c]))
+  end
+  `CHR_ASSERT(rd_charge_known, !$isunknown(rd_charge_i.valid))
+  `CHR_ASSERT(wr_charge_known, !$isunknown(wr_charge_i.valid))
+
+endmodule

@@ -1,0 +1,122 @@
+// Burst issue of one direction: picks a context queue of a client whose head burst can go now.
+module chr_mem_port_issue
+  import chr_pkg::*;
+  import chr_mem_port_pkg::*;
+#(
+    parameter  int unsigned NumClients  = 1,
+    parameter  bit          IsWrite     = 1'b0,
+    localparam int unsigned ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1
+) (
+    input  logic                                            clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input  logic                                            rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic          [ NumClients-1:0][NumContexts-1:0] head_valid_i,
+    input  mem_burst_t    [ NumClients-1:0][NumContexts-1:0] head_i,
+    output logic          [ NumClients-1:0][NumContexts-1:0] head_pop_o,
+    input  logic          [ NumClients-1:0][NumContexts-1:0] room_i,        // client side is ready
+    input  logic          [NumContexts-1:0]                  route_ready_i,
+    input  logic                                            axi_ready_i,   // room for an AXI burst
+    input  bucket_state_t [NumContexts-1:0]                  bucket_i,
+    input  logic          [NumContexts-1:0]                  other_want_i,
+    output logic          [NumContexts-1:0]                  want_o,
+    output logic                                            issue_o,
+    output logic          [ClientWidth-1:0]                  issue_client_o,
+    output mem_burst_t                                      issue_burst_o,
+    output mem_charge_t                                     charge_o
+);
+
+  `include "chr_assert.svh"
+
+  localparam int unsigned NumQueues = NumClients * NumContexts;
+  localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  // ELIGIBILITY
+  // A regulated context may issue one burst per clock over both directions,
+  // and the direction whose turn it is wins when both want to.
+  logic [NumContexts-1:0] allowed;
+  logic [NumQueues-1:0] eligible;
+  logic [NumQueues-1:0] regulated_ok;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_allowed
+    assign allowed[c] = !bucket_i[c].pending &&
+        ((bucket_i[c].turn_wr == IsWrite) || !other_want_i[c]);
+  end
+
+  for (genvar k = 0; k < NumClients; k++) begin : g_client
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      /* verilator lint_off UNUSEDSIGNAL */  // eligibility reads the length and flags
+      mem_burst_t head;
+      /* verilator lint_on UNUSEDSIGNAL */
+      logic ready;
+      logic tokens;
+
+      assign head = head_i[k][c];
+      assign ready = head_valid_i[k][c] && room_i[k][c] && route_ready_i[c] &&
+          (head.internal || axi_ready_i);
+      assign tokens = bucket_allows(bucket_i[c], head.len);
+      assign regulated_ok[k*NumContexts+c] = ready && bucket_i[c].on && !head.internal &&
+          !head.exempt && !bucket_i[c].pending && tokens;
+      assign eligible[k*NumContexts+c] = ready && (head.internal || head.exempt ||
+          !bucket_i[c].on || (allowed[c] && tokens));
+    end
+  end
+
+  always_comb begin
+    want_o = '0;
+    for (int unsigned k = 0; k < NumClients; k++) begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        want_o[c] = want_o[c] || regulated_ok[k*NumContexts+c];
+      end
+    end
+  end
+
+  // ARBITRATION
+  logic [NumQueues-1:0] grant;
+  /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
+  logic [QueueWidth-1:0] grant_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign issue_o = |eligible;
+
+  chr_rr_arb #(
+      .N(NumQueues)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .accept_i (issue_o),
+      .gnt_o    (grant),
+      .gnt_idx_o(grant_idx)
+  );
+
+  always_comb begin
+    issue_burst_o = '0;
+    issue_client_o = '0;
+    for (int unsigned k = 0; k < NumClients; k++) begin
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        head_pop_o[k][c] = grant[k*NumContexts+c];
+        if (grant[k*NumContexts+c]) begin
+          issue_burst_o = issue_burst_o | head_i[k][c];
+          issue_client_o = issue_client_o | ClientWidth'(k);
+        end
+      end
+    end
+  end
+
+  assign charge_o = '{
+          valid: issue_o && !issue_burst_o.internal,
+          ctx: issue_burst_o.ctx,
+          beats: burst_beats(issue_burst_o)
+      };
+
+  // ASSERTIONS
+  `CHR_ASSERT(grant_eligible, (grant & ~eligible) == '0)
+  `CHR_ASSERT(one_issue, $onehot0(grant))
+  for (genvar k = 0; k < NumClients; k++) begin : g_check
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      `CHR_ASSERT(head_in_queue, head_valid_i[k][c] |-> (head_i[k][c].ctx == ctx_t'(c)))
+    end
+  end
+
+endmodule
