@@ -124,7 +124,15 @@ module chr_ram_1r1w #(
     /* verilator lint_off UNUSEDSIGNAL */  // padding bits above Width are never read
     logic [PaddedWidth-1:0] rdata_padded;
     /* verilator lint_on UNUSEDSIGNAL */
-    assign rdata_padded = bank_rdata[rbank_q];
+    // Banks are selected by compare, so a bank number past Banks stays in range.
+    always_comb begin
+      rdata_padded = '0;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        if (rbank_q == BankWidth'(bank)) begin
+          rdata_padded = bank_rdata[bank];
+        end
+      end
+    end
     assign rdata_o = rdata_padded[Width-1:0];
 
     // MACRO ARRAY
