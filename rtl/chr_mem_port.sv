@@ -96,8 +96,8 @@ module chr_mem_port
 
   // REGULATORS
   bucket_state_t [NumContexts-1:0] bucket;
-  mem_charge_t rd_charge;
-  mem_charge_t wr_charge;
+  mem_charge_t [NumContexts-1:0] rd_charge;
+  mem_charge_t [NumContexts-1:0] wr_charge;
   logic [NumContexts-1:0] rd_want;
   logic [NumContexts-1:0] wr_want;
 

@@ -11,8 +11,8 @@ module chr_mem_port_bucket
     input  ctx_cfg_t      [NumContexts-1:0] cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic          [NumContexts-1:0] ctx_reset_i,
-    input  mem_charge_t                     rd_charge_i,
-    input  mem_charge_t                     wr_charge_i,
+    input  mem_charge_t   [NumContexts-1:0] rd_charge_i,
+    input  mem_charge_t   [NumContexts-1:0] wr_charge_i,
     output bucket_state_t [NumContexts-1:0] state_o
 );
 
@@ -61,10 +61,10 @@ module chr_mem_port_bucket
       turn_wr_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        rd_beats_q[c] <= (rd_charge_i.valid && on_q[c] && (rd_charge_i.ctx == ctx_t'(c))) ?
-            rd_charge_i.beats : '0;
-        wr_beats_q[c] <= (wr_charge_i.valid && on_q[c] && (wr_charge_i.ctx == ctx_t'(c))) ?
-            wr_charge_i.beats : '0;
+        rd_beats_q[c] <= (rd_charge_i[c].valid && on_q[c]) ?
+            beats_t'(rd_charge_i[c].len) + 1'b1 : '0;
+        wr_beats_q[c] <= (wr_charge_i[c].valid && on_q[c]) ?
+            beats_t'(wr_charge_i[c].len) + 1'b1 : '0;
       end
       turn_wr_q <= turn_wr_d;
     end
@@ -74,8 +74,8 @@ module chr_mem_port_bucket
     logic rd_issued;
     logic wr_issued;
 
-    assign rd_issued = rd_charge_i.valid && (rd_charge_i.ctx == ctx_t'(c));
-    assign wr_issued = wr_charge_i.valid && (wr_charge_i.ctx == ctx_t'(c));
+    assign rd_issued = rd_charge_i[c].valid;
+    assign wr_issued = wr_charge_i[c].valid;
     assign turn_wr_d[c] = (rd_issued != wr_issued) ? rd_issued : turn_wr_q[c];
   end
 
@@ -136,7 +136,9 @@ module chr_mem_port_bucket
                 $stable(cap_q[c]) |-> (bucket_q[c] >= Floor) && (bucket_q[c] <= cap_q[c]))
     `CHR_ASSERT(full_matches, $stable(cap_q[c]) && full_q[c] |-> (bucket_q[c] == cap_q[c]))
   end
-  `CHR_ASSERT(rd_charge_known, !$isunknown(rd_charge_i.valid))
-  `CHR_ASSERT(wr_charge_known, !$isunknown(wr_charge_i.valid))
+  for (genvar c = 0; c < NumContexts; c++) begin : g_known
+    `CHR_ASSERT_KNOWN(rd_charge_known, rd_charge_i[c].valid)
+    `CHR_ASSERT_KNOWN(wr_charge_known, wr_charge_i[c].valid)
+  end
 
 endmodule

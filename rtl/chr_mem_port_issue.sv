@@ -13,6 +13,7 @@ module chr_mem_port_issue
     /* verilator lint_on SYNCASYNCNET */
     input  logic          [ NumClients-1:0][NumContexts-1:0] head_valid_i,
     input  mem_burst_t    [ NumClients-1:0][NumContexts-1:0] head_i,
+    input  logic          [ NumClients-1:0][NumContexts-1:0] head_urgent_i,
     output logic          [ NumClients-1:0][NumContexts-1:0] head_pop_o,
     input  logic          [ NumClients-1:0][NumContexts-1:0] room_i,        // client side is ready
     input  logic          [NumContexts-1:0]                  route_ready_i,
@@ -21,9 +22,10 @@ module chr_mem_port_issue
     input  logic          [NumContexts-1:0]                  other_want_i,
     output logic          [NumContexts-1:0]                  want_o,
     output logic                                            issue_o,
+    output logic          [NumContexts-1:0]                  issue_ctx_o,
     output logic          [ClientWidth-1:0]                  issue_client_o,
     output mem_burst_t                                      issue_burst_o,
-    output mem_charge_t                                     charge_o
+    output mem_charge_t   [NumContexts-1:0]                  charge_o
 );
 
   `include "chr_assert.svh"
@@ -32,47 +34,69 @@ module chr_mem_port_issue
   localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   // ELIGIBILITY
-  // A regulated context may issue one burst per clock over both directions,
-  // and the direction whose turn it is wins when both want to.
+  // The regulated heads of a context take turns by client, and its reads and
+  // writes take turns by direction. A head whose turn it is holds the others
+  // back until its bucket covers it, so a long burst is not starved by short
+  // ones of the same context. A regulated context issues at most one burst
+  // per clock over both directions.
   logic [NumContexts-1:0] allowed;
+  logic [NumContexts-1:0] turn_taken;
+  logic [NumClients-1:0][NumContexts-1:0] ready;
+  logic [NumClients-1:0][NumContexts-1:0] regulated;
+  logic [NumContexts-1:0][NumClients-1:0] turn_req;
+  logic [NumContexts-1:0][NumClients-1:0] turn_gnt;
   logic [NumQueues-1:0] eligible;
-  logic [NumQueues-1:0] regulated_ok;
-
-  for (genvar c = 0; c < NumContexts; c++) begin : g_allowed
-    assign allowed[c] = !bucket_i[c].pending &&
-        ((bucket_i[c].turn_wr == IsWrite) || !other_want_i[c]);
-  end
+  logic [NumQueues-1:0] grant;
 
   for (genvar k = 0; k < NumClients; k++) begin : g_client
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       /* verilator lint_off UNUSEDSIGNAL */  // eligibility reads the length and flags
       mem_burst_t head;
       /* verilator lint_on UNUSEDSIGNAL */
-      logic ready;
       logic tokens;
+      logic exempt;
 
       assign head = head_i[k][c];
-      assign ready = head_valid_i[k][c] && room_i[k][c] && route_ready_i[c] &&
+      assign exempt = head.exempt || head_urgent_i[k][c];
+      assign ready[k][c] = head_valid_i[k][c] && room_i[k][c] && route_ready_i[c] &&
           (head.internal || axi_ready_i);
+      assign regulated[k][c] = ready[k][c] && bucket_i[c].on && !head.internal && !exempt;
+      assign turn_req[c][k] = regulated[k][c];
       assign tokens = bucket_allows(bucket_i[c], head.len);
-      assign regulated_ok[k*NumContexts+c] = ready && bucket_i[c].on && !head.internal &&
-          !head.exempt && !bucket_i[c].pending && tokens;
-      assign eligible[k*NumContexts+c] = ready && (head.internal || head.exempt ||
-          !bucket_i[c].on || (allowed[c] && tokens));
+      assign eligible[k*NumContexts+c] = ready[k][c] && (head.internal || exempt ||
+          !bucket_i[c].on || (turn_gnt[c][k] && allowed[c] && tokens));
     end
   end
 
-  always_comb begin
-    want_o = '0;
-    for (int unsigned k = 0; k < NumClients; k++) begin
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        want_o[c] = want_o[c] || regulated_ok[k*NumContexts+c];
+  for (genvar c = 0; c < NumContexts; c++) begin : g_turn
+    /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
+    logic [ClientWidth-1:0] turn_idx;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign want_o[c] = |turn_req[c];
+    assign allowed[c] = !bucket_i[c].pending &&
+        ((bucket_i[c].turn_wr == IsWrite) || !other_want_i[c]);
+
+    always_comb begin
+      turn_taken[c] = 1'b0;
+      for (int unsigned k = 0; k < NumClients; k++) begin
+        turn_taken[c] = turn_taken[c] || (grant[k*NumContexts+c] && regulated[k][c]);
       end
     end
+
+    chr_rr_arb #(
+        .N(NumClients)
+    ) u_turn_arb (
+        .clk_i    (clk_i),
+        .rst_ni   (rst_ni),
+        .req_i    (turn_req[c]),
+        .accept_i (turn_taken[c]),
+        .gnt_o    (turn_gnt[c]),
+        .gnt_idx_o(turn_idx)
+    );
   end
 
   // ARBITRATION
-  logic [NumQueues-1:0] grant;
   /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
   logic [QueueWidth-1:0] grant_idx;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -104,11 +128,21 @@ module chr_mem_port_issue
     end
   end
 
-  assign charge_o = '{
-          valid: issue_o && !issue_burst_o.internal,
-          ctx: issue_burst_o.ctx,
-          beats: burst_beats(issue_burst_o)
-      };
+  // Per context, so that neither the charge nor the route push waits for
+  // the full burst mux
+  always_comb begin
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      issue_ctx_o[c] = 1'b0;
+      charge_o[c] = '0;
+      for (int unsigned k = 0; k < NumClients; k++) begin
+        if (grant[k*NumContexts+c]) begin
+          issue_ctx_o[c] = 1'b1;
+          charge_o[c].valid = !head_i[k][c].internal;
+          charge_o[c].len = head_i[k][c].len;
+        end
+      end
+    end
+  end
 
   // ASSERTIONS
   `CHR_ASSERT(grant_eligible, (grant & ~eligible) == '0)

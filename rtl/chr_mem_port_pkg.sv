@@ -95,11 +95,10 @@ package chr_mem_port_pkg;
     logic          err;
   } wr_bresp_t;
 
-  // Bytes of one issued burst, for the regulator
+  // Burst issued for one context, to be charged to its bucket
   typedef struct packed {
-    logic          valid;
-    chr_pkg::ctx_t ctx;
-    beats_t        beats;
+    logic                            valid;
+    logic [chr_pkg::MemLenWidth-1:0] len;
   } mem_charge_t;
 
   // Regulator state of one context as the arbiters see it
@@ -114,10 +113,6 @@ package chr_mem_port_pkg;
 
   // These helpers read a few fields of their arguments.
   /* verilator lint_off UNUSEDSIGNAL */
-  function automatic beats_t burst_beats(input mem_burst_t burst);
-    return beats_t'(burst.len) + 1'b1;
-  endfunction
-
   // The bucket holds the cost, or it is full and smaller than the cost. Both
   // compare beats minus one, so no increment sits in the path.
   function automatic logic bucket_allows(input bucket_state_t state,

@@ -22,7 +22,7 @@ module chr_mem_port_rd
     input  bucket_state_t [ NumContexts-1:0] bucket_i,
     input  logic          [ NumContexts-1:0] other_want_i,
     output logic          [ NumContexts-1:0] want_o,
-    output mem_charge_t                      charge_o,
+    output mem_charge_t   [ NumContexts-1:0] charge_o,
     output logic                             ar_valid_o,
     input  logic                             ar_ready_i,
     output ctx_t                             ar_id_o,
@@ -50,6 +50,7 @@ module chr_mem_port_rd
   logic [NumRdClients-1:0][NumContexts-1:0] head_valid;
   logic [NumRdClients-1:0][NumContexts-1:0] head_pop;
   mem_burst_t [NumRdClients-1:0][NumContexts-1:0] head;
+  logic [NumRdClients-1:0][NumContexts-1:0] head_urgent;
 
   for (genvar k = 0; k < NumRdClients; k++) begin : g_client
     chr_mem_port_req #(
@@ -71,6 +72,7 @@ module chr_mem_port_rd
         .head_valid_o(head_valid[k]),
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
+        .head_urgent_o(head_urgent[k]),
         .fault_o     (win_fault_o[k])
     );
   end
@@ -82,28 +84,27 @@ module chr_mem_port_rd
   logic [NumRdClients-1:0][CreditWidth-1:0] credit_d, credit_q;
   logic [NumRdClients-1:0][NumContexts-1:0] room;
   logic issue;
+  logic [NumContexts-1:0] issue_ctx;
   logic [RdClientWidth-1:0] issue_client;
   /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
   mem_burst_t issue_burst;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A burst of len + 1 beats fits when len is below the credits, and it
-  // takes ~len + 1 of them, with the freed beat as the carry.
+  // takes ~len + 1 of them, with the freed beat as the carry. The new credit
+  // count is formed for every context's head ahead of the grant, which then
+  // only selects.
   always_comb begin
     for (int unsigned k = 0; k < NumRdClients; k++) begin
-      logic [MemLenWidth-1:0] taken_len;
-      logic taken;
-      taken_len = '0;
-      taken = 1'b0;
+      logic [CreditWidth-1:0] freed;
+      freed = CreditWidth'(rd_rsp_valid_o[k] && rd_rsp_ready_i[k]);
+      credit_d[k] = credit_q[k] + freed;
       for (int unsigned c = 0; c < NumContexts; c++) begin
         room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
         if (head_pop[k][c]) begin
-          taken_len = taken_len | head[k][c].len;
-          taken = 1'b1;
+          credit_d[k] = credit_q[k] + ~CreditWidth'(head[k][c].len) + freed;
         end
       end
-      credit_d[k] = credit_q[k] + (taken ? ~CreditWidth'(taken_len) : '0) +
-          CreditWidth'(rd_rsp_valid_o[k] && rd_rsp_ready_i[k]);
     end
   end
 
@@ -119,6 +120,7 @@ module chr_mem_port_rd
       .rst_ni        (rst_ni),
       .head_valid_i  (head_valid),
       .head_i        (head),
+      .head_urgent_i (head_urgent),
       .head_pop_o    (head_pop),
       .room_i        (room),
       .route_ready_i (route_push_ready),
@@ -127,27 +129,66 @@ module chr_mem_port_rd
       .other_want_i  (other_want_i),
       .want_o        (want_o),
       .issue_o       (issue),
+      .issue_ctx_o   (issue_ctx),
       .issue_client_o(issue_client),
       .issue_burst_o (issue_burst),
       .charge_o      (charge_o)
   );
+
+  // ISSUE REGISTER
+  // The chosen burst is registered before it enters the AR and route queues,
+  // which are therefore asked for room for it and for the one in flight.
+  localparam int unsigned ArDepth = 3;
+
+  logic iss_valid_q;
+  logic [NumContexts-1:0] iss_ctx_q;
+  logic [RdClientWidth-1:0] iss_client_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
+  mem_burst_t iss_burst_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(ArDepth+1)-1:0] ar_count;
+  logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q <= 1'b0;
+      iss_ctx_q <= '0;
+    end else begin
+      iss_valid_q <= issue;
+      iss_ctx_q <= issue_ctx;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      iss_client_q <= issue_client;
+      iss_burst_q <= issue_burst;
+    end
+  end
+
+  assign ar_push_ready = 32'(ar_count) + 32'(iss_valid_q && !iss_burst_q.internal) < ArDepth;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
+    assign route_push_ready[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
+  end
 
   // AR QUEUE
   axi_addr_t ar_head;
 
   chr_fifo #(
       .Width($bits(axi_addr_t)),
-      .Depth(2)
+      .Depth(ArDepth)
   ) u_ar_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(issue && !issue_burst.internal),
-      .push_ready_o(ar_push_ready),
-      .push_data_i (axi_addr_t'{id: issue_burst.ctx, addr: issue_burst.addr, len: issue_burst.len}),
+      .push_valid_i(iss_valid_q && !iss_burst_q.internal),
+      .push_ready_o(),
+      .push_data_i (axi_addr_t'{id: iss_burst_q.ctx, addr: iss_burst_q.addr, len: iss_burst_q.len}),
       .pop_valid_o (ar_valid_o),
       .pop_ready_i (ar_ready_i),
       .pop_data_o  (ar_head),
-      .count_o     (),
+      .count_o     (ar_count),
       .full_o      ()
   );
 
@@ -162,12 +203,12 @@ module chr_mem_port_rd
   rd_route_t [NumContexts-1:0] route_head;
 
   assign route_push_data = '{
-          client: issue_client,
-          tag: issue_burst.tag,
-          len: issue_burst.len,
-          last: issue_burst.last,
-          internal: issue_burst.internal,
-          addr: issue_burst.addr
+          client: iss_client_q,
+          tag: iss_burst_q.tag,
+          len: iss_burst_q.len,
+          last: iss_burst_q.last,
+          internal: iss_burst_q.internal,
+          addr: iss_burst_q.addr
       };
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_route
@@ -178,13 +219,13 @@ module chr_mem_port_rd
     ) u_route_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(issue && (issue_burst.ctx == ctx_t'(c))),
-        .push_ready_o(route_push_ready[c]),
+        .push_valid_i(iss_ctx_q[c]),
+        .push_ready_o(),
         .push_data_i (route_push_data),
         .pop_valid_o (route_valid[c]),
         .pop_ready_i (route_pop[c]),
         .pop_data_o  (route_head[c]),
-        .count_o     (),
+        .count_o     (route_count[c]),
         .full_o      ()
     );
   end
@@ -298,7 +339,28 @@ module chr_mem_port_rd
   end
 
   // CLIENT BUFFERS
+  // Delivered beats are registered on their way to the buffers. Their room
+  // was reserved at issue, so the extra clock costs no throughput.
   logic [NumRdClients-1:0] rsp_room;
+  logic push_valid_q;
+  logic [RdClientWidth-1:0] push_client_q;
+  mem_rd_rsp_t push_rsp_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_valid_q <= 1'b0;
+    end else begin
+      push_valid_q <= deliver;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (deliver) begin
+      push_client_q <= deliver_route.client;
+      push_rsp_q <= deliver_rsp;
+    end
+  end
 
   chr_mem_port_rsp #(
       .NumClients(NumRdClients),
@@ -309,9 +371,9 @@ module chr_mem_port_rd
   ) u_rsp (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_valid_i (deliver),
-      .push_client_i(deliver_route.client),
-      .push_data_i  (deliver_rsp),
+      .push_valid_i (push_valid_q),
+      .push_client_i(push_client_q),
+      .push_data_i  (push_rsp_q),
       .push_ready_o (rsp_room),
       .rsp_valid_o  (rd_rsp_valid_o),
       .rsp_ready_i  (rd_rsp_ready_i),
@@ -341,11 +403,12 @@ module chr_mem_port_rd
 
   // ASSERTIONS
   `CHR_ASSERT(beat_has_route, beat_valid |-> route_valid[beat.id])
-  `CHR_ASSERT(route_push_has_room, issue |-> route_push_ready[issue_burst.ctx])
+  `CHR_ASSERT(route_push_has_room, iss_valid_q |-> (32'(route_count[iss_burst_q.ctx]) < RouteDepth))
+  `CHR_ASSERT(issue_ctx_matches, iss_valid_q |-> iss_ctx_q[iss_burst_q.ctx] && $onehot(iss_ctx_q))
   `CHR_ASSERT(beat_count_matches, beat_go |-> (beat.last == (count_q[beat.id] == beat_route.len)))
   `CHR_ASSERT(internal_grant_valid, internal_go |-> internal_req[internal_idx])
   `CHR_ASSERT(one_delivery, !(beat_go && internal_go))
-  `CHR_ASSERT(delivery_has_room, deliver |-> rsp_room[deliver_route.client])
+  `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
     `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) <= RspDepth)

@@ -25,6 +25,7 @@ module chr_mem_port_req
     output logic       [NumContexts-1:0] head_valid_o,
     input  logic       [NumContexts-1:0] head_pop_i,
     output mem_burst_t [NumContexts-1:0] head_o,
+    output logic       [NumContexts-1:0] head_urgent_o,  // an exempt request waits behind
     output fault_evt_t                   fault_o
 );
 
@@ -50,6 +51,20 @@ module chr_mem_port_req
 
   assign req_ready_o = active_i && allow_i && acc_ready;
   assign take = req_valid_i && req_ready_o;
+
+  // The exempt bit counts only for a regulated context. Clients that never
+  // drive it can then leave it open without harm while their context is not
+  // regulated.
+  logic exempt;
+
+  always_comb begin
+    exempt = 1'b0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (req_ctx_i == ctx_t'(c)) begin
+        exempt = (cfg_i[c].reg_rate != '0) && req_exempt_i;
+      end
+    end
+  end
   assign acc_ready = !acc_valid_q || chk_ready;
   assign acc_valid_d = take ? 1'b1 : (chk_ready ? 1'b0 : acc_valid_q);
 
@@ -178,6 +193,28 @@ module chr_mem_port_req
     );
   end
 
+  // EXEMPT REQUESTS WAITING
+  // A head goes as exempt while an exempt request of its context waits at
+  // this client or in its path, so that the drain of a preempted context is
+  // not held behind its own regulated requests.
+  localparam int unsigned UrgentWidth = $clog2(QueueDepth + 4);
+
+  logic [NumContexts-1:0][UrgentWidth-1:0] urgent_d, urgent_q;
+  logic [NumContexts-1:0] waiting_d, waiting_q;  // held at the client input
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_urgent
+    logic enter;
+    logic leave;
+
+    assign enter = take && exempt && (req_ctx_i == ctx_t'(c));
+    assign leave = head_pop_i[c] && head_o[c].exempt && head_o[c].last;
+    assign urgent_d[c] = urgent_q[c] + UrgentWidth'(enter) - UrgentWidth'(leave);
+    assign waiting_d[c] = req_valid_i && exempt && !take && (req_ctx_i == ctx_t'(c));
+    assign head_urgent_o[c] = (urgent_q[c] != '0) || waiting_q[c];
+
+    `CHR_ASSERT(urgent_no_wrap, !(leave && !enter && (urgent_q[c] == '0)))
+  end
+
   // WINDOW FAULT
   fault_evt_t fault_d, fault_q;
 
@@ -199,6 +236,8 @@ module chr_mem_port_req
       acc_valid_q <= 1'b0;
       chk_valid_q <= 1'b0;
       split_valid_q <= 1'b0;
+      urgent_q <= '0;
+      waiting_q <= '0;
       page_left_q <= '0;
       fits_q <= 1'b0;
       fault_q <= '0;
@@ -206,6 +245,8 @@ module chr_mem_port_req
       acc_valid_q <= acc_valid_d;
       chk_valid_q <= chk_valid_d;
       split_valid_q <= split_valid_d;
+      urgent_q <= urgent_d;
+      waiting_q <= waiting_d;
       page_left_q <= page_left_d;
       fits_q <= fits_d;
       fault_q <= fault_d;
@@ -219,7 +260,7 @@ module chr_mem_port_req
       acc_addr_q <= req_addr_i;
       acc_len_q <= req_len_i;
       acc_tag_q <= req_tag_i;
-      acc_exempt_q <= req_exempt_i;
+      acc_exempt_q <= exempt;
       acc_end_q <= {1'b0, req_addr_i[AddrWidth-1:BeatShift]} + (BeatAddrWidth + 1)'(req_len_i);
     end
     if (chk_ready) begin

@@ -28,7 +28,7 @@ module chr_mem_port_wr
     input  bucket_state_t [ NumContexts-1:0] bucket_i,
     input  logic          [ NumContexts-1:0] other_want_i,
     output logic          [ NumContexts-1:0] want_o,
-    output mem_charge_t                      charge_o,
+    output mem_charge_t   [ NumContexts-1:0] charge_o,
     output logic                             aw_valid_o,
     input  logic                             aw_ready_i,
     output ctx_t                             aw_id_o,
@@ -61,6 +61,7 @@ module chr_mem_port_wr
   logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
   logic [NumWrClients-1:0][NumContexts-1:0] head_pop;
   mem_burst_t [NumWrClients-1:0][NumContexts-1:0] head;
+  logic [NumWrClients-1:0][NumContexts-1:0] head_urgent;
 
   for (genvar k = 0; k < NumWrClients; k++) begin : g_client
     chr_mem_port_req #(
@@ -82,6 +83,7 @@ module chr_mem_port_wr
         .head_valid_o(head_valid[k]),
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
+        .head_urgent_o(head_urgent[k]),
         .fault_o     (win_fault_o[k])
     );
   end
@@ -161,6 +163,7 @@ module chr_mem_port_wr
 
   // ISSUE
   logic issue;
+  logic [NumContexts-1:0] issue_ctx;
   logic [WrClientWidth-1:0] issue_client;
   /* verilator lint_off UNUSEDSIGNAL */  // writes carry no tag, and exempt only matters at issue
   mem_burst_t issue_burst;
@@ -188,6 +191,7 @@ module chr_mem_port_wr
       .rst_ni        (rst_ni),
       .head_valid_i  (head_valid),
       .head_i        (head),
+      .head_urgent_i (head_urgent),
       .head_pop_o    (head_pop),
       .room_i        (room),
       .route_ready_i (route_push_ready),
@@ -196,27 +200,69 @@ module chr_mem_port_wr
       .other_want_i  (other_want_i),
       .want_o        (want_o),
       .issue_o       (issue),
+      .issue_ctx_o   (issue_ctx),
       .issue_client_o(issue_client),
       .issue_burst_o (issue_burst),
       .charge_o      (charge_o)
   );
+
+  // ISSUE REGISTER
+  // The chosen burst is registered before it enters the AW, send and route
+  // queues, which are therefore asked for room for it and for the one in
+  // flight.
+  localparam int unsigned AwDepth = 3;
+
+  logic iss_valid_q;
+  logic [NumContexts-1:0] iss_ctx_q;
+  logic [WrClientWidth-1:0] iss_client_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // writes carry no tag, and exempt only matters at issue
+  mem_burst_t iss_burst_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(AwDepth+1)-1:0] aw_count;
+  logic [$clog2(SendDepth+1)-1:0] send_count;
+  logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      iss_valid_q <= 1'b0;
+      iss_ctx_q <= '0;
+    end else begin
+      iss_valid_q <= issue;
+      iss_ctx_q <= issue_ctx;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      iss_client_q <= issue_client;
+      iss_burst_q <= issue_burst;
+    end
+  end
+
+  assign aw_push_ready = 32'(aw_count) + 32'(iss_valid_q && !iss_burst_q.internal) < AwDepth;
+  assign send_push_ready = 32'(send_count) + 32'(iss_valid_q) < SendDepth;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
+    assign route_push_ready[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
+  end
 
   // AW QUEUE
   axi_addr_t aw_head;
 
   chr_fifo #(
       .Width($bits(axi_addr_t)),
-      .Depth(2)
+      .Depth(AwDepth)
   ) u_aw_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(issue && !issue_burst.internal),
-      .push_ready_o(aw_push_ready),
-      .push_data_i (axi_addr_t'{id: issue_burst.ctx, addr: issue_burst.addr, len: issue_burst.len}),
+      .push_valid_i(iss_valid_q && !iss_burst_q.internal),
+      .push_ready_o(),
+      .push_data_i (axi_addr_t'{id: iss_burst_q.ctx, addr: iss_burst_q.addr, len: iss_burst_q.len}),
       .pop_valid_o (aw_valid_o),
       .pop_ready_i (aw_ready_i),
       .pop_data_o  (aw_head),
-      .count_o     (),
+      .count_o     (aw_count),
       .full_o      ()
   );
 
@@ -245,18 +291,18 @@ module chr_mem_port_wr
   ) u_send_fifo (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(issue),
-      .push_ready_o(send_push_ready),
+      .push_valid_i(iss_valid_q),
+      .push_ready_o(),
       .push_data_i (wr_send_t'{
-          client: issue_client,
-          ctx: issue_burst.ctx,
-          len: issue_burst.len,
-          drop: issue_burst.internal
+          client: iss_client_q,
+          ctx: iss_burst_q.ctx,
+          len: iss_burst_q.len,
+          drop: iss_burst_q.internal
       }),
       .pop_valid_o (send_valid),
       .pop_ready_i (send_pop),
       .pop_data_o  (send),
-      .count_o     (),
+      .count_o     (send_count),
       .full_o      ()
   );
 
@@ -323,18 +369,18 @@ module chr_mem_port_wr
     ) u_route_fifo (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(issue && (issue_burst.ctx == ctx_t'(c))),
-        .push_ready_o(route_push_ready[c]),
+        .push_valid_i(iss_ctx_q[c]),
+        .push_ready_o(),
         .push_data_i (wr_route_t'{
-            client: issue_client,
-            last: issue_burst.last,
-            internal: issue_burst.internal,
-            addr: issue_burst.addr
+            client: iss_client_q,
+            last: iss_burst_q.last,
+            internal: iss_burst_q.internal,
+            addr: iss_burst_q.addr
         }),
         .pop_valid_o (route_valid[c]),
         .pop_ready_i (route_pop[c]),
         .pop_data_o  (route_head[c]),
-        .count_o     (),
+        .count_o     (route_count[c]),
         .full_o      ()
     );
   end
@@ -497,7 +543,7 @@ module chr_mem_port_wr
 
   // ASSERTIONS
   `CHR_ASSERT(bresp_has_route, bresp_valid |-> route_valid[bresp.id])
-  `CHR_ASSERT(route_push_has_room, issue |-> route_push_ready[issue_burst.ctx])
+  `CHR_ASSERT(route_push_has_room, iss_valid_q |-> (32'(route_count[iss_burst_q.ctx]) < RouteDepth))
   for (genvar k = 0; k < NumWrClients; k++) begin : g_avail_check
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       `CHR_ASSERT(avail_bounded, 32'(avail_q[k][c]) <= DataDepth)
