@@ -49,6 +49,7 @@ rtl/chr_tex_filter.sv
 rtl/chr_tex_unit.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
+rtl/chr_tile_buf_resolve.sv
 rtl/chr_tile_buf_store.sv
 rtl/chr_tile_fetch.sv
 rtl/chr_tile_fetch_state.sv

@@ -97,6 +97,8 @@ module chr_tile_buf
   logic                      load_done;
   logic                      info_valid;
   ctx_t                      info_ctx;
+  format_e                   info_fmt;
+  logic                      info_half;
   addr_t                     info_color_row;
   addr_t                     info_pitch;
   addr_t                     info_depth_tile;
@@ -121,6 +123,8 @@ module chr_tile_buf
       .slot_o            (load_slot),
       .info_valid_o      (info_valid),
       .info_ctx_o        (info_ctx),
+      .info_fmt_o        (info_fmt),
+      .info_half_o       (info_half),
       .info_color_row_o  (info_color_row),
       .info_pitch_o      (info_pitch),
       .info_depth_tile_o (info_depth_tile),
@@ -150,22 +154,39 @@ module chr_tile_buf
   assign prep_done_slot_o = load_slot;
 
   // SLOT DESCRIPTIONS
-  ctx_t  [NumSlots-1:0]                      slot_ctx_q;
-  addr_t [NumSlots-1:0]                      slot_color_row_q;
-  addr_t [NumSlots-1:0]                      slot_pitch_q;
-  addr_t [NumSlots-1:0]                      slot_depth_tile_q;
-  logic  [NumSlots-1:0][          5:0]       slot_rows_q;
-  logic  [NumSlots-1:0][          5:0]       slot_cols_q;
-  logic  [NumSlots-1:0]                      slot_color_store_q;
-  logic  [NumSlots-1:0]                      slot_depth_store_q;
-  logic  [NumSlots-1:0][NumPlanes-1:0][31:0] clear_value_q;
-  logic                                      prep_take;
+  ctx_t    [NumSlots-1:0]       slot_ctx_q;
+  format_e [NumSlots-1:0]       slot_fmt_q;
+  logic    [NumSlots-1:0]       slot_half_q;
+  addr_t   [NumSlots-1:0]       slot_color_row_q;
+  addr_t   [NumSlots-1:0]       slot_pitch_q;
+  addr_t   [NumSlots-1:0]       slot_depth_tile_q;
+  logic    [NumSlots-1:0][ 5:0] slot_rows_q;
+  logic    [NumSlots-1:0][ 5:0] slot_cols_q;
+  logic    [NumSlots-1:0]       slot_color_store_q;
+  logic    [NumSlots-1:0]       slot_depth_store_q;
+  logic    [NumSlots-1:0][63:0] clear_color_q;  // one RGBA16F sample or two 32-bit fields
+  logic    [NumSlots-1:0][31:0] clear_depth_q;
+  logic                         prep_take;
+  logic    [           63:0]    clear_pattern;
 
   assign prep_take = prep_valid_i && prep_ready_o;
+
+  // Clear pattern
+  // Narrow formats keep the stored bits in the low end of each field and zeros above.
+  always_comb begin
+    case (prep_i.pass.color_fmt)
+      FMT_RGBA16F: clear_pattern = prep_i.pass.clear_color;
+      FMT_R8:      clear_pattern = {2{24'd0, prep_i.pass.clear_color[7:0]}};
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: clear_pattern = {2{16'd0, prep_i.pass.clear_color[15:0]}};
+      default:     clear_pattern = {2{prep_i.pass.clear_color[31:0]}};
+    endcase
+  end
 
   always_ff @(posedge clk_i) begin
     if (info_valid) begin
       slot_ctx_q[load_slot]         <= info_ctx;
+      slot_fmt_q[load_slot]         <= info_fmt;
+      slot_half_q[load_slot]        <= info_half;
       slot_color_row_q[load_slot]   <= info_color_row;
       slot_pitch_q[load_slot]       <= info_pitch;
       slot_depth_tile_q[load_slot]  <= info_depth_tile;
@@ -175,10 +196,8 @@ module chr_tile_buf
       slot_depth_store_q[load_slot] <= info_depth_store;
     end
     if (prep_take) begin
-      clear_value_q[prep_i.slot][PlaneColor] <= prep_i.pass.clear_color[31:0];
-      clear_value_q[prep_i.slot][PlaneDepth] <= {
-        prep_i.pass.clear_stencil, prep_i.pass.clear_depth
-      };
+      clear_color_q[prep_i.slot] <= clear_pattern;
+      clear_depth_q[prep_i.slot] <= {prep_i.pass.clear_stencil, prep_i.pass.clear_depth};
     end
   end
 
@@ -204,6 +223,8 @@ module chr_tile_buf
       .busy_o            (store_busy),
       .slot_o            (store_slot),
       .info_ctx_i        (slot_ctx_q),
+      .info_fmt_i        (slot_fmt_q),
+      .info_half_i       (slot_half_q),
       .info_color_row_i  (slot_color_row_q),
       .info_pitch_i      (slot_pitch_q),
       .info_depth_tile_i (slot_depth_tile_q),
@@ -313,6 +334,13 @@ module chr_tile_buf
   // READ DATA
   // Stage 1 samples the flag beside the RAM read, stage 2 picks the bank and
   // the clear value.
+  word_t [NumSlots-1:0][NumPlanes-1:0] clear_word;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_clear_word
+    assign clear_word[slot][PlaneColor] = {(WordBits / 64) {clear_color_q[slot]}};
+    assign clear_word[slot][PlaneDepth] = {(WordBits / 32) {clear_depth_q[slot]}};
+  end
+
   logic  [NumPlanes-1:0][NumLanes-1:0] unit_flag_q;
   slot_t [NumPlanes-1:0][NumLanes-1:0] unit_slot_q;
   logic  [ NumLanes-1:0]               store_flag_q;
@@ -324,8 +352,7 @@ module chr_tile_buf
       word_t     data;
 
       assign request = unit_rd[plane][lane];
-      assign data = unit_flag_q[plane][lane] ?
-          {(WordBits / 32) {clear_value_q[unit_slot_q[plane][lane]][plane]}} :
+      assign data = unit_flag_q[plane][lane] ? clear_word[unit_slot_q[plane][lane]][plane] :
           ram_rdata[unit_slot_q[plane][lane]][plane][lane];
 
       always_ff @(posedge clk_i) begin
@@ -341,8 +368,7 @@ module chr_tile_buf
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_store_out
     word_t data;
 
-    assign data = store_flag_q[lane] ?
-        {(WordBits / 32) {clear_value_q[store_slot][store_depth_q]}} :
+    assign data = store_flag_q[lane] ? clear_word[store_slot][store_depth_q] :
         ram_rdata[store_slot][store_depth_q][lane];
 
     always_ff @(posedge clk_i) begin

@@ -18,6 +18,8 @@ module chr_tile_buf_load
     // SLOT DESCRIPTION FOR THE STORE
     output logic        info_valid_o,
     output ctx_t        info_ctx_o,
+    output format_e     info_fmt_o,
+    output logic        info_half_o,
     output addr_t       info_color_row_o,
     output addr_t       info_pitch_o,
     output addr_t       info_depth_tile_o,
@@ -55,28 +57,41 @@ module chr_tile_buf_load
 
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
   localparam int unsigned BeatPixels = AxiDataWidth / 32;
-  localparam int unsigned BeatsPerRow = 128 / BeatBytes;
+  localparam int unsigned RowShift = $clog2(32 / BeatBytes);  // beats per row of 1-byte pixels
+  localparam int unsigned BufferBeats = 128 / BeatBytes;  // a row of up to 4 bytes per pixel
   localparam int unsigned BeatsPerWord = WordBits / AxiDataWidth;
   localparam int unsigned DepthBeats = 16384 / BeatBytes;
   localparam int unsigned MaxBurst = 256;
   localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
   localparam int unsigned QueueDepth = 4;
-  localparam int unsigned RowBeatWidth = $clog2(BeatsPerRow);
+  localparam int unsigned RowBeatWidth = $clog2(256 / BeatBytes);
+  localparam int unsigned BufferWidth = $clog2(BufferBeats);
   localparam int unsigned DepthBeatWidth = $clog2(DepthBeats);
   localparam int unsigned PartWidth = $clog2(BeatsPerWord);
   localparam int unsigned ChunkWidth = $clog2(DepthChunks);
   localparam int unsigned SetupClocks = 3;
 
   typedef logic [AxiDataWidth-1:0] beat_t;
+  typedef logic [BeatBytes-1:0][7:0] beat_bytes_t;
+  typedef logic [BeatBytes/2-1:0][15:0] beat_shorts_t;
+  typedef logic [BeatBytes/4-1:0][31:0] beat_longs_t;
+  typedef logic [BeatBytes/8-1:0][63:0] beat_wides_t;
 
   typedef struct packed {
     logic       depth;
-    logic       two;
-    word_addr_t word1;
-    word_t      data1;
-    word_addr_t word0;
-    word_t      data0;
+    word_addr_t word;
+    word_t      data;
   } entry_t;
+
+  // Log2 of the bytes per pixel
+  function automatic logic [1:0] size_of(input format_e fmt);
+    case (fmt)
+      FMT_R8:                         return 2'd0;
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
+      FMT_RGBA16F:                    return 2'd3;
+      default:                        return 2'd2;
+    endcase
+  endfunction
 
   typedef enum logic [2:0] {
     ST_IDLE,
@@ -108,19 +123,26 @@ module chr_tile_buf_load
   end
 
   // TILE ADDRESSES
-  // Three clocks: partial products, their sum, then the base offsets.
+  // Three clocks: partial products, their sums, then the base offsets. An
+  // RGBA16F job covers rows 16 * half to 16 * half + 15 of the tile.
+  logic         wide;
+  logic  [ 1:0] size;
   logic  [23:0] pitch_low_d;
   logic  [23:0] pitch_low_q;
   logic  [23:0] pitch_high_d;
   logic  [23:0] pitch_high_q;
   logic  [15:0] tile_row_d;
   logic  [15:0] tile_row_q;
+  logic  [ 5:0] tile_rows_d;
+  logic  [ 5:0] tile_rows_q;
   logic  [ 5:0] rows_d;
   logic  [ 5:0] rows_q;
   logic  [ 5:0] cols_d;
   logic  [ 5:0] cols_q;
   addr_t        row_offset_d;
   addr_t        row_offset_q;
+  addr_t        column_offset_d;
+  addr_t        column_offset_q;
   logic  [15:0] tile_index_d;
   logic  [15:0] tile_index_q;
   addr_t        color_start_d;
@@ -129,35 +151,56 @@ module chr_tile_buf_load
   addr_t        depth_tile_q;
   logic  [15:0] rows_left;
   logic  [15:0] cols_left;
+  logic         bottom_half;
+
+  assign wide = (job_q.pass.color_fmt == FMT_RGBA16F);
+  assign size = size_of(job_q.pass.color_fmt);
+  assign bottom_half = wide && job_q.half;
 
   assign pitch_low_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[15:0]);
   assign pitch_high_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[31:16]);
   assign tile_row_d = 16'(job_q.ty) * 16'(job_q.pass.tiles_x);
   assign rows_left = job_q.pass.height - {3'd0, job_q.ty, 5'd0};
   assign cols_left = job_q.pass.width - {3'd0, job_q.tx, 5'd0};
-  assign rows_d = (rows_left >= 16'd32) ? 6'd32 : rows_left[5:0];
+  assign tile_rows_d = (rows_left >= 16'd32) ? 6'd32 : rows_left[5:0];
   assign cols_d = (cols_left >= 16'd32) ? 6'd32 : cols_left[5:0];
 
+  always_comb begin
+    if (!wide) begin
+      rows_d = tile_rows_q;
+    end else if (bottom_half) begin
+      rows_d = (tile_rows_q > 6'd16) ? tile_rows_q - 6'd16 : 6'd0;
+    end else begin
+      rows_d = (tile_rows_q > 6'd16) ? 6'd16 : tile_rows_q;
+    end
+  end
+
   assign row_offset_d = addr_t'(pitch_low_q) + (addr_t'(pitch_high_q) << 16);
+  assign column_offset_d = (addr_t'(job_q.tx) << (5 + size)) +
+      (bottom_half ? (job_q.pass.color_pitch << 4) : '0);
   assign tile_index_d = tile_row_q + 16'(job_q.tx);
 
-  assign color_start_d = job_q.pass.color_base + (row_offset_q << 5) + (addr_t'(job_q.tx) << 7);
-  assign depth_tile_d = job_q.pass.depth_base + (addr_t'(tile_index_q) << 14);
+  assign color_start_d = job_q.pass.color_base + (row_offset_q << 5) + column_offset_q;
+  assign depth_tile_d = job_q.pass.depth_base + {2'd0, tile_index_q[15:0], bottom_half, 13'd0};
 
   always_ff @(posedge clk_i) begin
-    pitch_low_q   <= pitch_low_d;
-    pitch_high_q  <= pitch_high_d;
-    tile_row_q    <= tile_row_d;
-    rows_q        <= rows_d;
-    cols_q        <= cols_d;
-    row_offset_q  <= row_offset_d;
-    tile_index_q  <= tile_index_d;
-    color_start_q <= color_start_d;
-    depth_tile_q  <= depth_tile_d;
+    pitch_low_q     <= pitch_low_d;
+    pitch_high_q    <= pitch_high_d;
+    tile_row_q      <= tile_row_d;
+    tile_rows_q     <= tile_rows_d;
+    rows_q          <= rows_d;
+    cols_q          <= cols_d;
+    row_offset_q    <= row_offset_d;
+    column_offset_q <= column_offset_d;
+    tile_index_q    <= tile_index_d;
+    color_start_q   <= color_start_d;
+    depth_tile_q    <= depth_tile_d;
   end
 
   assign info_valid_o = (state_q == ST_CLEAR);
   assign info_ctx_o = job_q.pass.ctx;
+  assign info_fmt_o = job_q.pass.color_fmt;
+  assign info_half_o = bottom_half;
   assign info_color_row_o = color_start_q;
   assign info_pitch_o = job_q.pass.color_pitch;
   assign info_depth_tile_o = depth_tile_q;
@@ -166,11 +209,18 @@ module chr_tile_buf_load
   assign info_color_store_o = job_q.pass.color_store;
   assign info_depth_store_o = job_q.pass.depth_store;
 
-  logic load_color;
-  logic load_depth;
+  logic                   load_color;
+  logic                   load_depth;
+  logic [RowBeatWidth-1:0] row_mask;  // beats per row minus one
+  logic [ChunkWidth-1:0]   last_chunk;
+  logic [DepthBeatWidth-1:0] last_depth_beat;
 
-  assign load_color = (job_q.pass.color_load == LOAD_LOAD);
+  assign load_color = (job_q.pass.color_load == LOAD_LOAD) && (rows_q != '0);
   assign load_depth = (job_q.pass.depth_load == LOAD_LOAD);
+  assign row_mask = RowBeatWidth'((1 << (32'(size) + RowShift)) - 1);
+  assign last_chunk = wide ? ChunkWidth'(DepthChunks / 2 - 1) : ChunkWidth'(DepthChunks - 1);
+  assign last_depth_beat = wide ? DepthBeatWidth'(DepthBeats / 2 - 1) :
+      DepthBeatWidth'(DepthBeats - 1);
 
   // CLEAR
   // Every prepare sets the flags of both planes, and a load then writes over
@@ -196,7 +246,7 @@ module chr_tile_buf_load
   assign rd_req_valid_o = (state_q == ST_LOAD) && req_active_q;
   assign rd_req_o.ctx = job_q.pass.ctx;
   assign rd_req_o.addr = req_addr_q;
-  assign rd_req_o.len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(BeatsPerRow - 1);
+  assign rd_req_o.len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(row_mask);
   assign rd_req_o.tag = MemTagWidth'(req_depth_q);
   assign rd_req_o.exempt = 1'b0;
   assign req_take = rd_req_valid_o && rd_req_ready_i;
@@ -225,7 +275,7 @@ module chr_tile_buf_load
       end else begin
         req_chunk_d = req_chunk_q + 1'b1;
         req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
-        if (req_chunk_q == ChunkWidth'(DepthChunks - 1)) begin
+        if (req_chunk_q == last_chunk) begin
           req_active_d = 1'b0;
         end
       end
@@ -299,13 +349,14 @@ module chr_tile_buf_load
       depth_done_d = !load_depth;
     end else if (beat_advance && !beat_depth_q) begin
       color_beat_d = color_beat_q + 1'b1;
-      if (color_beat_q == RowBeatWidth'(BeatsPerRow - 1)) begin
+      if (color_beat_q == row_mask) begin
+        color_beat_d = '0;
         color_row_d  = color_row_q + 6'd1;
         color_done_d = (color_row_d == rows_q);
       end
     end else if (beat_advance) begin
       depth_beat_d = depth_beat_q + 1'b1;
-      depth_done_d = (depth_beat_q == DepthBeatWidth'(DepthBeats - 1));
+      depth_done_d = (depth_beat_q == last_depth_beat);
     end
   end
 
@@ -326,54 +377,92 @@ module chr_tile_buf_load
   end
 
   // QUAD ASSEMBLY
-  // A color quad needs two rows, so an even row waits in the row buffer and
-  // the odd row completes the quads. A lone last row takes the clear color
-  // below it.
-  beat_t  [ BeatsPerRow-1:0] row_buffer_q;
+  // A color quad of up to 4 bytes per pixel needs two rows, so an even row
+  // waits in the row buffer and the odd row completes the quads. A lone last
+  // row takes the clear color below it. An RGBA16F row fills one word of each
+  // quad by itself. A beat stays for as many clocks as it has words per lane.
+  beat_t  [ BufferBeats-1:0] row_buffer_q;
   beat_t  [BeatsPerWord-1:0] word_buffer_q;
   logic                      color_form;
   logic                      color_hold;
   beat_t                     top_beat;
   beat_t                     bottom_beat;
+  beat_t                     clear_beat;
+  logic   [             2:0] word_last;  // words per lane per beat minus one
+  logic   [             2:0] sub_d;
+  logic   [             2:0] sub_q;
+  logic                      sub_last;
+  logic   [             3:0] qx_base;
   logic   [   PartWidth-1:0] depth_part;
   logic   [             7:0] depth_word;
   logic                      depth_form;
   entry_t [    NumLanes-1:0] color_entry;
   entry_t                    depth_entry;
+  logic   [    NumLanes-1:0] push_lanes;
   logic   [    NumLanes-1:0] push_valid;
   entry_t [    NumLanes-1:0] push_data;
   logic   [    NumLanes-1:0] queue_ready;
-  logic   [    NumLanes-1:0] push_need;
+  logic                      push_need;
+  logic                      push_ok;
+  beat_wides_t               wides;
 
-  assign color_form = color_row_q[0] || ((color_row_q + 6'd1) == rows_q);
+  assign wides = beat_q;
+
+  always_comb begin
+    case (size)
+      2'd0:    clear_beat = {BeatBytes{job_q.pass.clear_color[7:0]}};
+      2'd1:    clear_beat = {(BeatBytes / 2) {job_q.pass.clear_color[15:0]}};
+      default: clear_beat = {(BeatBytes / 4) {job_q.pass.clear_color[31:0]}};
+    endcase
+  end
+
+  assign color_form = wide || color_row_q[0] || ((color_row_q + 6'd1) == rows_q);
   assign color_hold = !color_form;
-  assign top_beat = color_row_q[0] ? row_buffer_q[color_beat_q] : beat_q;
-  assign bottom_beat = color_row_q[0] ? beat_q : {(AxiDataWidth / 32) {job_q.pass.clear_color[31:0]}};
+  assign top_beat = color_row_q[0] ? row_buffer_q[color_beat_q[BufferWidth-1:0]] : beat_q;
+  assign bottom_beat = color_row_q[0] ? beat_q : clear_beat;
+  assign word_last = 3'(7 >> size);
+  assign qx_base = 4'((32'(color_beat_q) * NumLanes * 8) >> size);
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_color_entry
-    for (genvar half = 0; half < 2; half++) begin : g_half
-      localparam int unsigned Quad = NumLanes * half + lane;  // quad within the beat
-      logic  [3:0] qx;
-      word_t       data;
+    logic         [3:0] quad;  // within the beat
+    logic         [3:0] qx;
+    beat_bytes_t  [1:0] bytes;
+    beat_shorts_t [1:0] shorts;
+    beat_longs_t  [1:0] longs;
+    logic [3:0][31:0]   pixel;
 
-      assign qx = 4'((32'(color_beat_q) * BeatPixels) / 2 + Quad);
-      for (genvar pixel = 0; pixel < 4; pixel++) begin : g_pixel
-        localparam int unsigned Column = 2 * Quad + (pixel % 2);
-        logic [31:0] value;
-        assign value = (pixel < 2) ? top_beat[32*Column+:32] : bottom_beat[32*Column+:32];
-        assign data[128*pixel+:128] = {4{value}};
-      end
+    assign quad = 4'(NumLanes * 32'(sub_q) + lane);
+    assign qx = qx_base + quad;
+    assign bytes = {bottom_beat, top_beat};
+    assign shorts = {bottom_beat, top_beat};
+    assign longs = {bottom_beat, top_beat};
 
-      if (half == 0) begin : g_first
-        assign color_entry[lane].data0 = data;
-        assign color_entry[lane].word0 = quad_word(qx, color_row_q[4:1]);
-      end else begin : g_second
-        assign color_entry[lane].data1 = data;
-        assign color_entry[lane].word1 = quad_word(qx, color_row_q[4:1]);
+    for (genvar index = 0; index < 4; index++) begin : g_pixel
+      localparam int unsigned Row = index / 2;
+      logic [$clog2(BeatBytes)-1:0] column;
+
+      assign column = $clog2(BeatBytes)'({quad, 1'b0} + 5'(index % 2));
+      always_comb begin
+        case (size)
+          2'd0:    pixel[index] = 32'(bytes[Row][column[$clog2(BeatBytes)-1:0]]);
+          2'd1:    pixel[index] = 32'(shorts[Row][column[$clog2(BeatBytes/2)-1:0]]);
+          default: pixel[index] = longs[Row][column[$clog2(BeatBytes/4)-1:0]];
+        endcase
       end
     end
-    assign color_entry[lane].depth = 1'b0;
-    assign color_entry[lane].two   = 1'b1;
+
+    always_comb begin
+      color_entry[lane].depth = 1'b0;
+      if (wide) begin
+        color_entry[lane].word = quad_word(qx, color_row_q[3:0]);
+        color_entry[lane].data = {{4{wides[2*lane+1]}}, {4{wides[2*lane]}}};
+      end else begin
+        color_entry[lane].word = quad_word(qx, color_row_q[4:1]);
+        for (int unsigned index = 0; index < 4; index++) begin
+          color_entry[lane].data[128*index+:128] = {4{pixel[index]}};
+        end
+      end
+    end
   end
 
   if (BeatsPerWord > 1) begin : g_part
@@ -381,34 +470,42 @@ module chr_tile_buf_load
   end else begin : g_whole
     assign depth_part = '0;
   end
-  assign depth_word = 8'(depth_beat_q / BeatsPerWord);
+  assign depth_word = 8'(depth_beat_q / BeatsPerWord) | {bottom_half, 7'd0};
   assign depth_form = (depth_part == PartWidth'(BeatsPerWord - 1));
 
   always_comb begin
     depth_entry = '0;
     depth_entry.depth = 1'b1;
-    depth_entry.two = 1'b0;
-    depth_entry.word0 = word_addr_t'(32'(depth_word) / NumLanes);
+    depth_entry.word = word_addr_t'(32'(depth_word) / NumLanes);
     for (int unsigned part = 0; part < BeatsPerWord; part++) begin
-      depth_entry.data0[AxiDataWidth*part+:AxiDataWidth] =
+      depth_entry.data[AxiDataWidth*part+:AxiDataWidth] =
           (part == BeatsPerWord - 1) ? beat_q : word_buffer_q[part];
     end
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_push
-    logic depth_lane;
-    assign depth_lane = ((32'(depth_word) % NumLanes) == lane);
-    assign push_need[lane] = beat_valid_q &&
-        (beat_depth_q ? (depth_form && depth_lane) : color_form);
+    assign push_lanes[lane] = beat_depth_q ? ((32'(depth_word) % NumLanes) == lane) : 1'b1;
     assign push_data[lane] = beat_depth_q ? depth_entry : color_entry[lane];
   end
 
-  assign beat_advance = beat_valid_q && ((push_need & ~queue_ready) == '0);
-  assign push_valid   = beat_advance ? push_need : '0;
+  assign push_need = beat_valid_q && (beat_depth_q ? depth_form : color_form);
+  assign push_ok = ((push_lanes & ~queue_ready) == '0);
+  assign sub_last = beat_depth_q || (sub_q == word_last);
+  assign beat_advance = beat_valid_q && (!push_need || (push_ok && sub_last));
+  assign push_valid = (push_need && push_ok) ? push_lanes : '0;
+  assign sub_d = (push_need && push_ok) ? (sub_last ? 3'd0 : sub_q + 3'd1) : sub_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_q <= '0;
+    end else begin
+      sub_q <= sub_d;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     if (beat_advance && !beat_depth_q && color_hold) begin
-      row_buffer_q[color_beat_q] <= beat_q;
+      row_buffer_q[color_beat_q[BufferWidth-1:0]] <= beat_q;
     end
     if (beat_advance && beat_depth_q) begin
       word_buffer_q[depth_part] <= beat_q;
@@ -419,9 +516,6 @@ module chr_tile_buf_load
   localparam int unsigned CountWidth = $clog2(QueueDepth + 1);
 
   logic [NumLanes-1:0] queue_valid;
-  logic [NumLanes-1:0] queue_pop;
-  logic [NumLanes-1:0] second_d;
-  logic [NumLanes-1:0] second_q;
   entry_t [NumLanes-1:0] queue_head;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy outputs of the queues are not needed
   logic [NumLanes-1:0][CountWidth-1:0] queue_count;
@@ -440,27 +534,16 @@ module chr_tile_buf_load
         .push_ready_o(queue_ready[lane]),
         .push_data_i (push_data[lane]),
         .pop_valid_o (queue_valid[lane]),
-        .pop_ready_i (queue_pop[lane]),
+        .pop_ready_i (queue_valid[lane]),
         .pop_data_o  (queue_head[lane]),
         .count_o     (queue_count[lane]),
         .full_o      (queue_full[lane])
     );
 
-    assign queue_pop[lane]  = queue_valid[lane] && (second_q[lane] || !queue_head[lane].two);
-    assign second_d[lane]   = queue_valid[lane] && queue_head[lane].two && !second_q[lane];
-
     assign wr_valid_o[lane] = queue_valid[lane];
     assign wr_depth_o[lane] = queue_head[lane].depth;
-    assign wr_word_o[lane]  = second_q[lane] ? queue_head[lane].word1 : queue_head[lane].word0;
-    assign wr_data_o[lane]  = second_q[lane] ? queue_head[lane].data1 : queue_head[lane].data0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      second_q <= '0;
-    end else begin
-      second_q <= second_d;
-    end
+    assign wr_word_o[lane]  = queue_head[lane].word;
+    assign wr_data_o[lane]  = queue_head[lane].data;
   end
 
   // HIZ BOUNDS OF LOADED DEPTH
@@ -612,12 +695,12 @@ module chr_tile_buf_load
   `CHR_ASSERT(response_only_while_loading, rd_rsp_valid_i |-> (state_q == ST_LOAD))
   `CHR_ASSERT(
       color_last_matches,
-      rsp_take && !rd_rsp_i.tag[0] && (color_beat_d == RowBeatWidth'(BeatsPerRow - 1)) |-> rd_rsp_i.last)
+      rsp_take && !rd_rsp_i.tag[0] && (color_beat_d == row_mask) |-> rd_rsp_i.last)
   `CHR_ASSERT(no_write_before_clear, (wr_valid_o != '0) |-> (state_q == ST_LOAD))
   `CHR_ASSERT(known_job_valid, !$isunknown(job_valid_i))
   `CHR_ASSERT_KNOWN(known_response_valid, rd_rsp_valid_i)
   `CHR_ASSERT_KNOWN(known_request_ready, rd_req_ready_i)
-  `CHR_COVER(lone_last_row, beat_advance && !beat_depth_q && !color_row_q[0] && color_form)
+  `CHR_COVER(lone_last_row, beat_advance && !beat_depth_q && !wide && !color_row_q[0] && color_form)
   `CHR_COVER(queue_backpressure, beat_valid_q && !beat_advance)
 
 endmodule

@@ -20,14 +20,16 @@ module chr_tile_buf_store
     output slot_t slot_o,
 
     // SLOT DESCRIPTIONS
-    input ctx_t  [NumSlots-1:0]      info_ctx_i,
-    input addr_t [NumSlots-1:0]      info_color_row_i,
-    input addr_t [NumSlots-1:0]      info_pitch_i,
-    input addr_t [NumSlots-1:0]      info_depth_tile_i,
-    input logic  [NumSlots-1:0][5:0] info_rows_i,
-    input logic  [NumSlots-1:0][5:0] info_cols_i,
-    input logic  [NumSlots-1:0]      info_color_store_i,
-    input logic  [NumSlots-1:0]      info_depth_store_i,
+    input ctx_t    [NumSlots-1:0]      info_ctx_i,
+    input format_e [NumSlots-1:0]      info_fmt_i,
+    input logic    [NumSlots-1:0]      info_half_i,
+    input addr_t   [NumSlots-1:0]      info_color_row_i,
+    input addr_t   [NumSlots-1:0]      info_pitch_i,
+    input addr_t   [NumSlots-1:0]      info_depth_tile_i,
+    input logic    [NumSlots-1:0][5:0] info_rows_i,
+    input logic    [NumSlots-1:0][5:0] info_cols_i,
+    input logic    [NumSlots-1:0]      info_color_store_i,
+    input logic    [NumSlots-1:0]      info_depth_store_i,
 
     // PLANE READS
     output logic       [NumLanes-1:0] rd_valid_o,
@@ -52,33 +54,35 @@ module chr_tile_buf_store
   `include "chr_assert.svh"
 
   localparam int unsigned BeatBytes = AxiDataWidth / 8;
-  localparam int unsigned BeatPixels = AxiDataWidth / 32;
-  localparam int unsigned BeatsPerRow = 128 / BeatBytes;
-  localparam int unsigned BufferBits = 2048;  // two pixel rows or four quad words
+  localparam int unsigned RowShift = $clog2(32 / BeatBytes);  // beats per row of 1-byte pixels
+  localparam int unsigned BufferBits = 2048;  // two pixel rows, one RGBA16F row or four words
   localparam int unsigned BufferBeats = BufferBits / AxiDataWidth;
   localparam int unsigned DepthBeats = 16384 / BeatBytes;
+  localparam int unsigned MaxBurst = 256;
+  localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
   localparam int unsigned ColorSteps = QuadsPerSide / NumLanes;
   localparam int unsigned DepthSteps = 4 / NumLanes;
   localparam int unsigned DepthGroups = 64;
+  localparam int unsigned ResolveLatency = 4;
   localparam int unsigned NumTrackers = 4;
   localparam int unsigned StepWidth = $clog2(ColorSteps + 1);
-  localparam int unsigned BeatWidth = $clog2(BufferBeats + 1);
-  localparam int unsigned TotalWidth = $clog2(32 * BeatsPerRow + DepthBeats + 1);
+  localparam int unsigned BeatWidth = $clog2(BufferBeats);
+  localparam int unsigned ChunkWidth = $clog2(DepthChunks);
+  localparam int unsigned TotalWidth = $clog2(32 * 128 / BeatBytes + DepthBeats + 1);
   localparam int unsigned TrackerWidth = $clog2(NumTrackers);
   localparam int unsigned CountBits = 16;
 
   typedef logic [AxiDataWidth-1:0] beat_t;
   typedef logic [BufferBits-1:0] buffer_t;
 
-  function automatic logic [31:0] resolve(input logic [127:0] samples);
-    logic [31:0] pixel;
-    for (int unsigned channel = 0; channel < 4; channel++) begin
-      logic [9:0] total;
-      total = 10'(samples[8*channel+:8]) + 10'(samples[32+8*channel+:8]) +
-          10'(samples[64+8*channel+:8]) + 10'(samples[96+8*channel+:8]) + 10'd2;
-      pixel[8*channel+:8] = 8'(total >> 2);
-    end
-    return pixel;
+  // Log2 of the bytes per pixel
+  function automatic logic [1:0] size_of(input format_e fmt);
+    case (fmt)
+      FMT_R8:                         return 2'd0;
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
+      FMT_RGBA16F:                    return 2'd3;
+      default:                        return 2'd2;
+    endcase
   endfunction
 
   // COMMAND
@@ -87,61 +91,81 @@ module chr_tile_buf_store
     ST_RUN
   } state_e;
 
-  state_e       state_d;
-  state_e       state_q;
-  logic         store_take;
-  logic         tracker_free;
-  slot_t        slot_q;
-  ctx_t         ctx_q;
-  addr_t        pitch_q;
-  logic   [5:0] rows_q;
-  logic   [5:0] cols_q;
-  logic         do_depth_q;
-  logic         empty_store;
+  state_e                  state_d;
+  state_e                  state_q;
+  logic                    store_take;
+  logic                    tracker_free;
+  slot_t                   slot_q;
+  ctx_t                    ctx_q;
+  format_e                 fmt_q;
+  logic                    half_q;
+  logic  [            1:0] size_q;
+  logic                    wide_q;  // RGBA16F, one pixel row per buffer
+  logic  [            5:0] rows_q;
+  logic  [            5:0] items_q;
+  logic  [            8:0] byte_limit_q;
+  logic  [  BeatWidth-1:0] row_mask_q;  // beats per row minus one
+  logic                    do_depth_q;
+  logic                    empty_store;
+  logic                    take_color;
+  logic                    take_depth;
+  format_e                 take_fmt;
+  logic  [            1:0] take_size;
+  logic  [            5:0] take_rows;
+  logic  [            4:0] take_shift;
+
+  assign take_fmt = info_fmt_i[store_slot_i];
+  assign take_size = size_of(take_fmt);
+  assign take_rows = info_rows_i[store_slot_i];
+  assign take_shift = 5'(take_size) + 5'(RowShift);
+  assign take_color = info_color_store_i[store_slot_i] && (take_rows != '0);
+  assign take_depth = info_depth_store_i[store_slot_i];
 
   assign store_ready_o = (state_q == ST_IDLE) && tracker_free;
   assign store_take = store_valid_i && store_ready_o;
-  assign empty_store = store_discard_i ||
-      (!info_color_store_i[store_slot_i] && !info_depth_store_i[store_slot_i]);
+  assign empty_store = store_discard_i || (!take_color && !take_depth);
   assign busy_o = (state_q == ST_RUN);
   assign slot_o = slot_q;
 
   always_ff @(posedge clk_i) begin
     if (store_take) begin
-      slot_q     <= store_slot_i;
-      ctx_q      <= info_ctx_i[store_slot_i];
-      pitch_q    <= info_pitch_i[store_slot_i];
-      rows_q     <= info_rows_i[store_slot_i];
-      cols_q     <= info_cols_i[store_slot_i];
-      do_depth_q <= info_depth_store_i[store_slot_i];
+      slot_q       <= store_slot_i;
+      ctx_q        <= info_ctx_i[store_slot_i];
+      fmt_q        <= take_fmt;
+      half_q       <= info_half_i[store_slot_i];
+      size_q       <= take_size;
+      wide_q       <= (take_fmt == FMT_RGBA16F);
+      rows_q       <= take_rows;
+      items_q      <= (take_fmt == FMT_RGBA16F) ? take_rows : ((take_rows + 6'd1) >> 1);
+      byte_limit_q <= 9'(info_cols_i[store_slot_i]) << take_size;
+      row_mask_q   <= BeatWidth'((1 << take_shift) - 1);
+      do_depth_q   <= take_depth;
     end
   end
 
   // REQUESTS
-  // Color rows come first, one burst each, then the depth plane in bursts
-  // that stop at every 4 KiB boundary.
+  // Color rows come first, one burst each, then the depth plane in bursts of
+  // the largest length. The memory port splits bursts at 4 KiB boundaries.
   logic                    req_active_d;
   logic                    req_active_q;
   logic                    req_depth_d;
   logic                    req_depth_q;
   logic  [            5:0] req_row_d;
   logic  [            5:0] req_row_q;
+  logic  [ ChunkWidth-1:0] req_chunk_d;
+  logic  [ ChunkWidth-1:0] req_chunk_q;
   addr_t                   req_addr_d;
   addr_t                   req_addr_q;
-  logic  [           14:0] depth_left_d;
-  logic  [           14:0] depth_left_q;
-  logic  [           12:0] page_left;
-  logic  [           14:0] chunk_bytes;
+  addr_t                   req_step_d;
+  addr_t                   req_step_q;
   logic  [MemLenWidth-1:0] req_len;
   logic                    req_take;
   logic                    chunk_ready;
   logic                    requests_done;
+  logic  [ ChunkWidth-1:0] last_chunk;
 
-  assign page_left = 13'd4096 - 13'(req_addr_q[11:0]);
-  assign chunk_bytes = (depth_left_q < 15'(page_left)) ? depth_left_q : 15'(page_left);
-  assign req_len = req_depth_q ? MemLenWidth'((chunk_bytes >> $clog2(
-      BeatBytes
-  )) - 1'b1) : MemLenWidth'(BeatsPerRow - 1);
+  assign req_len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(row_mask_q);
+  assign last_chunk = wide_q ? ChunkWidth'(DepthChunks / 2 - 1) : ChunkWidth'(DepthChunks - 1);
 
   assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready;
   assign wr_req_o.ctx = ctx_q;
@@ -155,28 +179,29 @@ module chr_tile_buf_store
     req_active_d = req_active_q;
     req_depth_d = req_depth_q;
     req_row_d = req_row_q;
+    req_chunk_d = req_chunk_q;
     req_addr_d = req_addr_q;
-    depth_left_d = depth_left_q;
+    req_step_d = req_step_q;
     if (store_take) begin
       req_active_d = !empty_store;
-      req_depth_d = !info_color_store_i[store_slot_i];
+      req_depth_d = !take_color;
       req_row_d = '0;
-      req_addr_d = info_color_store_i[store_slot_i] ? info_color_row_i[store_slot_i] :
-          info_depth_tile_i[store_slot_i];
-      depth_left_d = 15'd16384;
+      req_chunk_d = '0;
+      req_addr_d = take_color ? info_color_row_i[store_slot_i] : info_depth_tile_i[store_slot_i];
+      req_step_d = take_color ? info_pitch_i[store_slot_i] : addr_t'(MaxBurst * BeatBytes);
     end else if (req_take) begin
+      req_addr_d = req_addr_q + req_step_q;
       if (!req_depth_q) begin
-        req_row_d  = req_row_q + 6'd1;
-        req_addr_d = req_addr_q + pitch_q;
+        req_row_d = req_row_q + 6'd1;
         if (req_row_d == rows_q) begin
           req_active_d = do_depth_q;
           req_depth_d  = 1'b1;
           req_addr_d   = info_depth_tile_i[slot_q];
+          req_step_d   = addr_t'(MaxBurst * BeatBytes);
         end
       end else begin
-        depth_left_d = depth_left_q - chunk_bytes;
-        req_addr_d   = req_addr_q + addr_t'(chunk_bytes);
-        if (depth_left_d == '0) begin
+        req_chunk_d = req_chunk_q + 1'b1;
+        if (req_chunk_q == last_chunk) begin
           req_active_d = 1'b0;
         end
       end
@@ -192,10 +217,11 @@ module chr_tile_buf_store
   end
 
   always_ff @(posedge clk_i) begin
-    req_depth_q  <= req_depth_d;
-    req_row_q    <= req_row_d;
-    req_addr_q   <= req_addr_d;
-    depth_left_q <= depth_left_d;
+    req_depth_q <= req_depth_d;
+    req_row_q   <= req_row_d;
+    req_chunk_q <= req_chunk_d;
+    req_addr_q  <= req_addr_d;
+    req_step_q  <= req_step_d;
   end
 
   // Burst lengths for the data side, in request order
@@ -227,35 +253,42 @@ module chr_tile_buf_store
 
   // FILL
   // Two buffers alternate: one fills from the planes while the other drains.
+  // A buffer is claimed when its last read issues and freed when it drains,
+  // because color arrives through the resolve stages later than depth.
   logic                 fill_active_d;
   logic                 fill_active_q;
   logic                 fill_depth_d;
   logic                 fill_depth_q;
-  logic [          5:0] fill_index_d;  // row pair or group of four words
+  logic [          5:0] fill_index_d;  // row pair, RGBA16F row, or group of four words
   logic [          5:0] fill_index_q;
   logic [StepWidth-1:0] fill_step_d;
   logic [StepWidth-1:0] fill_step_q;
   logic                 fill_buffer_d;
   logic                 fill_buffer_q;
+  logic [          1:0] claim_d;
+  logic [          1:0] claim_q;
   logic [          1:0] buffer_full_d;
   logic [          1:0] buffer_full_q;
   logic                 fill_go;
   logic                 fill_last_step;
   logic                 fill_last_item;
-  logic [          5:0] color_pairs;
+  logic [          5:0] last_group;
 
-  assign color_pairs = (rows_q + 6'd1) >> 1;
-  assign fill_go = (state_q == ST_RUN) && fill_active_q && !buffer_full_q[fill_buffer_q];
+  // An RGBA16F job stores the depth groups of its own half
+  assign last_group = (wide_q && !half_q) ? 6'(DepthGroups / 2 - 1) : 6'(DepthGroups - 1);
+  logic [          1:0] drain_free;
+
+  assign fill_go = (state_q == ST_RUN) && fill_active_q && !claim_q[fill_buffer_q];
   assign fill_last_step = fill_depth_q ? (fill_step_q == StepWidth'(DepthSteps - 1)) :
       (fill_step_q == StepWidth'(ColorSteps - 1));
-  assign fill_last_item = fill_depth_q ? (fill_index_q == 6'(DepthGroups - 1)) :
-      ((fill_index_q + 6'd1) == color_pairs);
+  assign fill_last_item = fill_depth_q ? (fill_index_q == last_group) :
+      ((fill_index_q + 6'd1) == items_q);
 
   assign rd_depth_o = fill_depth_q;
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_read
     assign rd_valid_o[lane] = fill_go;
     assign rd_word_o[lane] = fill_depth_q ?
-        word_addr_t'(32'(fill_index_q) * (4 / NumLanes) + 32'(fill_step_q)) :
+        word_addr_t'(32'(fill_index_q) * DepthSteps + 32'(fill_step_q)) :
         word_addr_t'(32'(fill_index_q[3:0]) * ColorSteps + 32'(fill_step_q));
   end
 
@@ -265,10 +298,11 @@ module chr_tile_buf_store
     fill_index_d  = fill_index_q;
     fill_step_d   = fill_step_q;
     fill_buffer_d = fill_buffer_q;
+    claim_d       = claim_q & ~drain_free;
     if (store_take) begin
       fill_active_d = !empty_store;
-      fill_depth_d  = !info_color_store_i[store_slot_i];
-      fill_index_d  = '0;
+      fill_depth_d  = !take_color;
+      fill_index_d  = (!take_color && info_half_i[store_slot_i]) ? 6'd32 : 6'd0;
       fill_step_d   = '0;
       fill_buffer_d = 1'b0;
     end else if (fill_go) begin
@@ -277,8 +311,9 @@ module chr_tile_buf_store
         fill_step_d   = '0;
         fill_index_d  = fill_index_q + 6'd1;
         fill_buffer_d = !fill_buffer_q;
+        claim_d[fill_buffer_q] = 1'b1;
         if (fill_last_item) begin
-          fill_index_d  = '0;
+          fill_index_d  = half_q ? 6'd32 : 6'd0;
           fill_depth_d  = 1'b1;
           fill_active_d = !fill_depth_q && do_depth_q;
         end
@@ -289,8 +324,10 @@ module chr_tile_buf_store
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fill_active_q <= 1'b0;
+      claim_q       <= '0;
     end else begin
       fill_active_q <= fill_active_d;
+      claim_q       <= claim_d;
     end
   end
 
@@ -301,68 +338,113 @@ module chr_tile_buf_store
     fill_buffer_q <= fill_buffer_d;
   end
 
-  // Read tags, aligned with the plane data two clocks later
+  // Read tags, aligned with the plane data and then with the resolve result
   typedef struct packed {
     logic                 valid;
     logic                 buffer;
     logic                 depth;
     logic                 last;
-    logic                 bottom;  // the pair has a second row
+    logic                 bottom;  // the buffer holds a second pixel row
     logic [StepWidth-1:0] step;
   } read_tag_t;
 
   read_tag_t [PlaneRdLatency-1:0] tag_q;
+  read_tag_t [ResolveLatency-1:0] resolve_tag_q;
   read_tag_t                      tag_in;
+  read_tag_t                      plane_tag;
+  /* verilator lint_off UNUSEDSIGNAL */  // the path of a tag tells its kind
+  read_tag_t                      depth_arrive;
+  read_tag_t                      color_arrive;
+  /* verilator lint_on UNUSEDSIGNAL */
+  read_tag_t                      color_tag;
 
   assign tag_in.valid  = fill_go;
   assign tag_in.buffer = fill_buffer_q;
   assign tag_in.depth  = fill_depth_q;
   assign tag_in.last   = fill_last_step;
-  assign tag_in.bottom = fill_depth_q || ((32'(fill_index_q) * 2 + 1) < 32'(rows_q));
+  assign tag_in.bottom = fill_depth_q || (!wide_q && ((32'(fill_index_q) * 2 + 1) < 32'(rows_q)));
   assign tag_in.step   = fill_step_q;
+
+  assign plane_tag = tag_q[PlaneRdLatency-1];
+
+  always_comb begin
+    color_tag = plane_tag;
+    color_tag.valid = plane_tag.valid && !plane_tag.depth;
+    depth_arrive = plane_tag;
+    depth_arrive.valid = plane_tag.valid && plane_tag.depth;
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_q <= '0;
+      tag_q         <= '0;
+      resolve_tag_q <= '0;
     end else begin
-      tag_q <= {tag_q[PlaneRdLatency-2:0], tag_in};
+      tag_q         <= {tag_q[PlaneRdLatency-2:0], tag_in};
+      resolve_tag_q <= {resolve_tag_q[ResolveLatency-2:0], color_tag};
     end
   end
 
-  read_tag_t arrive;
-  assign arrive = tag_q[PlaneRdLatency-1];
+  assign color_arrive = resolve_tag_q[ResolveLatency-1];
+
+  // Resolve
+  logic [NumLanes-1:0][127:0] resolved;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_resolve
+    chr_tile_buf_resolve u_resolve (
+        .clk_i   (clk_i),
+        .fmt_i   (fmt_q),
+        .word_i  (rd_data_i[lane]),
+        .result_o(resolved[lane])
+    );
+  end
 
   // Buffer contents
+  logic [NumLanes-1:0][3:0] color_qx;
+  logic [NumLanes-1:0][1:0] depth_position;
+
+  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_position
+    assign color_qx[lane] = 4'(NumLanes * 32'(color_arrive.step) + lane);
+    assign depth_position[lane] = 2'(NumLanes * 32'(depth_arrive.step) + lane);
+  end
+
   buffer_t [1:0]                buffer_q;
   buffer_t [1:0]                buffer_d;
-  logic    [1:0][BeatWidth-1:0] buffer_beats_d;
-  logic    [1:0][BeatWidth-1:0] buffer_beats_q;
+  logic    [1:0][BeatWidth-1:0] buffer_last_d;  // index of the buffer's last beat
+  logic    [1:0][BeatWidth-1:0] buffer_last_q;
   logic    [1:0]                buffer_depth_d;
   logic    [1:0]                buffer_depth_q;
-  logic    [1:0]                drain_free;
 
   always_comb begin
     buffer_d = buffer_q;
-    buffer_beats_d = buffer_beats_q;
+    buffer_last_d = buffer_last_q;
     buffer_depth_d = buffer_depth_q;
     buffer_full_d = buffer_full_q & ~drain_free;
-    if (arrive.valid) begin
+
+    if (color_arrive.valid) begin
       for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-        if (arrive.depth) begin
-          buffer_d[arrive.buffer][WordBits*(NumLanes*32'(arrive.step)+lane)+:WordBits] =
-              rd_data_i[lane];
+        if (wide_q) begin
+          buffer_d[color_arrive.buffer][128*color_qx[lane]+:128] = resolved[lane];
         end else begin
-          for (int unsigned pixel = 0; pixel < 4; pixel++) begin
-            buffer_d[arrive.buffer][1024*(pixel/2)+64*(NumLanes*32'(arrive.step)+lane)+
-                32*(pixel%2)+:32] = resolve(rd_data_i[lane][128*pixel+:128]);
-          end
+          buffer_d[color_arrive.buffer][64*color_qx[lane]+:64] = resolved[lane][63:0];
+          buffer_d[color_arrive.buffer][1024+64*color_qx[lane]+:64] = resolved[lane][127:64];
         end
       end
-      if (arrive.last) begin
-        buffer_full_d[arrive.buffer] = 1'b1;
-        buffer_depth_d[arrive.buffer] = arrive.depth;
-        buffer_beats_d[arrive.buffer] = arrive.bottom ? BeatWidth'(BufferBeats) :
-            BeatWidth'(BeatsPerRow);
+      if (color_arrive.last) begin
+        buffer_full_d[color_arrive.buffer] = 1'b1;
+        buffer_depth_d[color_arrive.buffer] = 1'b0;
+        buffer_last_d[color_arrive.buffer] = color_arrive.bottom ?
+            BeatWidth'({row_mask_q, 1'b1}) : row_mask_q;
+      end
+    end
+
+    if (depth_arrive.valid) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        buffer_d[depth_arrive.buffer][WordBits*depth_position[lane]+:WordBits] = rd_data_i[lane];
+      end
+      if (depth_arrive.last) begin
+        buffer_full_d[depth_arrive.buffer] = 1'b1;
+        buffer_depth_d[depth_arrive.buffer] = 1'b1;
+        buffer_last_d[depth_arrive.buffer] = BeatWidth'(BufferBeats - 1);
       end
     end
   end
@@ -377,11 +459,16 @@ module chr_tile_buf_store
 
   always_ff @(posedge clk_i) begin
     buffer_q       <= buffer_d;
-    buffer_beats_q <= buffer_beats_d;
+    buffer_last_q  <= buffer_last_d;
     buffer_depth_q <= buffer_depth_d;
   end
 
   // DRAIN
+  // Pixels of 1 and 2 bytes are packed from the low bytes of the buffer's
+  // 32-bit fields, so each packed view has its own beat count.
+  localparam int unsigned ByteBeats = BufferBeats / 4;
+  localparam int unsigned ShortBeats = BufferBeats / 2;
+
   logic                   drain_buffer_d;
   logic                   drain_buffer_q;
   logic [  BeatWidth-1:0] drain_beat_d;
@@ -393,22 +480,48 @@ module chr_tile_buf_store
   logic                   beat_take;
   logic                   last_beat;
   logic [  BeatWidth-1:0] row_beat;
+  logic [            8:0] row_byte;
   logic                   sent_d;
   logic                   sent_q;
+  buffer_t                drain_words;
+  logic [ 8*64-1:0]       byte_view;
+  logic [16*64-1:0]       short_view;
+  beat_t                  byte_beat;
+  beat_t                  short_beat;
+  logic                   drain_depth;
+
+  assign drain_words = buffer_q[drain_buffer_q];
+  assign drain_depth = buffer_depth_q[drain_buffer_q];
+
+  for (genvar field = 0; field < 64; field++) begin : g_view
+    assign byte_view[8*field+:8] = drain_words[32*field+:8];
+    assign short_view[16*field+:16] = drain_words[32*field+:16];
+  end
+
+  assign byte_beat = byte_view[AxiDataWidth*drain_beat_q[$clog2(ByteBeats)-1:0]+:AxiDataWidth];
+  assign short_beat = short_view[AxiDataWidth*drain_beat_q[$clog2(ShortBeats)-1:0]+:AxiDataWidth];
+
+  always_comb begin
+    if (drain_depth || size_q[1]) begin
+      wr_dat_o.data = drain_words[AxiDataWidth*drain_beat_q+:AxiDataWidth];
+    end else if (size_q[0]) begin
+      wr_dat_o.data = short_beat;
+    end else begin
+      wr_dat_o.data = byte_beat;
+    end
+  end
 
   assign wr_dat_valid_o = (state_q == ST_RUN) && buffer_full_q[drain_buffer_q] && chunk_valid;
-  assign wr_dat_o.data = buffer_q[drain_buffer_q][AxiDataWidth*drain_beat_q+:AxiDataWidth];
   assign wr_dat_o.last = (chunk_beat_q == chunk_len);
-  assign row_beat = drain_beat_q % BeatWidth'(BeatsPerRow);
+  assign row_beat = drain_beat_q & row_mask_q;
+  assign row_byte = 9'(row_beat) * 9'(BeatBytes);
 
-  for (genvar pixel = 0; pixel < BeatPixels; pixel++) begin : g_strobe
-    logic in_area;
-    assign in_area = (32'(row_beat) * BeatPixels + pixel) < 32'(cols_q);
-    assign wr_dat_o.strb[4*pixel+:4] = {4{buffer_depth_q[drain_buffer_q] || in_area}};
+  for (genvar index = 0; index < BeatBytes; index++) begin : g_strobe
+    assign wr_dat_o.strb[index] = drain_depth || ((row_byte + 9'(index)) < byte_limit_q);
   end
 
   assign beat_take = wr_dat_valid_o && wr_dat_ready_i;
-  assign last_beat = (drain_beat_q == buffer_beats_q[drain_buffer_q] - 1'b1);
+  assign last_beat = (drain_beat_q == buffer_last_q[drain_buffer_q]);
   assign chunk_pop = beat_take && wr_dat_o.last;
 
   always_comb begin
@@ -422,9 +535,8 @@ module chr_tile_buf_store
       drain_buffer_d = 1'b0;
       drain_beat_d = '0;
       chunk_beat_d = '0;
-      total_d = (info_color_store_i[store_slot_i] ?
-                 TotalWidth'(info_rows_i[store_slot_i]) * TotalWidth'(BeatsPerRow) : '0) +
-          (info_depth_store_i[store_slot_i] ? TotalWidth'(DepthBeats) : '0);
+      total_d = (take_color ? TotalWidth'(take_rows) << take_shift : '0) +
+          (take_depth ? TotalWidth'(DepthBeats) >> (take_fmt == FMT_RGBA16F) : '0);
       sent_d = empty_store;
     end else if (beat_take) begin
       drain_beat_d = drain_beat_q + 1'b1;
@@ -599,18 +711,22 @@ module chr_tile_buf_store
                                    (wr_dat_o))
   `CHR_ASSERT(store_command_stable, store_valid_i && !store_ready_o |=> store_valid_i && $stable
                                     (store_slot_i) && $stable(store_discard_i))
-  `CHR_ASSERT(
-      burst_in_page,
-      wr_req_valid_o |-> ((32'(wr_req_o.addr[11:0]) + (32'(wr_req_o.len) + 1) * BeatBytes) <= 4096))
+  `CHR_ASSERT(row_burst_in_page,
+              wr_req_valid_o && !req_depth_q |->
+                  ((32'(wr_req_o.addr[11:0]) + (32'(wr_req_o.len) + 1) * BeatBytes) <= 4096))
   `CHR_ASSERT(burst_aligned, wr_req_valid_o |-> (wr_req_o.addr % BeatBytes == 0))
   `CHR_ASSERT(no_response_without_request,
               wr_rsp_valid_i |-> (answered_q[wr_rsp_i.ctx] != issued_q[wr_rsp_i.ctx]))
-  `CHR_ASSERT(fill_never_overwrites, arrive.valid |-> !buffer_full_q[arrive.buffer])
+  `CHR_ASSERT(color_never_overwrites, color_arrive.valid |-> !buffer_full_q[color_arrive.buffer])
+  `CHR_ASSERT(depth_never_overwrites, depth_arrive.valid |-> !buffer_full_q[depth_arrive.buffer])
+  `CHR_ASSERT(arrivals_apart,
+              color_arrive.valid && depth_arrive.valid |-> (color_arrive.buffer != depth_arrive.buffer))
   `CHR_ASSERT(data_within_store, beat_take |-> (total_q != '0))
   `CHR_ASSERT(requests_before_end, sent_d && !store_take |-> !req_active_q)
   `CHR_ASSERT_KNOWN(known_store_valid, store_valid_i)
   `CHR_ASSERT_KNOWN(known_response_valid, wr_rsp_valid_i)
-  `CHR_COVER(page_split, req_take && req_depth_q && (chunk_bytes < depth_left_q))
-  `CHR_COVER(half_pair, arrive.valid && arrive.last && !arrive.bottom)
+  `CHR_COVER(depth_burst_crosses_page, req_take && req_depth_q && (req_addr_q[11:0] != '0))
+  `CHR_COVER(half_pair, color_arrive.valid && color_arrive.last && !color_arrive.bottom)
+  `CHR_COVER(arrivals_together, color_arrive.valid && depth_arrive.valid)
 
 endmodule
