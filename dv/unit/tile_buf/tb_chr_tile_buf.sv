@@ -1,0 +1,626 @@
+// Unit test of chr_tile_buf: clear, load, plane writes, resolve and store of every target format.
+module tb_chr_tile_buf;
+  import chr_pkg::*;
+  import tb_chr_tile_buf_model_pkg::*;
+
+  localparam int BeatBytes = AxiDataWidth / 8;
+  localparam int NumJobs = 48;
+  localparam int WritesPerJob = 40;
+  localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
+                                     FMT_R8, FMT_RG8, FMT_RGBA16F};
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+  int   errors = 0;
+  int   checks = 0;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT
+  logic                               prep_valid = 1'b0;
+  logic                               prep_ready;
+  tile_job_t                          prep = '0;
+  logic                               prep_done;
+  slot_t                              prep_done_slot;
+  logic                               store_valid = 1'b0;
+  logic                               store_ready;
+  slot_t                              store_slot = '0;
+  logic                               store_discard = 1'b0;
+  logic                               store_sent;
+  slot_t                              store_sent_slot;
+  logic                               store_acked;
+  ctx_t                               store_acked_ctx;
+  logic        [NumLanes-1:0]         zrd_valid = '0;
+  plane_rd_t   [NumLanes-1:0]         zrd = '0;
+  word_t       [NumLanes-1:0]         zrd_data;
+  logic        [NumLanes-1:0]         zwr_valid = '0;
+  plane_wr_t   [NumLanes-1:0]         zwr = '0;
+  logic        [NumLanes-1:0]         crd_valid = '0;
+  plane_rd_t   [NumLanes-1:0]         crd = '0;
+  word_t       [NumLanes-1:0]         crd_data;
+  logic        [NumLanes-1:0]         cwr_valid = '0;
+  plane_wr_t   [NumLanes-1:0]         cwr = '0;
+  logic                               rd_req_valid;
+  logic                               rd_req_ready = 1'b0;
+  mem_rd_req_t                        rd_req;
+  logic                               rd_rsp_valid = 1'b0;
+  logic                               rd_rsp_ready;
+  mem_rd_rsp_t                        rd_rsp = '0;
+  logic                               wr_req_valid;
+  logic                               wr_req_ready = 1'b0;
+  mem_wr_req_t                        wr_req;
+  logic                               wr_dat_valid;
+  logic                               wr_dat_ready = 1'b0;
+  mem_wr_dat_t                        wr_dat;
+  logic                               wr_rsp_valid = 1'b0;
+  logic                               wr_rsp_ready;
+  mem_wr_rsp_t                        wr_rsp = '0;
+  logic                               hiz_clr_valid;
+  slot_t                              hiz_clr_slot;
+  depth_t                             hiz_clr_z;
+  logic                               hiz_set_valid;
+  hiz_set_t                           hiz_set;
+
+  chr_tile_buf u_dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .prep_valid_i     (prep_valid),
+      .prep_ready_o     (prep_ready),
+      .prep_i           (prep),
+      .prep_done_o      (prep_done),
+      .prep_done_slot_o (prep_done_slot),
+      .store_valid_i    (store_valid),
+      .store_ready_o    (store_ready),
+      .store_slot_i     (store_slot),
+      .store_discard_i  (store_discard),
+      .store_sent_o     (store_sent),
+      .store_sent_slot_o(store_sent_slot),
+      .store_acked_o    (store_acked),
+      .store_acked_ctx_o(store_acked_ctx),
+      .zrd_valid_i      (zrd_valid),
+      .zrd_i            (zrd),
+      .zrd_data_o       (zrd_data),
+      .zwr_valid_i      (zwr_valid),
+      .zwr_i            (zwr),
+      .crd_valid_i      (crd_valid),
+      .crd_i            (crd),
+      .crd_data_o       (crd_data),
+      .cwr_valid_i      (cwr_valid),
+      .cwr_i            (cwr),
+      .rd_req_valid_o   (rd_req_valid),
+      .rd_req_ready_i   (rd_req_ready),
+      .rd_req_o         (rd_req),
+      .rd_rsp_valid_i   (rd_rsp_valid),
+      .rd_rsp_ready_o   (rd_rsp_ready),
+      .rd_rsp_i         (rd_rsp),
+      .wr_req_valid_o   (wr_req_valid),
+      .wr_req_ready_i   (wr_req_ready),
+      .wr_req_o         (wr_req),
+      .wr_dat_valid_o   (wr_dat_valid),
+      .wr_dat_ready_i   (wr_dat_ready),
+      .wr_dat_o         (wr_dat),
+      .wr_rsp_valid_i   (wr_rsp_valid),
+      .wr_rsp_ready_o   (wr_rsp_ready),
+      .wr_rsp_i         (wr_rsp),
+      .hiz_clr_valid_o  (hiz_clr_valid),
+      .hiz_clr_slot_o   (hiz_clr_slot),
+      .hiz_clr_z_o      (hiz_clr_z),
+      .hiz_set_valid_o  (hiz_set_valid),
+      .hiz_set_o        (hiz_set)
+  );
+
+  // MEMORY
+  logic [7:0] memory[logic [31:0]];
+  logic [31:0] write_low;  // bytes the running store may write
+  logic [31:0] write_high;
+  logic [31:0] depth_low;
+  logic [31:0] depth_high;
+
+  function automatic logic [7:0] read_byte(input logic [31:0] address);
+    return memory.exists(address) ? memory[address] : 8'h00;
+  endfunction
+
+  // Read responder: requests in order, beats with random gaps
+  mem_rd_req_t read_queue[$];
+  int          read_beat = 0;
+
+  always @(posedge clk_i) begin
+    if (rd_req_valid && rd_req_ready) begin
+      read_queue.push_back(rd_req);
+    end
+    if (rd_rsp_valid && rd_rsp_ready) begin
+      rd_rsp_valid <= 1'b0;
+    end
+    rd_req_ready <= ($urandom_range(3, 0) != 0);
+    if ((!rd_rsp_valid || rd_rsp_ready) && (read_queue.size() != 0) &&
+        ($urandom_range(4, 0) != 0)) begin
+      mem_rd_rsp_t beat;
+      beat = '0;
+      beat.ctx = read_queue[0].ctx;
+      beat.tag = read_queue[0].tag;
+      for (int index = 0; index < BeatBytes; index++) begin
+        beat.data[8*index+:8] = read_byte(read_queue[0].addr + 32'(BeatBytes * read_beat + index));
+      end
+      beat.last = (read_beat == int'(read_queue[0].len));
+      rd_rsp <= beat;
+      rd_rsp_valid <= 1'b1;
+      if (beat.last) begin
+        void'(read_queue.pop_front());
+        read_beat = 0;
+      end else begin
+        read_beat++;
+      end
+    end
+  end
+
+  // Write responder: bytes under the strobes, one response per request
+  mem_wr_req_t write_queue[$];
+  int          write_beat = 0;
+  int          response_delay[$];
+  ctx_t        response_ctx[$];
+  int          cycle = 0;
+
+  always @(posedge clk_i) begin
+    cycle++;
+    wr_req_ready <= ($urandom_range(3, 0) != 0);
+    wr_dat_ready <= ($urandom_range(5, 0) != 0);
+    if (wr_req_valid && wr_req_ready) begin
+      write_queue.push_back(wr_req);
+    end
+    if (wr_dat_valid && wr_dat_ready) begin
+      if (write_queue.size() == 0) begin
+        $error("write data without a request");
+        errors++;
+      end else begin
+        for (int index = 0; index < BeatBytes; index++) begin
+          logic [31:0] address;
+          address = write_queue[0].addr + 32'(BeatBytes * write_beat + index);
+          if (wr_dat.strb[index]) begin
+            if (!((address >= write_low && address < write_high) ||
+                  (address >= depth_low && address < depth_high))) begin
+              $error("write to %h outside the tile (%h to %h, %h to %h)", address, write_low, write_high,
+                   depth_low, depth_high);
+              errors++;
+            end
+            memory[address] = wr_dat.data[8*index+:8];
+          end
+        end
+        if (wr_dat.last != (write_beat == int'(write_queue[0].len))) begin
+          $error("last flag wrong at beat %0d of %0d", write_beat, write_queue[0].len);
+          errors++;
+        end
+        if (wr_dat.last) begin
+          response_delay.push_back(cycle + $urandom_range(30, 5));
+          response_ctx.push_back(write_queue[0].ctx);
+          void'(write_queue.pop_front());
+          write_beat = 0;
+        end else begin
+          write_beat++;
+        end
+      end
+    end
+    wr_rsp_valid <= 1'b0;
+    if ((response_delay.size() != 0) && (response_delay[0] <= cycle)) begin
+      void'(response_delay.pop_front());
+      wr_rsp_valid <= 1'b1;
+      wr_rsp.ctx <= response_ctx.pop_front();
+      wr_rsp.err <= 1'b0;
+    end
+  end
+
+  // JOBS
+  typedef struct {
+    tile_job_t job;
+    int        bytes;
+    int        rows;        // rows of the job inside the render area
+    int        cols;
+    int        first_row;   // tile row of the job's first row
+    logic [31:0] row_start; // address of the job's first row
+    logic [31:0] depth_tile;
+    word_t     color[NumLanes][WordsPerLane];
+    word_t     depth[NumLanes][WordsPerLane];
+  } job_model_t;
+
+  job_model_t jobs[NumJobs];
+
+  function automatic logic [63:0] random_half_pixel();
+    logic [63:0] value;
+    for (int channel = 0; channel < 4; channel++) begin
+      case ($urandom_range(9, 0))
+        0: value[16*channel+:16] = {1'($urandom), 5'd0, 10'($urandom)};
+        1: value[16*channel+:16] = {1'($urandom), 5'd31, 10'($urandom_range(1, 0))};
+        default: value[16*channel+:16] = {1'($urandom), 5'($urandom_range(30, 1)), 10'($urandom)};
+      endcase
+    end
+    return value;
+  endfunction
+
+  function automatic logic [63:0] pixel_at(input logic [31:0] address, input int bytes);
+    logic [63:0] value;
+    value = '0;
+    for (int index = 0; index < bytes; index++) begin
+      value[8*index+:8] = read_byte(address + 32'(index));
+    end
+    return value;
+  endfunction
+
+  // Plane position of a sample: lane, word and bit offset
+  task automatic color_place(input int bytes, input int first_row, input int x, input int y,
+                             input int sample, output int lane, output int word, output int offset);
+    int linear;
+    if (bytes == 8) begin
+      linear = 16 * (y - first_row) + x / 2;
+      offset = 64 * (4 * (x % 2) + sample);
+    end else begin
+      linear = 16 * (y / 2) + x / 2;
+      offset = 128 * (2 * (y % 2) + x % 2) + 32 * sample;
+    end
+    lane = linear % NumLanes;
+    word = linear / NumLanes;
+  endtask
+
+  task automatic build_job(input int index);
+    job_model_t model;
+    pass_t      pass;
+    int         width;
+    int         height;
+    int         tiles_x;
+    int         tiles_y;
+    int         tile_rows;
+    logic [31:0] region;
+    logic [63:0] clear;
+    logic [63:0] pattern;
+
+    pass = '0;
+    pass.ctx = ctx_t'($urandom_range(NumContexts - 1, 0));
+    pass.color_fmt = Formats[(index < 16) ? index % 8 : $urandom_range(7, 0)];
+    model.bytes = bytes_of(pass.color_fmt);
+    width = ($urandom_range(3, 0) == 0) ? $urandom_range(32, 1) : $urandom_range(150, 1);
+    height = ($urandom_range(3, 0) == 0) ? $urandom_range(32, 1) : $urandom_range(150, 1);
+    tiles_x = (width + 31) / 32;
+    tiles_y = (height + 31) / 32;
+    pass.width = 16'(width);
+    pass.height = 16'(height);
+    pass.tiles_x = 8'(tiles_x);
+    pass.tiles_y = 8'(tiles_y);
+    region = 32'h0100_0000 + 32'(index) * 32'h0020_0000;
+    pass.color_base = region + 32'(32 * model.bytes * $urandom_range(3, 0));
+    pass.color_pitch = 32'(32 * model.bytes * (tiles_x + $urandom_range(2, 0)));
+    pass.depth_base = region + 32'h0010_0000 + 32'(64 * $urandom_range(15, 0));
+    pass.color_load = load_op_e'($urandom_range(2, 0));
+    pass.depth_load = load_op_e'($urandom_range(2, 0));
+    pass.color_store = ($urandom_range(5, 0) != 0);
+    pass.depth_store = ($urandom_range(3, 0) != 0);
+    clear = {$urandom, $urandom};
+    if (pass.color_fmt == FMT_RGBA16F) begin
+      clear = random_half_pixel();
+    end
+    pass.clear_color = clear;
+    pass.clear_depth = depth_t'($urandom);
+    pass.clear_stencil = 8'($urandom);
+
+    model.job = '0;
+    model.job.slot = slot_t'(index % NumSlots);
+    model.job.tx = 8'($urandom_range(tiles_x - 1, 0));
+    model.job.ty = 8'($urandom_range(tiles_y - 1, 0));
+    model.job.half = (pass.color_fmt == FMT_RGBA16F) && ($urandom_range(1, 0) == 1);
+    model.job.pass = pass;
+
+    tile_rows = height - 32 * model.job.ty;
+    tile_rows = (tile_rows > 32) ? 32 : tile_rows;
+    model.cols = width - 32 * model.job.tx;
+    model.cols = (model.cols > 32) ? 32 : model.cols;
+    if (model.bytes == 8) begin
+      model.first_row = 16 * model.job.half;
+      model.rows = tile_rows - model.first_row;
+      model.rows = (model.rows > 16) ? 16 : ((model.rows < 0) ? 0 : model.rows);
+    end else begin
+      model.first_row = 0;
+      model.rows = tile_rows;
+    end
+    model.row_start = pass.color_base + 32'(32 * model.job.ty + model.first_row) *
+        pass.color_pitch + 32'(32 * model.bytes * model.job.tx);
+    model.depth_tile = pass.depth_base +
+        32'(16384 * (model.job.ty * tiles_x + model.job.tx) + 8192 * model.job.half);
+
+    // Memory of the tile before the job
+    for (int y = 0; y < 32; y++) begin
+      for (int offset = 0; offset < 32 * model.bytes; offset++) begin
+        memory[pass.color_base + 32'(32 * model.job.ty + y) * pass.color_pitch +
+               32'(32 * model.bytes * model.job.tx + offset)] = 8'($urandom);
+      end
+    end
+    if (pass.color_fmt == FMT_RGBA16F) begin
+      for (int y = 0; y < 32; y++) begin
+        for (int x = 0; x < 32; x++) begin
+          logic [31:0] address;
+          logic [63:0] value;
+          address = pass.color_base + 32'(32 * model.job.ty + y) * pass.color_pitch +
+              32'(8 * (32 * model.job.tx + x));
+          value = random_half_pixel();
+          for (int part = 0; part < 8; part++) begin
+            memory[address+32'(part)] = value[8*part+:8];
+          end
+        end
+      end
+    end
+    for (int offset = 0; offset < 16384; offset++) begin
+      memory[model.depth_tile - 32'(8192 * model.job.half) + 32'(offset)] = 8'($urandom);
+    end
+
+    // Bank after the prepare
+    case (model.bytes)
+      1: pattern = {2{24'd0, clear[7:0]}};
+      2: pattern = {2{16'd0, clear[15:0]}};
+      4: pattern = {2{clear[31:0]}};
+      default: pattern = clear;
+    endcase
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int word = 0; word < WordsPerLane; word++) begin
+        model.color[lane][word] = {(WordBits / 64) {pattern}};
+        model.depth[lane][word] = {(WordBits / 32) {pass.clear_stencil, pass.clear_depth}};
+      end
+    end
+    if (pass.color_load == LOAD_LOAD) begin
+      for (int y = model.first_row; y < model.first_row + model.rows; y++) begin
+        for (int x = 0; x < 32; x++) begin
+          logic [63:0] value;
+          value = pixel_at(model.row_start + 32'(y - model.first_row) * pass.color_pitch +
+                           32'(model.bytes * x), model.bytes);
+          for (int sample = 0; sample < 4; sample++) begin
+            int lane;
+            int word;
+            int offset;
+            color_place(model.bytes, model.first_row, x, y, sample, lane, word, offset);
+            if (model.bytes == 8) begin
+              model.color[lane][word][offset+:64] = value;
+            end else begin
+              model.color[lane][word][offset+:32] = value[31:0];
+            end
+          end
+        end
+      end
+    end
+    if (pass.depth_load == LOAD_LOAD) begin
+      int first;
+      int last;
+      first = (model.bytes == 8) ? 128 * model.job.half : 0;
+      last = (model.bytes == 8) ? first + 128 : 256;
+      for (int linear = first; linear < last; linear++) begin
+        for (int offset = 0; offset < 64; offset++) begin
+          model.depth[linear%NumLanes][linear/NumLanes][8*offset+:8] =
+              read_byte(model.depth_tile - 32'(8192 * model.job.half) + 32'(64 * linear + offset));
+        end
+      end
+    end
+    jobs[index] = model;
+  endtask
+
+  task automatic prepare(input int index);
+    prep <= jobs[index].job;
+    prep_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!prep_ready) begin
+      @(posedge clk_i);
+    end
+    prep_valid <= 1'b0;
+    while (!(prep_done && prep_done_slot == jobs[index].job.slot)) begin
+      @(posedge clk_i);
+    end
+  endtask
+
+  // Plane reads return the model's word, the clear value where a flag is set
+  task automatic check_reads(input int index, input int count);
+    for (int read = 0; read < count; read++) begin
+      int lane;
+      int word;
+      bit depth;
+      word_t expected;
+      lane = $urandom_range(NumLanes - 1, 0);
+      word = $urandom_range(WordsPerLane - 1, 0);
+      depth = $urandom_range(1, 0);
+      if ((jobs[index].bytes == 8) && depth) begin
+        word = (128 * jobs[index].job.half + $urandom_range(127, 0)) / NumLanes;
+      end
+      expected = depth ? jobs[index].depth[lane][word] : jobs[index].color[lane][word];
+      if (depth) begin
+        zrd_valid[lane] <= 1'b1;
+        zrd[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word)};
+      end else begin
+        crd_valid[lane] <= 1'b1;
+        crd[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word)};
+      end
+      @(posedge clk_i);
+      zrd_valid <= '0;
+      crd_valid <= '0;
+      repeat (PlaneRdLatency - 1) @(posedge clk_i);
+      #1;
+      checks++;
+      if ((depth ? zrd_data[lane] : crd_data[lane]) !== expected) begin
+        $error("job %0d: %s read of lane %0d word %0d differs", index, depth ? "depth" : "color",
+               lane, word);
+        errors++;
+      end
+    end
+  endtask
+
+  task automatic plane_writes(input int index);
+    for (int write = 0; write < WritesPerJob; write++) begin
+      int    lane;
+      int    word;
+      bit    depth;
+      word_t data;
+      lane = $urandom_range(NumLanes - 1, 0);
+      word = $urandom_range(WordsPerLane - 1, 0);
+      depth = ($urandom_range(3, 0) == 0);
+      for (int part = 0; part < WordBits / 32; part++) begin
+        data[32*part+:32] = $urandom;
+      end
+      if ((jobs[index].bytes == 8) && !depth) begin
+        for (int part = 0; part < WordBits / 64; part++) begin
+          data[64*part+:64] = random_half_pixel();
+        end
+      end
+      if ((jobs[index].bytes == 8) && depth) begin
+        word = (128 * jobs[index].job.half + $urandom_range(127, 0)) / NumLanes;
+      end
+      if (depth) begin
+        jobs[index].depth[lane][word] = data;
+        zwr_valid[lane] <= 1'b1;
+        zwr[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word), data: data};
+      end else begin
+        jobs[index].color[lane][word] = data;
+        cwr_valid[lane] <= 1'b1;
+        cwr[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word), data: data};
+      end
+      @(posedge clk_i);
+      zwr_valid <= '0;
+      cwr_valid <= '0;
+    end
+  endtask
+
+  task automatic store(input int index);
+    store_slot <= jobs[index].job.slot;
+    store_discard <= 1'b0;
+    store_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!store_ready) begin
+      @(posedge clk_i);
+    end
+    store_valid <= 1'b0;
+  endtask
+
+  task automatic check_memory(input int index);
+    job_model_t model;
+    pass_t      pass;
+    model = jobs[index];
+    pass = model.job.pass;
+    for (int y = 0; y < 32; y++) begin
+      for (int x = 0; x < 32; x++) begin
+        logic [31:0] address;
+        logic [63:0] expected;
+        logic [63:0] seen;
+        bit          stored;
+        address = pass.color_base + 32'(32 * model.job.ty + y) * pass.color_pitch +
+            32'(model.bytes * (32 * model.job.tx + x));
+        stored = pass.color_store && (x < model.cols) && (y >= model.first_row) &&
+            (y < model.first_row + model.rows);
+        if (!stored) begin
+          continue;
+        end
+        begin
+          logic [3:0][63:0] samples;
+          for (int sample = 0; sample < 4; sample++) begin
+            int lane;
+            int word;
+            int offset;
+            color_place(model.bytes, model.first_row, x, y, sample, lane, word, offset);
+            samples[sample] = (model.bytes == 8) ? model.color[lane][word][offset+:64] :
+                64'(model.color[lane][word][offset+:32]);
+          end
+          expected = resolve_pixel(samples, pass.color_fmt);
+        end
+        seen = pixel_at(address, model.bytes);
+        expected = (model.bytes == 8) ? expected : expected & ((64'd1 << (8 * model.bytes)) - 1);
+        checks++;
+        if (seen !== expected) begin
+          errors++;
+          if (errors < 20) begin
+            $error("job %0d %s: pixel (%0d, %0d) is %h, expected %h", index,
+                   pass.color_fmt.name(), x, y, seen, expected);
+          end
+        end
+      end
+    end
+    if (pass.depth_store) begin
+      int first;
+      int last;
+      first = (model.bytes == 8) ? 128 * model.job.half : 0;
+      last = (model.bytes == 8) ? first + 128 : 256;
+      for (int linear = first; linear < last; linear++) begin
+        for (int offset = 0; offset < 64; offset++) begin
+          logic [31:0] address;
+          address = model.depth_tile - 32'(8192 * model.job.half) + 32'(64 * linear + offset);
+          checks++;
+          if (read_byte(address) !== model.depth[linear%NumLanes][linear/NumLanes][8*offset+:8]) begin
+            errors++;
+            if (errors < 20) begin
+              $error("job %0d: depth byte %0d of quad %0d differs", index, offset, linear);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // Bytes the store of a job may write
+  task automatic open_window(input int index);
+    job_model_t model;
+    model = jobs[index];
+    write_low = model.row_start;
+    write_high = model.row_start + 32'(model.rows) * model.job.pass.color_pitch;
+    depth_low = model.depth_tile;
+    depth_high = model.depth_tile + ((model.bytes == 8) ? 32'd8192 : 32'd16384);
+  endtask
+
+  // STORE ACKNOWLEDGES
+  int acked = 0;
+
+  always @(posedge clk_i) begin
+    if (store_acked) begin
+      acked++;
+    end
+  end
+
+  // RUN
+  // The next job's prepare overlaps the store of the previous one, in the other slot.
+  initial begin
+    write_low = '0;
+    write_high = '0;
+    depth_low = '0;
+    depth_high = '0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (2) @(posedge clk_i);
+
+    build_job(0);
+    prepare(0);
+    check_reads(0, 8);
+    plane_writes(0);
+    check_reads(0, 8);
+    for (int index = 0; index < NumJobs; index++) begin
+      open_window(index);
+      store(index);
+      if (index + 1 < NumJobs) begin
+        build_job(index + 1);
+        prepare(index + 1);
+      end
+      while (acked != index + 1) begin
+        @(posedge clk_i);
+      end
+      $display("job %0d: %s half %0d, %0d rows from %0d, %0d columns", index,
+             jobs[index].job.pass.color_fmt.name(), jobs[index].job.half, jobs[index].rows,
+             jobs[index].first_row, jobs[index].cols);
+      check_memory(index);
+      if (index + 1 < NumJobs) begin
+        check_reads(index + 1, 8);
+        plane_writes(index + 1);
+        check_reads(index + 1, 8);
+      end
+    end
+
+    $display("tb_chr_tile_buf: %0d checks, %0d errors", checks, errors);
+    $display("%0d passed, %0d failed", checks - errors, errors);
+    if (errors != 0) begin
+      $fatal(1, "tb_chr_tile_buf: FAIL");
+    end
+    $display("tb_chr_tile_buf: PASS");
+    $finish;
+  end
+
+  initial begin
+    repeat (3_000_000) @(posedge clk_i);
+    $fatal(1, "tb_chr_tile_buf: timeout");
+  end
+
+endmodule

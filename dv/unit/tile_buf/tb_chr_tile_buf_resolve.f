@@ -1,0 +1,7 @@
++incdir+rtl
+rtl/chr_pkg.sv
+rtl/common/chr_srgb_dec_table.sv
+rtl/common/chr_srgb_enc_table.sv
+rtl/chr_tile_buf_resolve.sv
+dv/unit/tile_buf/tb_chr_tile_buf_model_pkg.sv
+dv/unit/tile_buf/tb_chr_tile_buf_resolve.sv
