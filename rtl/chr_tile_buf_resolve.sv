@@ -9,13 +9,13 @@ module chr_tile_buf_resolve
 );
 
   localparam int unsigned MagWidth = 41;  // FP16 magnitude in units of 2^-25
-  localparam int unsigned PairWidth = MagWidth + 2;
+  localparam int unsigned OperandWidth = MagWidth + 1;
   localparam int unsigned SumWidth = MagWidth + 3;
   localparam int unsigned NormWidth = SumWidth - 1;
   localparam int unsigned FpChannels = 8;  // two pixels of four channels
   localparam logic [15:0] FpNan = 16'h7E00;
 
-  typedef logic [PairWidth-1:0] pair_t;
+  typedef logic [3:0][OperandWidth-1:0] operands_t;
 
   typedef struct packed {
     logic nan;
@@ -86,18 +86,18 @@ module chr_tile_buf_resolve
     end
   end
 
-  // FP16 ALIGN AND PAIR SUMS
+  // FP16 ALIGN
   // Every finite operand is an integer in units of 2^-25, so the sum is exact.
-  // A negative operand is inverted here and its +1 is added in the next stage.
-  pair_t    [FpChannels-1:0][1:0] pair_d;
-  logic     [FpChannels-1:0][1:0] carry_d;
+  // A negative operand is inverted here and its +1 is added in the next stage
+  // with the sum, because the alignment shift fills this one.
+  operands_t[FpChannels-1:0]      operand_d;
+  logic     [FpChannels-1:0][2:0] carry_d;  // count of negative operands
   special_t [FpChannels-1:0]      special_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_align
     localparam int unsigned Pixel = channel / 4;
     localparam int unsigned Field = channel % 4;
 
-    logic [3:0][PairWidth-1:0] operand;
     logic [3:0]                negative;
     logic [3:0]                is_nan;
     logic [3:0]                is_pos_inf;
@@ -114,17 +114,16 @@ module chr_tile_buf_resolve
       assign magnitude = (exponent == 5'd0 || exponent == 5'd31) ? '0 :
           MagWidth'({1'b1, value[9:0]}) << exponent;
       assign negative[sample] = value[15] && (magnitude != '0);
-      assign operand[sample] = negative[sample] ? ~PairWidth'(magnitude) :
-          PairWidth'(magnitude);
+      assign operand_d[channel][sample] = negative[sample] ? ~OperandWidth'(magnitude) :
+          OperandWidth'(magnitude);
       assign is_nan[sample] = (exponent == 5'd31) && (value[9:0] != '0);
       assign is_pos_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && !value[15];
       assign is_neg_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && value[15];
       assign is_neg_zero[sample] = (exponent == 5'd0) && value[15];
     end
 
-    assign pair_d[channel][0] = operand[0] + operand[1] + PairWidth'(negative[0]);
-    assign pair_d[channel][1] = operand[2] + operand[3] + PairWidth'(negative[2]);
-    assign carry_d[channel] = {negative[3], negative[1]};
+    assign carry_d[channel] = 3'(negative[0]) + 3'(negative[1]) + 3'(negative[2]) +
+        3'(negative[3]);
     assign special_d[channel].nan = (is_nan != '0) || ((is_pos_inf != '0) && (is_neg_inf != '0));
     assign special_d[channel].pos_inf = (is_pos_inf != '0);
     assign special_d[channel].neg_inf = (is_neg_inf != '0);
@@ -134,14 +133,14 @@ module chr_tile_buf_resolve
   // STAGE 1
   logic     [3:0][31:0]            unorm_q;
   logic     [3:0][2:0][11:0]       linear_q;
-  pair_t    [FpChannels-1:0][1:0]  pair_q;
-  logic     [FpChannels-1:0][1:0]  carry_q;
+  operands_t[FpChannels-1:0]       operand_q;
+  logic     [FpChannels-1:0][2:0]  carry_q;
   special_t [FpChannels-1:0]       special_q;
 
   always_ff @(posedge clk_i) begin
     unorm_q   <= unorm_d;
     linear_q  <= linear_d;
-    pair_q    <= pair_d;
+    operand_q <= operand_d;
     carry_q   <= carry_d;
     special_q <= special_d;
   end
@@ -160,24 +159,41 @@ module chr_tile_buf_resolve
   end
 
   // FP16 TOTAL AND MAGNITUDE
-  // The sum and its negation are formed side by side and the sign picks one.
+  // A carry-save sum of the four operands and the deferred carries feeds two
+  // adders side by side, one for the total and one for its negation, and the
+  // sign picks one.
   logic     [FpChannels-1:0][NormWidth-1:0] magnitude_d;
   logic     [FpChannels-1:0]                sign_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_total
-    logic [SumWidth-1:0] total;
-    logic [NormWidth-1:0] negated;
-    logic [SumWidth-1:0] first;
-    logic [SumWidth-1:0] second;
-    logic [1:0]          correction;  // 2 minus the deferred carries
+    logic [4:0][SumWidth-1:0] extended;
+    logic [SumWidth-1:0]      level_sum;
+    logic [SumWidth-1:0]      level_carry;
+    logic [SumWidth-1:0]      middle_sum;
+    logic [SumWidth-1:0]      middle_carry;
+    logic [SumWidth-1:0]      first;
+    logic [SumWidth-1:0]      second;
+    logic [SumWidth-1:0]      total;
+    logic [NormWidth-1:0]     negated;
 
-    assign first = {pair_q[channel][0][PairWidth-1], pair_q[channel][0]};
-    assign second = {pair_q[channel][1][PairWidth-1], pair_q[channel][1]};
-    assign total = first + second + SumWidth'(carry_q[channel][0]) +
-        SumWidth'(carry_q[channel][1]);
-    assign correction = {!(carry_q[channel][0] || carry_q[channel][1]),
-                         carry_q[channel][0] ^ carry_q[channel][1]};
-    assign negated = NormWidth'(~first + ~second + SumWidth'(correction));
+    for (genvar sample = 0; sample < 4; sample++) begin : g_extend
+      assign extended[sample] = SumWidth'($signed(operand_q[channel][sample]));
+    end
+    assign extended[4] = SumWidth'(carry_q[channel]);
+
+    // Five operands to two in three full-adder levels
+    assign level_sum = extended[0] ^ extended[1] ^ extended[2];
+    assign level_carry = ((extended[0] & extended[1]) | (extended[0] & extended[2]) |
+        (extended[1] & extended[2])) << 1;
+    assign middle_sum = level_sum ^ level_carry ^ extended[3];
+    assign middle_carry = ((level_sum & level_carry) | (level_sum & extended[3]) |
+        (level_carry & extended[3])) << 1;
+    assign first = middle_sum ^ middle_carry ^ extended[4];
+    assign second = ((middle_sum & middle_carry) | (middle_sum & extended[4]) |
+        (middle_carry & extended[4])) << 1;
+
+    assign total = first + second;
+    assign negated = NormWidth'(~first + ~second + SumWidth'(2));
     assign sign_d[channel] = total[SumWidth-1];
     assign magnitude_d[channel] = total[SumWidth-1] ? negated : total[NormWidth-1:0];
   end
