@@ -577,18 +577,23 @@ module chr_tile_buf_load
   assign depth_qy = depth_word[7:4];
   assign fold_valid_d = beat_advance && beat_depth_q;
 
-  always_comb begin
-    for (int unsigned half = 0; half < 2; half++) begin
-      fold_min_d[half] = '1;
-      fold_max_d[half] = '0;
-      for (int unsigned sample = 0; sample < HalfSamples; sample ++) begin
-        if (beat_q[32*(HalfSamples*half+sample)+:24] < fold_min_d[half]) begin
-          fold_min_d[half] = beat_q[32*(HalfSamples*half+sample)+:24];
-        end
-        if (beat_q[32*(HalfSamples*half+sample)+:24] > fold_max_d[half]) begin
-          fold_max_d[half] = beat_q[32*(HalfSamples*half+sample)+:24];
+  // Bounds of each half beat as a tree of compares
+  for (genvar half = 0; half < 2; half++) begin : g_fold
+    always_comb begin
+      depth_t [HalfSamples-1:0] low;
+      depth_t [HalfSamples-1:0] high;
+      for (int unsigned sample = 0; sample < HalfSamples; sample++) begin
+        low[sample]  = beat_q[32*(HalfSamples*half+sample)+:24];
+        high[sample] = low[sample];
+      end
+      for (int unsigned width = HalfSamples; width > 1; width = width / 2) begin
+        for (int unsigned index = 0; index < width / 2; index++) begin
+          low[index]  = (low[2*index] < low[2*index+1]) ? low[2*index] : low[2*index+1];
+          high[index] = (high[2*index] > high[2*index+1]) ? high[2*index] : high[2*index+1];
         end
       end
+      fold_min_d[half] = low[0];
+      fold_max_d[half] = high[0];
     end
   end
 

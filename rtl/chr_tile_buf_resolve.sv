@@ -15,7 +15,7 @@ module chr_tile_buf_resolve
   localparam int unsigned FpChannels = 8;  // two pixels of four channels
   localparam logic [15:0] FpNan = 16'h7E00;
 
-  typedef logic [3:0][OperandWidth-1:0] operands_t;
+  typedef logic [SumWidth-1:0] sum_t;
 
   typedef struct packed {
     logic nan;
@@ -86,19 +86,25 @@ module chr_tile_buf_resolve
     end
   end
 
-  // FP16 ALIGN
+  // FP16 ALIGN AND CARRY-SAVE SUM
   // Every finite operand is an integer in units of 2^-25, so the sum is exact.
-  // A negative operand is inverted here and its +1 is added in the next stage
-  // with the sum, because the alignment shift fills this one.
-  operands_t[FpChannels-1:0]      operand_d;
-  logic     [FpChannels-1:0][2:0] carry_d;  // count of negative operands
+  // A negative operand is inverted, and the count of its missing +1s joins the
+  // four operands in a carry-save sum, so no carry ripples in this stage.
+  sum_t     [FpChannels-1:0][1:0] partial_d;
   special_t [FpChannels-1:0]      special_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_align
     localparam int unsigned Pixel = channel / 4;
     localparam int unsigned Field = channel % 4;
 
-    logic [3:0]                negative;
+    logic [3:0][OperandWidth-1:0] operand;
+    logic [4:0][SumWidth-1:0]     extended;
+    logic [SumWidth-1:0]          level_sum;
+    logic [SumWidth-1:0]          level_carry;
+    logic [SumWidth-1:0]          middle_sum;
+    logic [SumWidth-1:0]          middle_carry;
+    logic [2:0]                   carry;  // count of negative operands
+    logic [3:0]                   negative;
     logic [3:0]                is_nan;
     logic [3:0]                is_pos_inf;
     logic [3:0]                is_neg_inf;
@@ -114,16 +120,28 @@ module chr_tile_buf_resolve
       assign magnitude = (exponent == 5'd0 || exponent == 5'd31) ? '0 :
           MagWidth'({1'b1, value[9:0]}) << exponent;
       assign negative[sample] = value[15] && (magnitude != '0);
-      assign operand_d[channel][sample] = negative[sample] ? ~OperandWidth'(magnitude) :
+      assign operand[sample] = negative[sample] ? ~OperandWidth'(magnitude) :
           OperandWidth'(magnitude);
+      assign extended[sample] = SumWidth'($signed(operand[sample]));
       assign is_nan[sample] = (exponent == 5'd31) && (value[9:0] != '0);
       assign is_pos_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && !value[15];
       assign is_neg_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && value[15];
       assign is_neg_zero[sample] = (exponent == 5'd0) && value[15];
     end
 
-    assign carry_d[channel] = 3'(negative[0]) + 3'(negative[1]) + 3'(negative[2]) +
-        3'(negative[3]);
+    assign carry = 3'(negative[0]) + 3'(negative[1]) + 3'(negative[2]) + 3'(negative[3]);
+    assign extended[4] = SumWidth'(carry);
+
+    // Five operands to two in three full-adder levels
+    assign level_sum = extended[0] ^ extended[1] ^ extended[2];
+    assign level_carry = ((extended[0] & extended[1]) | (extended[0] & extended[2]) |
+        (extended[1] & extended[2])) << 1;
+    assign middle_sum = level_sum ^ level_carry ^ extended[3];
+    assign middle_carry = ((level_sum & level_carry) | (level_sum & extended[3]) |
+        (level_carry & extended[3])) << 1;
+    assign partial_d[channel][0] = middle_sum ^ middle_carry ^ extended[4];
+    assign partial_d[channel][1] = ((middle_sum & middle_carry) | (middle_sum & extended[4]) |
+        (middle_carry & extended[4])) << 1;
     assign special_d[channel].nan = (is_nan != '0) || ((is_pos_inf != '0) && (is_neg_inf != '0));
     assign special_d[channel].pos_inf = (is_pos_inf != '0);
     assign special_d[channel].neg_inf = (is_neg_inf != '0);
@@ -133,15 +151,13 @@ module chr_tile_buf_resolve
   // STAGE 1
   logic     [3:0][31:0]            unorm_q;
   logic     [3:0][2:0][11:0]       linear_q;
-  operands_t[FpChannels-1:0]       operand_q;
-  logic     [FpChannels-1:0][2:0]  carry_q;
+  sum_t     [FpChannels-1:0][1:0]  partial_q;
   special_t [FpChannels-1:0]       special_q;
 
   always_ff @(posedge clk_i) begin
     unorm_q   <= unorm_d;
     linear_q  <= linear_d;
-    operand_q <= operand_d;
-    carry_q   <= carry_d;
+    partial_q <= partial_d;
     special_q <= special_d;
   end
 
@@ -158,57 +174,82 @@ module chr_tile_buf_resolve
     assign srgb_d[pixel][31:24] = unorm_q[pixel][31:24];
   end
 
-  // FP16 TOTAL AND MAGNITUDE
-  // A carry-save sum of the four operands and the deferred carries feeds two
-  // adders side by side, one for the total and one for its negation, and the
-  // sign picks one.
-  logic     [FpChannels-1:0][NormWidth-1:0] magnitude_d;
-  logic     [FpChannels-1:0]                sign_d;
+  // FP16 TOTAL
+  // The total and the total minus one are summed side by side, each as a
+  // carry-select add whose halves are picked in the next stage. The inverse of
+  // the total minus one is the negation.
+  localparam int unsigned LowWidth = SumWidth / 2;
+  localparam int unsigned HighWidth = SumWidth - LowWidth;
+
+  typedef struct packed {
+    logic [LowWidth:0]         low;   // with its carry out
+    logic [1:0][HighWidth-1:0] high;  // for a carry in of 0 and 1
+  } split_sum_t;
+
+  function automatic split_sum_t split_add(input sum_t first, input sum_t second);
+    split_sum_t result;
+    result.low = {1'b0, first[LowWidth-1:0]} + {1'b0, second[LowWidth-1:0]};
+    result.high[0] = first[SumWidth-1:LowWidth] + second[SumWidth-1:LowWidth];
+    result.high[1] = first[SumWidth-1:LowWidth] + second[SumWidth-1:LowWidth] + HighWidth'(1);
+    return result;
+  endfunction
+
+  function automatic sum_t split_join(input split_sum_t value);
+    return {value.high[value.low[LowWidth]], value.low[LowWidth-1:0]};
+  endfunction
+
+  split_sum_t [FpChannels-1:0] total_d;
+  split_sum_t [FpChannels-1:0] less_one_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_total
-    logic [4:0][SumWidth-1:0] extended;
-    logic [SumWidth-1:0]      level_sum;
-    logic [SumWidth-1:0]      level_carry;
-    logic [SumWidth-1:0]      middle_sum;
-    logic [SumWidth-1:0]      middle_carry;
-    logic [SumWidth-1:0]      first;
-    logic [SumWidth-1:0]      second;
-    logic [SumWidth-1:0]      total;
-    logic [NormWidth-1:0]     negated;
+    sum_t first;
+    sum_t second;
 
-    for (genvar sample = 0; sample < 4; sample++) begin : g_extend
-      assign extended[sample] = SumWidth'($signed(operand_q[channel][sample]));
-    end
-    assign extended[4] = SumWidth'(carry_q[channel]);
-
-    // Five operands to two in three full-adder levels
-    assign level_sum = extended[0] ^ extended[1] ^ extended[2];
-    assign level_carry = ((extended[0] & extended[1]) | (extended[0] & extended[2]) |
-        (extended[1] & extended[2])) << 1;
-    assign middle_sum = level_sum ^ level_carry ^ extended[3];
-    assign middle_carry = ((level_sum & level_carry) | (level_sum & extended[3]) |
-        (level_carry & extended[3])) << 1;
-    assign first = middle_sum ^ middle_carry ^ extended[4];
-    assign second = ((middle_sum & middle_carry) | (middle_sum & extended[4]) |
-        (middle_carry & extended[4])) << 1;
-
-    assign total = first + second;
-    assign negated = NormWidth'(~first + ~second + SumWidth'(2));
-    assign sign_d[channel] = total[SumWidth-1];
-    assign magnitude_d[channel] = total[SumWidth-1] ? negated : total[NormWidth-1:0];
+    assign first = partial_q[channel][0];
+    assign second = partial_q[channel][1];
+    assign total_d[channel] = split_add(first, second);
+    assign less_one_d[channel] = split_add(~(first ^ second), (first | second) << 1);
   end
 
   // STAGE 2
-  logic     [3:0][31:0]                     unorm2_q;
-  logic     [FpChannels-1:0][NormWidth-1:0] magnitude_q;
-  logic     [FpChannels-1:0]                sign_q;
-  special_t [FpChannels-1:0]                special2_q;
+  logic       [3:0][31:0]      unorm2_q;
+  split_sum_t [FpChannels-1:0] total_q;
+  split_sum_t [FpChannels-1:0] less_one_q;
+  special_t   [FpChannels-1:0] special2_q;
 
   always_ff @(posedge clk_i) begin
-    unorm2_q    <= (fmt_i == FMT_SRGB8_A8) ? srgb_d : unorm_q;
+    unorm2_q   <= (fmt_i == FMT_SRGB8_A8) ? srgb_d : unorm_q;
+    total_q    <= total_d;
+    less_one_q <= less_one_d;
+    special2_q <= special_q;
+  end
+
+  // FP16 MAGNITUDE
+  logic [FpChannels-1:0][NormWidth-1:0] magnitude_d;
+  logic [FpChannels-1:0]                sign_d;
+
+  for (genvar channel = 0; channel < FpChannels; channel++) begin : g_magnitude
+    sum_t                 total;
+    logic [NormWidth-1:0] less_one;
+
+    assign total = split_join(total_q[channel]);
+    assign less_one = NormWidth'(split_join(less_one_q[channel]));
+    assign sign_d[channel] = total[SumWidth-1];
+    assign magnitude_d[channel] = sign_d[channel] ? ~less_one :
+        total[NormWidth-1:0];
+  end
+
+  // STAGE 3
+  logic     [3:0][31:0]                     unorm3_q;
+  logic     [FpChannels-1:0][NormWidth-1:0] magnitude_q;
+  logic     [FpChannels-1:0]                sign_q;
+  special_t [FpChannels-1:0]                special3_q;
+
+  always_ff @(posedge clk_i) begin
+    unorm3_q    <= unorm2_q;
     magnitude_q <= magnitude_d;
     sign_q      <= sign_d;
-    special2_q  <= special_q;
+    special3_q  <= special2_q;
   end
 
   // FP16 NORMALIZE
@@ -228,24 +269,25 @@ module chr_tile_buf_resolve
       end
     end
     assign zero_d[channel] = (magnitude_q[channel] == '0);
-    assign normal_d[channel] = magnitude_q[channel] << (LeadWidth'(NormWidth - 1) - lead_d[channel]);
+    assign normal_d[channel] = magnitude_q[channel] <<
+        (LeadWidth'(NormWidth - 1) - lead_d[channel]);
   end
 
-  // STAGE 3
-  logic     [3:0][31:0]                     unorm3_q;
+  // STAGE 4
+  logic     [3:0][31:0]                     unorm4_q;
   logic     [FpChannels-1:0][NormWidth-1:0] normal_q;
   logic     [FpChannels-1:0][LeadWidth-1:0] lead_q;
   logic     [FpChannels-1:0]                zero_q;
   logic     [FpChannels-1:0]                sign2_q;
-  special_t [FpChannels-1:0]                special3_q;
+  special_t [FpChannels-1:0]                special4_q;
 
   always_ff @(posedge clk_i) begin
-    unorm3_q   <= unorm2_q;
+    unorm4_q   <= unorm3_q;
     normal_q   <= normal_d;
     lead_q     <= lead_d;
     zero_q     <= zero_d;
     sign2_q    <= sign_q;
-    special3_q <= special2_q;
+    special4_q <= special3_q;
   end
 
   // FP16 ROUND AND PACK
@@ -279,23 +321,23 @@ module chr_tile_buf_resolve
         finite = {sign2_q[channel], exponent[4:0], rounded[9:0]};
       end
 
-      if (special3_q[channel].nan) begin
+      if (special4_q[channel].nan) begin
         half_d[channel] = FpNan;
-      end else if (special3_q[channel].pos_inf) begin
+      end else if (special4_q[channel].pos_inf) begin
         half_d[channel] = 16'h7C00;
-      end else if (special3_q[channel].neg_inf) begin
+      end else if (special4_q[channel].neg_inf) begin
         half_d[channel] = 16'hFC00;
       end else if (zero_q[channel]) begin
-        half_d[channel] = {special3_q[channel].all_neg_zero, 15'd0};
+        half_d[channel] = {special4_q[channel].all_neg_zero, 15'd0};
       end else begin
         half_d[channel] = finite;
       end
     end
   end
 
-  // STAGE 4
+  // STAGE 5
   always_ff @(posedge clk_i) begin
-    result_o <= (fmt_i == FMT_RGBA16F) ? 128'(half_d) : unorm3_q;
+    result_o <= (fmt_i == FMT_RGBA16F) ? 128'(half_d) : unorm4_q;
   end
 
 endmodule

@@ -63,7 +63,7 @@ module chr_tile_buf_store
   localparam int unsigned ColorSteps = QuadsPerSide / NumLanes;
   localparam int unsigned DepthSteps = 4 / NumLanes;
   localparam int unsigned DepthGroups = 64;
-  localparam int unsigned ResolveLatency = 4;
+  localparam int unsigned ResolveLatency = 5;
   localparam int unsigned NumTrackers = 4;
   localparam int unsigned StepWidth = $clog2(ColorSteps + 1);
   localparam int unsigned BeatWidth = $clog2(BufferBeats);

@@ -3,7 +3,7 @@ module tb_chr_tile_buf_resolve;
   import chr_pkg::*;
   import tb_chr_tile_buf_model_pkg::*;
 
-  localparam int Latency = 4;
+  localparam int Latency = 5;
   localparam int WordsPerFormat = 3000;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
