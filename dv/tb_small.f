@@ -9,6 +9,7 @@ dv/tb/chr_reg_model_pkg.sv
 dv/tb/chr_shader_pkg.sv
 dv/model/chr_ref_pkg.sv
 dv/model/chr_scene_pkg.sv
+dv/model/chr_scene_iso_pkg.sv
 dv/tb/chr_axi_mem.sv
 dv/tb/chr_axil_drv.sv
 dv/tb/chr_shader_model.sv

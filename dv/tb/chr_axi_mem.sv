@@ -94,6 +94,12 @@ module chr_axi_mem
     logic [1:0] resp;
   } error_range_t;
 
+  typedef struct {
+    addr_t       base;
+    addr_t       limit;
+    int unsigned latency;
+  } latency_range_t;
+
   // CONFIGURATION
   // Defaults are the random mode. Tests change them through the tasks below.
   /* verilator lint_off PROCASSINIT */  // defaults set at declaration, changed by test tasks
@@ -121,6 +127,9 @@ module chr_axi_mem
   /* verilator lint_on PROCASSINIT */
 
   error_range_t error_ranges[$];
+  latency_range_t rd_latency_ranges[$];  // fixed read latency by address, ahead of the ID's
+  int unsigned  id_rd_latency [NumIds];  // fixed latency of an ID, 0 for the common range
+  int unsigned  id_wr_latency [NumIds];
   addr_t        win_base[NumIds][4];
   addr_t        win_limit[NumIds][4];
   bit           win_read[NumIds][4];
@@ -176,6 +185,7 @@ module chr_axi_mem
     rd_error_permille = 0;
     wr_error_permille = 0;
     error_ranges.delete();
+    clear_latency_overrides();
   endtask
 
   // Fixed latency, no stalls, no gaps, responses in order of readiness.
@@ -223,6 +233,31 @@ module chr_axi_mem
     range.on_write = on_write;
     range.resp = resp;
     error_ranges.push_back(range);
+  endtask
+
+  // Fixed latencies of one ID, which take the place of the common range. Zero restores it.
+  task automatic set_id_latency(input int unsigned id, input int unsigned rd_latency,
+                                input int unsigned wr_latency);
+    id_rd_latency[id] = rd_latency;
+    id_wr_latency[id] = wr_latency;
+  endtask
+
+  // Reads that touch [base, limit] respond after exactly latency clocks.
+  task automatic add_latency_range(input addr_t base, input addr_t limit,
+                                   input int unsigned latency);
+    latency_range_t range;
+    range.base = base;
+    range.limit = limit;
+    range.latency = latency;
+    rd_latency_ranges.push_back(range);
+  endtask
+
+  task automatic clear_latency_overrides();
+    rd_latency_ranges.delete();
+    for (int id = 0; id < NumIds; id++) begin
+      id_rd_latency[id] = 0;
+      id_wr_latency[id] = 0;
+    end
   endtask
 
   task automatic clear_errors();
@@ -377,6 +412,48 @@ module chr_axi_mem
     return count;
   endfunction
 
+  // Bytes of the bursts of an ID accepted on AR and AW in clocks [first, last], from the log.
+  function automatic longint unsigned bytes_issued(input int unsigned id,
+                                                   input longint unsigned first,
+                                                   input longint unsigned last);
+    longint unsigned bytes;
+    bytes = 0;
+    foreach (log_q[i]) begin
+      if (int'(log_q[i].id) == id && log_q[i].cycle >= first && log_q[i].cycle <= last) begin
+        bytes += longint'(log_q[i].len + 1) * AxiBeatBytes;
+      end
+    end
+    return bytes;
+  endfunction
+
+  function automatic longint unsigned largest_burst(input int unsigned id,
+                                                    input longint unsigned first,
+                                                    input longint unsigned last);
+    longint unsigned bytes;
+    bytes = 0;
+    foreach (log_q[i]) begin
+      if (int'(log_q[i].id) == id && log_q[i].cycle >= first && log_q[i].cycle <= last &&
+          longint'(log_q[i].len + 1) * AxiBeatBytes > bytes) begin
+        bytes = longint'(log_q[i].len + 1) * AxiBeatBytes;
+      end
+    end
+    return bytes;
+  endfunction
+
+  // Clock of the first burst of an ID at or after from that touches [base, limit], or 0.
+  function automatic longint unsigned first_burst_in(input int unsigned id, input bit write,
+                                                     input addr_t base, input addr_t limit,
+                                                     input longint unsigned from);
+    foreach (log_q[i]) begin
+      if (int'(log_q[i].id) == id && log_q[i].write == write && log_q[i].cycle >= from &&
+          log_q[i].addr <= limit &&
+          log_q[i].addr + addr_t'((log_q[i].len + 1) * AxiBeatBytes - 1) >= base) begin
+        return log_q[i].cycle;
+      end
+    end
+    return 0;
+  endfunction
+
   function automatic bit idle();
     if (aw_wait_q.size() != 0 || w_beats_current != 0 || w_burst_count > aw_count) return 1'b0;
     for (int id = 0; id < NumIds; id++) begin
@@ -481,11 +558,25 @@ module chr_axi_mem
     log_q.push_back(entry);
   endfunction
 
+  function automatic longint unsigned read_latency(input id_t id, input addr_t addr,
+                                                   input int unsigned len);
+    addr_t last;
+    last = addr + addr_t'((len + 1) * AxiBeatBytes - 1);
+    foreach (rd_latency_ranges[i]) begin
+      if (addr <= rd_latency_ranges[i].limit && last >= rd_latency_ranges[i].base) begin
+        return longint'(rd_latency_ranges[i].latency);
+      end
+    end
+    if (id_rd_latency[id] != 0) return longint'(id_rd_latency[id]);
+    return longint'(rng_range(rng_q, rd_latency_min, rd_latency_max));
+  endfunction
+
   // An address and its complete data make a write burst that waits for its response.
   function automatic void write_complete(input burst_t burst);
     burst_t ready;
     ready = burst;
-    ready.due = cycle_q + longint'(rng_range(rng_q, wr_latency_min, wr_latency_max));
+    ready.due = cycle_q + ((id_wr_latency[burst.id] != 0) ? longint'(id_wr_latency[burst.id])
+        : longint'(rng_range(rng_q, wr_latency_min, wr_latency_max)));
     wr_q[ready.id].push_back(ready);
   endfunction
 
@@ -575,7 +666,7 @@ module chr_axi_mem
         burst.addr = araddr_i;
         burst.len = int'(arlen_i);
         burst.resp = injected_resp(1'b0, araddr_i, int'(arlen_i));
-        burst.due = cycle_q + longint'(rng_range(rng_q, rd_latency_min, rd_latency_max));
+        burst.due = cycle_q + read_latency(arid_i, araddr_i, int'(arlen_i));
         burst.serial = serial_count++;
         rd_q[arid_i].push_back(burst);
         rd_bursts[arid_i]++;
