@@ -313,7 +313,7 @@ task automatic regulator_rates(output bit passed);
   regulator_set(0, 0, 256);
   start = cycle;
   pass_done_wait(0, 1, 100_000, finish, ok);
-  note($sformatf("unregulated rest of the pass took %0d clocks", finish - start));
+  if (ok && finish > start) note($sformatf("unregulated rest of the pass took %0d clocks", finish - start));
   bucket_report();
   reg_check_context(0, work.ring, work.result);
   reg_texel_report();
@@ -471,6 +471,7 @@ task automatic regulator_fault(output bit passed);
   targets.push_back(review_target(1, 0, bad));
 
   u_mem.set_latency(20, 200, 20, 200);
+  u_mem.set_backpressure(0, 20, 0, 20, 20);
   u_shader.set_latency(0, 300);
   reg_load(image, '{other, faulty}, '{0, 1});
   u_mem.clear_log();
@@ -532,7 +533,6 @@ localparam longint unsigned RegulatorResetBound = 50_000;
 task automatic regulator_reset(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
-  chr_ref_pkg::image_t scratch;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::random_options_t options;
   reg_ctx_t other;
@@ -558,9 +558,12 @@ task automatic regulator_reset(output bit passed);
   passes.push_back(chr_scene_iso_pkg::store_pass(64, 32, 343));
   reg_build(1, passes, 32'h0080_0000, image, expected, recovery);
   other.result = chr_ref_pkg::run_context(expected, other.ring);
+  review_remove_target(expected, slow.scene.passes[0]);
   reg_targets(0, other, targets);
+  targets.push_back(review_target(1, 0, slow.scene.passes[0]));
 
   u_mem.set_latency(20, 200, 20, 200);
+  u_mem.set_backpressure(0, 20, 0, 20, 20);
   u_shader.set_latency(0, 300);
   reg_load(image, '{other}, '{0});
   u_mem.clear_log();
@@ -600,7 +603,6 @@ task automatic regulator_reset(output bit passed);
 
   // Context 1 renders afresh at two bytes per clock
   regulator_set(1, 32'h0200, 128);
-  scratch = expected;
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
   u_mem.clear_log();
   u_shader.clear_stats();
