@@ -212,6 +212,8 @@ module chr_tex_addr
       f1_coord_d.s[p] = to_fixed(f0_req_q.s[p]);
       f1_coord_d.t[p] = to_fixed(f0_req_q.t[p]);
     end
+    f1_coord_d.ds = '0;
+    f1_coord_d.dt = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

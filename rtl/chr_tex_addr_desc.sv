@@ -200,6 +200,8 @@ module chr_tex_addr_desc
 
   always_comb begin
     decoded.base = word0[31:6];
+    decoded.fmt = format_e'(word2[3:0]);
+    decoded.aniso_log = '0;
     decoded.width = width[12:0];
     decoded.height = height[12:0];
     decoded.wrap_s = wrap_e'(word2[5:4]);

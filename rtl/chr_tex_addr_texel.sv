@@ -258,6 +258,10 @@ module chr_tex_addr_texel
     b5_step_d.meta.mip_w = b4_info_q.mip_w;
     b5_step_d.meta.fu = b4_fu_q;
     b5_step_d.meta.fv = b4_fv_q;
+    b5_step_d.meta.fmt = FMT_RGBA8;
+    b5_step_d.meta.probe_log = '0;
+    b5_step_d.meta.first = !b4_info_q.second;
+    b5_step_d.meta.last = !b4_info_q.two_level || b4_info_q.second;
     for (int p = 0; p < 4; p++) begin
       for (int k = 0; k < 4; k++) begin
         logic [11:0] x;

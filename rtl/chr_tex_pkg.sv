@@ -40,11 +40,19 @@ package chr_tex_pkg;
   localparam int unsigned LevelOffWidth = 22;  // level start, in lines from BASE
   localparam int unsigned DescBeats = (32 + AxiBeatBytes - 1) / AxiBeatBytes;
 
+  // FORMATS AND PROBES
+  localparam int unsigned TexelBits = 32;  // bits of one texel in the cache's return
+  localparam int unsigned ProbeLogWidth = 3;  // log2 of the probe count, 0 to 4
+  localparam int unsigned MaxProbeLog = $clog2(MaxAniso);
+  localparam int unsigned DiffWidth = 33;  // quad difference of a 16.16 coordinate
+
   typedef logic [LineAddrWidth-1:0] line_addr_t;
 
   // DESCRIPTOR
   typedef struct packed {
     line_addr_t  base;
+    format_e     fmt;
+    logic [ProbeLogWidth-1:0] aniso_log;  // MAX_ANISO limited to the build
     logic [12:0] width;
     logic [12:0] height;
     wrap_e       wrap_s;
@@ -64,6 +72,8 @@ package chr_tex_pkg;
     logic [LevelWidth-1:0] l0;
     logic [LevelWidth-1:0] l1;
     logic [7:0]            mip_w;
+    logic [ProbeLogWidth-1:0] probe_log;
+    logic                  major_y;  // probes along the quad's y difference
   } tex_lod_t;
 
   // REQUEST WAITING FOR ITS LEVEL CHOICE
@@ -75,6 +85,8 @@ package chr_tex_pkg;
     tex_desc_t               desc;
     logic [3:0][31:0]        s;      // signed 16.16
     logic [3:0][31:0]        t;
+    logic [1:0][DiffWidth-1:0] ds;   // pixel 1 - pixel 0, pixel 2 - pixel 0
+    logic [1:0][DiffWidth-1:0] dt;
   } tex_coord_t;
 
   // LEVEL STEP, ADDRESS UNIT TO CACHE
@@ -86,7 +98,9 @@ package chr_tex_pkg;
     logic [3:0]            offset;
   } tex_texel_t;
 
-  // Fields that ride with a step to the filter.
+  // Fields that ride with a step to the filter. The steps of a request are
+  // probe 0 (first level, then second level when two_level), probe 1, and so
+  // on. Steps of other contexts may come between them.
   typedef struct packed {
     logic [TexTagWidth-1:0] tag;
     logic                   zero;       // answer with zero texels
@@ -95,6 +109,11 @@ package chr_tex_pkg;
     logic [7:0]             mip_w;
     logic [3:0][7:0]        fu;
     logic [3:0][7:0]        fv;
+    format_e                fmt;
+    logic [TexTexels-1:0][1:0] byte_sel;   // first byte of the texel in its word
+    logic [ProbeLogWidth-1:0]  probe_log;  // log2 of the probe count
+    logic                   first;      // first step of the request
+    logic                   last;       // last step of the request
   } tex_meta_t;
 
   typedef struct packed {
@@ -136,8 +155,34 @@ package chr_tex_pkg;
   typedef struct packed {
     ctx_t                       ctx;
     tex_meta_t                  meta;
-    logic [TexTexels-1:0][31:0] texel;
+    logic [TexTexels-1:0][TexelBits-1:0] texel;
   } tex_data_t;
+
+  // BLOCK SHAPE
+  // log2 of the bytes per texel and of the block's width and height in texels
+  function automatic logic [1:0] texel_bytes_log(input format_e fmt);
+    unique case (fmt)
+      FMT_R8:                         return 2'd0;
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
+      FMT_RGBA16F:                    return 2'd3;
+      default:                        return 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] block_width_log(input logic [1:0] bytes_log);
+    unique case (bytes_log)
+      2'd0, 2'd1: return 2'd3;
+      default:    return 2'd2;
+    endcase
+  endfunction
+
+  function automatic logic [1:0] block_height_log(input logic [1:0] bytes_log);
+    unique case (bytes_log)
+      2'd0:    return 2'd3;
+      2'd3:    return 2'd1;
+      default: return 2'd2;
+    endcase
+  endfunction
 
   // SET HASH
   // Neighbouring block columns and rows differ in the bank, and the block row
