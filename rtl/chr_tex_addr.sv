@@ -1,4 +1,4 @@
-// Address unit of a texture unit: descriptors, LOD and texel addresses per quad.
+// Address unit of a texture unit: descriptors, LOD, probes and texel addresses per quad.
 module chr_tex_addr
   import chr_pkg::*;
   import chr_tex_pkg::*;
@@ -39,7 +39,8 @@ module chr_tex_addr
 
   `include "chr_assert.svh"
 
-  localparam int unsigned CoordDepth = 16;
+  localparam int unsigned ReqDepth = 4;  // requests per context ahead of the lookup
+  localparam int unsigned CoordDepth = 24;
   localparam int unsigned CoordCountWidth = $clog2(CoordDepth + 1);
 
   // FP32 TO SIGNED 16.16, ROUNDED DOWN
@@ -91,27 +92,16 @@ module chr_tex_addr
     end
   end
 
-  // F0: REQUEST AND DESCRIPTOR LOOKUP
-  // A request waits here while its descriptor is fetched, so requests leave
-  // in order.
+  // F0: INPUT REGISTER
   logic f0_valid_d;
   logic f0_valid_q;
   tex_req_t f0_req_d;
   tex_req_t f0_req_q;
-  logic halted;
-  logic hit;
-  logic [DescIdxWidth-1:0] entry;
-  logic bad;
-  tex_desc_t desc;
-  logic credit;
-  logic go;
-  logic pipe_empty;
-  logic [CoordCountWidth-1:0] coord_count;
-  logic f1_valid_q;
+  logic f0_move;
+  logic [NumContexts-1:0] queue_push_ready;
 
-  assign halted = ctx_halt_i[f0_req_q.ctx];
-  assign credit = (32'(coord_count) + 32'(f1_valid_q)) < CoordDepth;
-  assign go = f0_valid_q && (halted || hit) && credit;
+  assign f0_move = f0_valid_q && queue_push_ready[f0_req_q.ctx];
+
   // Requests are refused in reset and in the first clock after it.
   logic accepting_q;
 
@@ -123,12 +113,12 @@ module chr_tex_addr
     end
   end
 
-  assign req_ready_o = accepting_q && (!f0_valid_q || go);
+  assign req_ready_o = accepting_q && (!f0_valid_q || f0_move);
 
   always_comb begin
     f0_valid_d = f0_valid_q;
     f0_req_d   = f0_req_q;
-    if (go) begin
+    if (f0_move) begin
       f0_valid_d = 1'b0;
     end
     if (req_valid_i && req_ready_o) begin
@@ -137,6 +127,77 @@ module chr_tex_addr
     end
   end
 
+  // REQUEST QUEUES, ONE PER CONTEXT
+  // A context whose oldest request waits for its descriptor holds only its
+  // own queue, so other contexts go on.
+  logic [NumContexts-1:0] head_valid;
+  tex_req_t [NumContexts-1:0] head;
+  logic [NumContexts-1:0] head_pop;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_queue
+    /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
+    logic [$clog2(ReqDepth+1)-1:0] count;
+    logic full;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    chr_fifo #(
+        .Width ($bits(tex_req_t)),
+        .Depth (ReqDepth),
+        .UseRam(1'b0)
+    ) u_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(f0_move && (f0_req_q.ctx == ctx_t'(c))),
+        .push_ready_o(queue_push_ready[c]),
+        .push_data_i (f0_req_q),
+        .pop_valid_o (head_valid[c]),
+        .pop_ready_i (head_pop[c]),
+        .pop_data_o  (head[c]),
+        .count_o     (count),
+        .full_o      (full)
+    );
+  end
+
+  // DESCRIPTOR LOOKUP AND ISSUE
+  logic [NumContexts-1:0] lookup_valid;
+  logic [NumContexts-1:0][7:0] lookup_index;
+  logic [NumContexts-1:0] hit;
+  logic [NumContexts-1:0][DescIdxWidth-1:0] hit_entry;
+  logic [NumContexts-1:0] issue_req;
+  logic [NumContexts-1:0] issue_gnt;
+  logic [CtxWidth-1:0] issue_ctx;
+  logic issue;
+  logic credit;
+  logic [CoordCountWidth-1:0] coord_count;
+  logic f1_valid_q;
+  logic f2_valid_q;
+  logic f3_valid_q;
+
+  assign credit = (32'(coord_count) + 32'(f1_valid_q) + 32'(f2_valid_q) + 32'(f3_valid_q)) <
+      CoordDepth;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      lookup_valid[c] = head_valid[c] && !ctx_halt_i[c];
+      lookup_index[c] = head[c].desc;
+      issue_req[c] = credit && head_valid[c] && (ctx_halt_i[c] || hit[c]);
+    end
+  end
+
+  assign issue = (issue_req != '0);
+  assign head_pop = issue_gnt;
+
+  chr_rr_arb #(
+      .N(NumContexts)
+  ) u_issue_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (issue_req),
+      .accept_i (issue),
+      .gnt_o    (issue_gnt),
+      .gnt_idx_o(issue_ctx)
+  );
+
   fault_evt_t desc_fault;
   logic level_we;
   logic [DescIdxWidth+LevelWidth-1:0] level_waddr;
@@ -144,6 +205,26 @@ module chr_tex_addr
   logic level_re;
   logic [DescIdxWidth+LevelWidth-1:0] level_raddr;
   logic [LevelOffWidth-1:0] level_rdata;
+  logic release_entry;
+  logic bad;
+  tex_desc_t desc;
+  logic coord_valid;
+  tex_coord_t coord_head;
+
+  // F1: ISSUED REQUEST
+  /* verilator lint_off UNUSEDSIGNAL */  // the descriptor index is used up by the lookup
+  tex_req_t f1_req_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic f1_halted_q;
+  logic [DescIdxWidth-1:0] f1_entry_q;
+
+  always_ff @(posedge clk_i) begin
+    if (issue) begin
+      f1_req_q    <= head[issue_ctx];
+      f1_halted_q <= ctx_halt_i[issue_ctx];
+      f1_entry_q  <= hit_entry[issue_ctx];
+    end
+  end
 
   chr_tex_addr_desc u_desc (
       .clk_i           (clk_i),
@@ -152,15 +233,17 @@ module chr_tex_addr
       .tex_pass_valid_i(tex_pass_valid_i),
       .tex_pass_ctx_i  (tex_pass_ctx_i),
       .tex_pass_desc_i (tex_pass_desc_i),
-      .lookup_valid_i  (f0_valid_q && !halted),
-      .lookup_ctx_i    (f0_req_q.ctx),
-      .lookup_index_i  (f0_req_q.desc),
-      .lookup_take_i   (go),
+      .lookup_valid_i  (lookup_valid),
+      .lookup_index_i  (lookup_index),
       .hit_o           (hit),
-      .entry_o         (entry),
+      .entry_o         (hit_entry),
+      .issue_i         (issue && !ctx_halt_i[issue_ctx]),
+      .issue_entry_i   (hit_entry[issue_ctx]),
+      .release_i       (release_entry),
+      .release_entry_i (coord_head.entry),
+      .read_entry_i    (f1_entry_q),
       .bad_o           (bad),
       .desc_o          (desc),
-      .pipe_empty_i    (pipe_empty),
       .level_we_o      (level_we),
       .level_waddr_o   (level_waddr),
       .level_wdata_o   (level_wdata),
@@ -189,49 +272,62 @@ module chr_tex_addr
       .wdata_i(level_wdata)
   );
 
-  // F1: FIXED-POINT COORDINATES
-  logic f1_valid_d;
-  tex_coord_t f1_coord_d;
-  tex_coord_t f1_coord_q;
-  logic f1_explicit_d;
-  logic f1_explicit_q;
-  logic signed [15:0] f1_lod_d;
-  logic signed [15:0] f1_lod_q;
-
-  assign f1_valid_d = go;
-  assign f1_explicit_d = f0_req_q.explicit_lod;
-  assign f1_lod_d = f0_req_q.lod;
+  // F2: FIXED-POINT COORDINATES
+  tex_coord_t f2_coord_d;
+  tex_coord_t f2_coord_q;
+  logic f2_explicit_q;
+  logic signed [15:0] f2_lod_q;
 
   always_comb begin
-    f1_coord_d.ctx   = f0_req_q.ctx;
-    f1_coord_d.tag   = f0_req_q.tag;
-    f1_coord_d.zero  = halted || bad;
-    f1_coord_d.entry = entry;
-    f1_coord_d.desc  = halted ? '0 : desc;
+    f2_coord_d.ctx   = f1_req_q.ctx;
+    f2_coord_d.tag   = f1_req_q.tag;
+    f2_coord_d.zero  = f1_halted_q || bad;
+    f2_coord_d.holds_entry = !f1_halted_q;
+    f2_coord_d.entry = f1_entry_q;
+    f2_coord_d.desc  = f1_halted_q ? '0 : desc;
     for (int p = 0; p < 4; p++) begin
-      f1_coord_d.s[p] = to_fixed(f0_req_q.s[p]);
-      f1_coord_d.t[p] = to_fixed(f0_req_q.t[p]);
+      f2_coord_d.s[p] = to_fixed(f1_req_q.s[p]);
+      f2_coord_d.t[p] = to_fixed(f1_req_q.t[p]);
     end
-    f1_coord_d.ds = '0;
-    f1_coord_d.dt = '0;
+    f2_coord_d.ds = '0;
+    f2_coord_d.dt = '0;
+  end
+
+  // F3: QUAD DIFFERENCES FOR THE PROBES
+  tex_coord_t f3_coord_d;
+  tex_coord_t f3_coord_q;
+
+  always_comb begin
+    f3_coord_d = f2_coord_q;
+    for (int a = 0; a < 2; a++) begin
+      f3_coord_d.ds[a] = DiffWidth'($signed(f2_coord_q.s[a+1])) -
+          DiffWidth'($signed(f2_coord_q.s[0]));
+      f3_coord_d.dt[a] = DiffWidth'($signed(f2_coord_q.t[a+1])) -
+          DiffWidth'($signed(f2_coord_q.t[0]));
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       f0_valid_q <= 1'b0;
       f1_valid_q <= 1'b0;
+      f2_valid_q <= 1'b0;
+      f3_valid_q <= 1'b0;
     end else begin
       f0_valid_q <= f0_valid_d;
-      f1_valid_q <= f1_valid_d;
+      f1_valid_q <= issue;
+      f2_valid_q <= f1_valid_q;
+      f3_valid_q <= f2_valid_q;
     end
   end
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     f0_req_q      <= f0_req_d;
-    f1_coord_q    <= f1_coord_d;
-    f1_explicit_q <= f1_explicit_d;
-    f1_lod_q      <= f1_lod_d;
+    f2_coord_q    <= f2_coord_d;
+    f2_explicit_q <= f1_req_q.explicit_lod;
+    f2_lod_q      <= f1_req_q.lod;
+    f3_coord_q    <= f3_coord_d;
   end
 
   // LOD PIPELINE
@@ -241,14 +337,14 @@ module chr_tex_addr
   chr_tex_addr_lod u_lod (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (f1_valid_q),
-      .ctx_i      (f1_coord_q.ctx),
-      .zero_i     (f1_coord_q.zero),
-      .explicit_i (f1_explicit_q),
-      .lod_i      (f1_lod_q),
-      .desc_i     (f1_coord_q.desc),
-      .s_i        (f1_coord_q.s[2:0]),
-      .t_i        (f1_coord_q.t[2:0]),
+      .valid_i    (f2_valid_q),
+      .ctx_i      (f2_coord_q.ctx),
+      .zero_i     (f2_coord_q.zero),
+      .explicit_i (f2_explicit_q),
+      .lod_i      (f2_lod_q),
+      .desc_i     (f2_coord_q.desc),
+      .s_i        (f2_coord_q.s[2:0]),
+      .t_i        (f2_coord_q.t[2:0]),
       .valid_o    (lod_valid),
       .lod_o      (lod),
       .cnt_valid_o(texel_cnt_valid_o),
@@ -260,12 +356,10 @@ module chr_tex_addr
   // A request's coordinates wait while its level is chosen. Admission counts
   // the coordinate queue, so neither queue can overflow.
   logic coord_push_ready;
-  logic coord_valid;
-  tex_coord_t coord_head;
   logic lod_push_ready;
   logic lod_head_valid;
   tex_lod_t lod_head;
-  logic head_pop;
+  logic head_done;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy and fullness are covered by credit
   logic coord_full;
   logic [CoordCountWidth-1:0] lod_count;
@@ -279,11 +373,11 @@ module chr_tex_addr
   ) u_coord (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(f1_valid_q),
+      .push_valid_i(f3_valid_q),
       .push_ready_o(coord_push_ready),
-      .push_data_i (f1_coord_q),
+      .push_data_i (f3_coord_q),
       .pop_valid_o (coord_valid),
-      .pop_ready_i (head_pop),
+      .pop_ready_i (head_done),
       .pop_data_o  (coord_head),
       .count_o     (coord_count),
       .full_o      (coord_full)
@@ -300,35 +394,34 @@ module chr_tex_addr
       .push_ready_o(lod_push_ready),
       .push_data_i (lod),
       .pop_valid_o (lod_head_valid),
-      .pop_ready_i (head_pop),
+      .pop_ready_i (head_done),
       .pop_data_o  (lod_head),
       .count_o     (lod_count),
       .full_o      (lod_full)
   );
 
-  // TEXEL SELECTION
-  logic texel_busy;
+  assign release_entry = head_done && coord_head.holds_entry;
 
+  // TEXEL SELECTION
   chr_tex_addr_texel u_texel (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .head_valid_i (coord_valid && lod_head_valid),
       .coord_i      (coord_head),
       .lod_i        (lod_head),
-      .head_pop_o   (head_pop),
+      .head_pop_o   (head_done),
       .level_re_o   (level_re),
       .level_raddr_o(level_raddr),
       .level_rdata_i(level_rdata),
       .step_valid_o (step_valid_o),
       .step_ready_i (step_ready_i),
-      .step_o       (step_o),
-      .busy_o       (texel_busy)
+      .step_o       (step_o)
   );
 
-  assign pipe_empty = !f1_valid_q && (coord_count == '0) && !texel_busy;
-
   // ASSERTIONS
-  `CHR_ASSERT(coord_push_has_room, f1_valid_q |-> coord_push_ready)
+  `CHR_ASSERT(coord_push_has_room, f3_valid_q |-> coord_push_ready)
+  `CHR_ASSERT(one_issue, $onehot0(issue_gnt))
+  `CHR_ASSERT(input_to_own_queue, f0_move |-> queue_push_ready[f0_req_q.ctx])
   `CHR_ASSERT(lod_push_has_room, lod_valid |-> lod_push_ready)
   `CHR_ASSERT(lod_follows_coord, lod_head_valid |-> coord_valid)
   `CHR_ASSERT(request_stable, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))

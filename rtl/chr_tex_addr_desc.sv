@@ -13,16 +13,20 @@ module chr_tex_addr_desc
     input ctx_t                    tex_pass_ctx_i,
     input addr_t                   tex_pass_desc_i,
 
-    // LOOKUP
-    input  logic                         lookup_valid_i,
-    input  ctx_t                         lookup_ctx_i,
-    input  logic      [             7:0] lookup_index_i,
-    input  logic                         lookup_take_i,   // the request leaves with this result
-    output logic                         hit_o,
-    output logic      [DescIdxWidth-1:0] entry_o,
-    output logic                         bad_o,
-    output tex_desc_t                    desc_o,
-    input  logic                         pipe_empty_i,    // no request holds an entry
+    // LOOKUP OF EACH CONTEXT'S OLDEST REQUEST
+    input  logic [NumContexts-1:0]                   lookup_valid_i,
+    input  logic [NumContexts-1:0][             7:0] lookup_index_i,
+    output logic [NumContexts-1:0]                   hit_o,
+    output logic [NumContexts-1:0][DescIdxWidth-1:0] entry_o,
+
+    // ENTRY USE
+    input  logic                    issue_i,    // a request takes issue_entry_i
+    input  logic [DescIdxWidth-1:0] issue_entry_i,
+    input  logic                    release_i,  // a request is done with release_entry_i
+    input  logic [DescIdxWidth-1:0] release_entry_i,
+    input  logic [DescIdxWidth-1:0] read_entry_i,
+    output logic                    bad_o,
+    output tex_desc_t               desc_o,
 
     // LEVEL TABLE WRITES
     output logic                               level_we_o,
@@ -44,11 +48,17 @@ module chr_tex_addr_desc
 
   `include "chr_assert.svh"
 
-  typedef enum logic [2:0] {
+  localparam int unsigned UseWidth = 6;  // requests in flight per entry
+  localparam int unsigned WalkStages = 3;
+
+  typedef enum logic [3:0] {
     ST_IDLE,
+    ST_ADDR,
     ST_REQ,
     ST_RSP,
+    ST_DECODE,
     ST_WAIT,
+    ST_CLAIM,
     ST_WALK,
     ST_DONE
   } state_e;
@@ -75,6 +85,8 @@ module chr_tex_addr_desc
   logic [DescEntries-1:0][7:0] index_q;
   tex_desc_t [DescEntries-1:0] desc_d;
   tex_desc_t [DescEntries-1:0] desc_q;
+  logic [DescEntries-1:0][UseWidth-1:0] uses_d;
+  logic [DescEntries-1:0][UseWidth-1:0] uses_q;
 
   // FILL STATE
   state_e state_d;
@@ -101,51 +113,90 @@ module chr_tex_addr_desc
   logic fill_bad_q;
   tex_desc_t fill_desc_d;
   tex_desc_t fill_desc_q;
-  logic [LevelWidth-1:0] level_d;
-  logic [LevelWidth-1:0] level_q;
-  logic [LevelOffWidth-1:0] offset_d;
-  logic [LevelOffWidth-1:0] offset_q;
-  logic just_filled_d;  // the waiting request takes the new entry even if dropped
-  logic just_filled_q;
 
   // LOOKUP
-  logic [DescEntries-1:0] match;
-  logic found;
-  logic [DescIdxWidth-1:0] found_idx;
+  logic [NumContexts-1:0][DescEntries-1:0] match;
 
   always_comb begin
-    found = 1'b0;
-    found_idx = '0;
-    for (int e = DescEntries - 1; e >= 0; e--) begin
-      match[e] = valid_q[e] && (ctx_q[e] == lookup_ctx_i) && (index_q[e] == lookup_index_i);
-      if (match[e]) begin
-        found = 1'b1;
-        found_idx = DescIdxWidth'(e);
+    for (int c = 0; c < NumContexts; c++) begin
+      hit_o[c] = 1'b0;
+      entry_o[c] = '0;
+      for (int e = DescEntries - 1; e >= 0; e--) begin
+        match[c][e] = valid_q[e] && (ctx_q[e] == ctx_t'(c)) &&
+            (index_q[e] == lookup_index_i[c]);
+        if (match[c][e]) begin
+          hit_o[c] = 1'b1;
+          entry_o[c] = DescIdxWidth'(e);
+        end
       end
-    end
-    if (just_filled_q && (fill_ctx_q == lookup_ctx_i) && (fill_index_q == lookup_index_i)) begin
-      found = 1'b1;
-      found_idx = victim_q;
     end
   end
 
-  assign hit_o   = found;
-  assign entry_o = found_idx;
-  assign bad_o   = bad_q[found_idx];
-  assign desc_o  = desc_q[found_idx];
+  assign bad_o  = bad_q[read_entry_i];
+  assign desc_o = desc_q[read_entry_i];
+
+  // USE COUNTS
+  // An entry is replaced only while no request in flight reads it.
+  always_comb begin
+    uses_d = uses_q;
+    for (int e = 0; e < DescEntries; e++) begin
+      if (issue_i && (issue_entry_i == DescIdxWidth'(e))) begin
+        uses_d[e] = uses_d[e] + 1'b1;
+      end
+      if (release_i && (release_entry_i == DescIdxWidth'(e))) begin
+        uses_d[e] = uses_d[e] - 1'b1;
+      end
+    end
+  end
+
+  // MISSES
+  logic [NumContexts-1:0] miss;
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant's index is enough
+  logic [NumContexts-1:0] miss_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxWidth-1:0] miss_ctx;
+  logic miss_take;
+
+  assign miss = lookup_valid_i & ~hit_o;
+  assign miss_take = (state_q == ST_IDLE) && (miss != '0);
+
+  chr_rr_arb #(
+      .N(NumContexts)
+  ) u_miss_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (miss),
+      .accept_i (miss_take),
+      .gnt_o    (miss_gnt),
+      .gnt_idx_o(miss_ctx)
+  );
 
   // VICTIM
-  logic [DescIdxWidth-1:0] empty_idx;
-  logic any_empty;
+  // Free entries come first, then the others in turn from next_victim. A
+  // request may take the victim in the clock it is dropped, so the walk
+  // waits in ST_CLAIM until that request is done with it.
+  logic [DescEntries-1:0] idle;
+  logic [DescEntries-1:0] idle_free;
+  logic [DescEntries-1:0] idle_upper;
+  logic any_idle;
+  logic [DescIdxWidth-1:0] victim;
 
   always_comb begin
-    any_empty = 1'b0;
-    empty_idx = '0;
+    for (int e = 0; e < DescEntries; e++) begin
+      idle[e] = (uses_q[e] == '0);
+      idle_free[e] = idle[e] && !valid_q[e];
+      idle_upper[e] = idle[e] && (DescIdxWidth'(e) >= next_victim_q);
+    end
+    any_idle = (idle != '0);
+    victim = '0;
     for (int e = DescEntries - 1; e >= 0; e--) begin
-      if (!valid_q[e]) begin
-        any_empty = 1'b1;
-        empty_idx = DescIdxWidth'(e);
-      end
+      if (idle[e]) victim = DescIdxWidth'(e);
+    end
+    for (int e = DescEntries - 1; e >= 0; e--) begin
+      if (idle_upper[e]) victim = DescIdxWidth'(e);
+    end
+    for (int e = DescEntries - 1; e >= 0; e--) begin
+      if (idle_free[e]) victim = DescIdxWidth'(e);
     end
   end
 
@@ -161,6 +212,7 @@ module chr_tex_addr_desc
   logic [11:0] larger;
   logic [4:0] chain;
   logic [4:0] aniso;
+  logic [ProbeLogWidth-1:0] aniso_log;
   logic bad;
   tex_desc_t decoded;
 
@@ -187,11 +239,19 @@ module chr_tex_addr_desc
   end
 
   always_comb begin
+    aniso_log = '0;
+    for (int b = 1; b <= 4; b++) begin
+      if (aniso[b] && (b <= MaxProbeLog)) aniso_log = ProbeLogWidth'(b);
+    end
+    if (aniso > 5'(MaxAniso)) aniso_log = ProbeLogWidth'(MaxProbeLog);
+  end
+
+  always_comb begin
     bad = 1'b0;
     if (word0[5:0] != '0) bad = 1'b1;
     if (width == '0 || width > 16'd4096) bad = 1'b1;
     if (height == '0 || height > 16'd4096) bad = 1'b1;
-    if (word2[3:0] != FMT_RGBA8) bad = 1'b1;
+    if (word2[3:0] > 4'(FMT_D24S8)) bad = 1'b1;
     if (word2[5:4] == 2'd3 || word2[7:6] == 2'd3) bad = 1'b1;
     if (word2[11:10] == 2'd3) bad = 1'b1;
     if (word2[15:12] == '0 || 5'(word2[15:12]) > chain) bad = 1'b1;
@@ -201,7 +261,7 @@ module chr_tex_addr_desc
   always_comb begin
     decoded.base = word0[31:6];
     decoded.fmt = format_e'(word2[3:0]);
-    decoded.aniso_log = '0;
+    decoded.aniso_log = aniso_log;
     decoded.width = width[12:0];
     decoded.height = height[12:0];
     decoded.wrap_s = wrap_e'(word2[5:4]);
@@ -215,20 +275,51 @@ module chr_tex_addr_desc
   end
 
   // LEVEL WALK
-  logic [12:0] level_w;
-  logic [12:0] level_h;
-  logic [10:0] blocks_w;
-  logic [10:0] blocks_h;
-  logic [21:0] level_lines;
+  // One level enters per clock. Its size, its blocks, their product and the
+  // running offset each take a stage, so the offset adder is alone in its
+  // stage.
+  logic [LevelWidth-1:0] walk_level_d;
+  logic [LevelWidth-1:0] walk_level_q;
+  logic walk_issue;
+  logic [WalkStages:1] walk_valid_q;
+  logic [WalkStages:1][LevelWidth-1:0] walk_stage_level_q;
+  logic [1:0] walk_width_log;
+  logic [1:0] walk_height_log;
+  logic [12:0] w1_w_q;
+  logic [12:0] w1_h_q;
+  logic [10:0] w2_bw_q;
+  logic [10:0] w2_bh_q;
+  logic [21:0] w3_lines_q;
+  logic [LevelOffWidth-1:0] offset_d;
+  logic [LevelOffWidth-1:0] offset_q;
+  logic walk_busy;
 
-  assign level_w = (fill_desc_q.width >> level_q) | 13'(fill_desc_q.width >> level_q == '0);
-  assign level_h = (fill_desc_q.height >> level_q) | 13'(fill_desc_q.height >> level_q == '0);
-  assign blocks_w = 11'((14'(level_w) + 14'd3) >> 2);
-  assign blocks_h = 11'((14'(level_h) + 14'd3) >> 2);
-  assign level_lines = 22'(blocks_w) * 22'(blocks_h);
+  assign walk_issue = (state_q == ST_WALK) && (walk_level_q != fill_desc_q.levels);
+  assign walk_busy = walk_issue || (walk_valid_q != '0);
+  assign walk_width_log = block_width_log(texel_bytes_log(fill_desc_q.fmt));
+  assign walk_height_log = block_height_log(texel_bytes_log(fill_desc_q.fmt));
 
-  assign level_we_o = (state_q == ST_WALK);
-  assign level_waddr_o = {victim_q, level_q};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_valid_q <= '0;
+    end else begin
+      walk_valid_q <= {walk_valid_q[WalkStages-1:1], walk_issue};
+    end
+  end
+
+  // Walk data is not reset
+  always_ff @(posedge clk_i) begin
+    walk_stage_level_q <= {walk_stage_level_q[WalkStages-1:1], walk_level_q};
+    w1_w_q <= (fill_desc_q.width >> walk_level_q) | 13'((fill_desc_q.width >> walk_level_q) == '0);
+    w1_h_q <= (fill_desc_q.height >> walk_level_q) |
+        13'((fill_desc_q.height >> walk_level_q) == '0);
+    w2_bw_q <= 11'((14'(w1_w_q) + (14'd1 << walk_width_log) - 14'd1) >> walk_width_log);
+    w2_bh_q <= 11'((14'(w1_h_q) + (14'd1 << walk_height_log) - 14'd1) >> walk_height_log);
+    w3_lines_q <= 22'(w2_bw_q) * 22'(w2_bh_q);
+  end
+
+  assign level_we_o = walk_valid_q[WalkStages];
+  assign level_waddr_o = {victim_q, walk_stage_level_q[WalkStages]};
   assign level_wdata_o = offset_q;
 
   // FILL SEQUENCE
@@ -258,28 +349,32 @@ module chr_tex_addr_desc
     stale_d = stale_q || invalidate_i[fill_ctx_q];
     fill_bad_d = fill_bad_q;
     fill_desc_d = fill_desc_q;
-    level_d = level_q;
+    walk_level_d = walk_level_q;
     offset_d = offset_q;
-    just_filled_d = just_filled_q && !lookup_take_i;
     valid_d = valid_q;
     bad_d = bad_q;
     ctx_d = ctx_q;
     index_d = index_q;
     desc_d = desc_q;
 
+    if (level_we_o) begin
+      offset_d = offset_q + LevelOffWidth'(w3_lines_q);
+    end
+
     unique case (state_q)
       ST_IDLE: begin
-        if (lookup_valid_i && !found) begin
-          state_d = ST_REQ;
-          fill_ctx_d = lookup_ctx_i;
-          fill_index_d = lookup_index_i;
-          fill_addr_d = table_q[lookup_ctx_i] + {19'd0, lookup_index_i, 5'd0};
-          victim_d = any_empty ? empty_idx : next_victim_q;
-          next_victim_d = next_victim_q + 1'b1;
+        if (miss_take) begin
+          state_d = ST_ADDR;
+          fill_ctx_d = ctx_t'(miss_ctx);
+          fill_index_d = lookup_index_i[miss_ctx];
           first_beat_d = 1'b1;
           err_d = 1'b0;
           stale_d = 1'b0;
         end
+      end
+      ST_ADDR: begin
+        state_d = ST_REQ;
+        fill_addr_d = table_q[fill_ctx_q] + {19'd0, fill_index_q, 5'd0};
       end
       ST_REQ: begin
         if (rd_req_ready_i) begin
@@ -294,26 +389,37 @@ module chr_tex_addr_desc
             words_d = rd_rsp_i.data[127:0];
           end
           if (rd_rsp_i.last) begin
-            state_d = ST_WAIT;
+            state_d = ST_DECODE;
           end
         end
       end
-      ST_WAIT: begin
+      ST_DECODE: begin
         // A read error answers with zeros, and the memory port has faulted
         // the context already.
         fill_bad_d = bad || err_q;
         fill_desc_d = decoded;
-        level_d = '0;
+        state_d = ST_WAIT;
+      end
+      ST_WAIT: begin
+        walk_level_d = '0;
         offset_d = '0;
-        if (pipe_empty_i) begin
-          state_d = (bad || err_q) ? ST_DONE : ST_WALK;
-          valid_d[victim_q] = 1'b0;
+        if (any_idle) begin
+          state_d = ST_CLAIM;
+          victim_d = victim;
+          next_victim_d = victim + 1'b1;
+          valid_d[victim] = 1'b0;
+        end
+      end
+      ST_CLAIM: begin
+        if (uses_q[victim_q] == '0) begin
+          state_d = fill_bad_q ? ST_DONE : ST_WALK;
         end
       end
       ST_WALK: begin
-        level_d  = level_q + 1'b1;
-        offset_d = offset_q + level_lines;
-        if (level_q == fill_desc_q.levels - 1'b1) begin
+        if (walk_issue) begin
+          walk_level_d = walk_level_q + 1'b1;
+        end
+        if (!walk_busy) begin
           state_d = ST_DONE;
         end
       end
@@ -324,7 +430,6 @@ module chr_tex_addr_desc
         ctx_d[victim_q] = fill_ctx_q;
         index_d[victim_q] = fill_index_q;
         desc_d[victim_q] = fill_desc_q;
-        just_filled_d = 1'b1;
       end
       default: state_d = ST_IDLE;
     endcase
@@ -339,7 +444,7 @@ module chr_tex_addr_desc
   // FAULT
   always_comb begin
     fault_o = '0;
-    fault_o.valid = (state_q == ST_WAIT) && pipe_empty_i && bad && !err_q;
+    fault_o.valid = (state_q == ST_CLAIM) && (uses_q[victim_q] == '0) && fill_bad_q && !err_q;
     fault_o.ctx = fill_ctx_q;
     fault_o.cause = FAULT_BAD_DESC;
     fault_o.addr = fill_addr_q;
@@ -349,19 +454,21 @@ module chr_tex_addr_desc
     if (!rst_ni) begin
       state_q       <= ST_IDLE;
       valid_q       <= '0;
+      uses_q        <= '0;
       table_q       <= '0;
       next_victim_q <= '0;
-      just_filled_q <= 1'b0;
       fill_ctx_q    <= '0;
       stale_q       <= 1'b0;
+      walk_level_q  <= '0;
     end else begin
       state_q       <= state_d;
       valid_q       <= valid_d;
+      uses_q        <= uses_d;
       table_q       <= table_d;
       next_victim_q <= next_victim_d;
-      just_filled_q <= just_filled_d;
       fill_ctx_q    <= fill_ctx_d;
       stale_q       <= stale_d;
+      walk_level_q  <= walk_level_d;
     end
   end
 
@@ -379,13 +486,20 @@ module chr_tex_addr_desc
     err_q        <= err_d;
     fill_bad_q   <= fill_bad_d;
     fill_desc_q  <= fill_desc_d;
-    level_q      <= level_d;
     offset_q     <= offset_d;
   end
 
   // ASSERTIONS
-  `CHR_ASSERT(walk_of_dropped_entry, (state_q == ST_WALK) |-> !valid_q[victim_q])
-  `CHR_ASSERT(one_match, $onehot0(match))
+  `CHR_ASSERT(walk_of_dropped_entry, (state_q inside {ST_CLAIM, ST_WALK}) |-> !valid_q[victim_q])
+  `CHR_ASSERT(no_issue_of_claimed_entry,
+              (state_q inside {ST_CLAIM, ST_WALK}) && issue_i |-> (issue_entry_i != victim_q))
+  `CHR_ASSERT(walk_of_unused_entry, (state_q == ST_WALK) |-> (uses_q[victim_q] == '0))
+  `CHR_ASSERT(use_count_no_overflow, issue_i |-> (uses_q[issue_entry_i] != '1))
+  `CHR_ASSERT(use_count_no_underflow,
+              release_i && !(issue_i && issue_entry_i == release_entry_i) |-> (uses_q[release_entry_i] != '0))
+  for (genvar c = 0; c < NumContexts; c++) begin : g_match_check
+    `CHR_ASSERT(one_match, $onehot0(match[c]))
+  end
   `CHR_ASSERT(request_stable, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                               (rd_req_o))
   `CHR_ASSERT(response_only_when_asked, rd_rsp_valid_i |-> (state_q == ST_RSP))

@@ -1,4 +1,4 @@
-// Texel selection of a texture request: wrap, texel coordinates, weights and line addresses.
+// Texel selection of a texture request: probes, wrap, texel coordinates, weights and line addresses.
 module chr_tex_addr_texel
   import chr_pkg::*;
   import chr_tex_pkg::*;
@@ -10,7 +10,9 @@ module chr_tex_addr_texel
 
     // REQUEST AND ITS LEVEL CHOICE, POPPED TOGETHER
     input  logic       head_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the entry's use count is kept outside
     input  tex_coord_t coord_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  tex_lod_t   lod_i,
     output logic       head_pop_o,
 
@@ -22,31 +24,42 @@ module chr_tex_addr_texel
     // LEVEL STEPS
     output logic      step_valid_o,
     input  logic      step_ready_i,
-    output tex_step_t step_o,
-    output logic      busy_o
+    output tex_step_t step_o
 );
 
   `include "chr_assert.svh"
 
+  localparam int unsigned Stages = 6;
+  localparam int unsigned ProductWidth = DiffWidth + 6;
+  localparam int unsigned ProbeWidth = 4;
+
   typedef struct packed {
-    ctx_t                   ctx;
-    logic [TexTagWidth-1:0] tag;
-    logic                   zero;
-    logic                   linear;
-    logic                   two_level;
-    logic                   second;
-    logic [7:0]             mip_w;
-    line_addr_t             base;
-    logic [12:0]            w;          // level size
-    logic [12:0]            h;
+    ctx_t                     ctx;
+    logic [TexTagWidth-1:0]   tag;
+    logic                     zero;
+    logic                     linear;
+    logic                     two_level;
+    logic                     second;
+    logic                     first;
+    logic                     last;
+    logic [7:0]               mip_w;
+    logic [ProbeLogWidth-1:0] probe_log;
+    line_addr_t               base;
+    format_e                  fmt;
+    wrap_e                    wrap_s;
+    wrap_e                    wrap_t;
+    logic [12:0]              w;          // level size
+    logic [12:0]              h;
   } info_t;
 
-  function automatic logic [15:0] wrap_frac(input logic [31:0] s, input wrap_e mode);
+  // Fraction of a wrapped coordinate, which may exceed the 16.16 range after
+  // the probe offset.
+  function automatic logic [15:0] wrap_frac(input logic [33:0] s, input wrap_e mode);
     unique case (mode)
       WRAP_MIRROR: return s[16] ? ~s[15:0] : s[15:0];
       WRAP_CLAMP: begin
-        if (s[31]) return 16'h0000;
-        if (s[30:16] != '0) return 16'hFFFF;
+        if (s[33]) return 16'h0000;
+        if (s[32:16] != '0) return 16'hFFFF;
         return s[15:0];
       end
       default: return s[15:0];
@@ -83,21 +96,20 @@ module chr_tex_addr_texel
   endfunction
 
   // PIPELINE CONTROL
-  logic [5:1] valid_q;
-  logic [5:1] valid_d;
-  logic [5:1] load;
+  logic [Stages:1] valid_q;
+  logic [Stages:1] valid_d;
+  logic [Stages:1] load;
 
-  assign load[5] = !valid_q[5] || step_ready_i;
-  assign load[4] = !valid_q[4] || load[5];
-  assign load[3] = !valid_q[3] || load[4];
-  assign load[2] = !valid_q[2] || load[3];
-  assign load[1] = !valid_q[1] || load[2];
-
-  assign valid_d[1] = load[1] ? head_valid_i : valid_q[1];
-  assign valid_d[2] = load[2] ? valid_q[1] : valid_q[2];
-  assign valid_d[3] = load[3] ? valid_q[2] : valid_q[3];
-  assign valid_d[4] = load[4] ? valid_q[3] : valid_q[4];
-  assign valid_d[5] = load[5] ? valid_q[4] : valid_q[5];
+  always_comb begin
+    load[Stages] = !valid_q[Stages] || step_ready_i;
+    for (int k = Stages - 1; k >= 1; k--) begin
+      load[k] = !valid_q[k] || load[k+1];
+    end
+    valid_d[1] = load[1] ? head_valid_i : valid_q[1];
+    for (int k = 2; k <= Stages; k++) begin
+      valid_d[k] = load[k] ? valid_q[k-1] : valid_q[k];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -107,80 +119,148 @@ module chr_tex_addr_texel
     end
   end
 
-  // B0: LEVEL AND WRAPPED FRACTIONS
-  // A two-level request stays at the head for its second step.
+  // P0: PROBE AND LEVEL OF THE HEAD
+  // A request stays at the head for one step per probe and level, probe by
+  // probe, the two levels of a probe back to back.
+  logic [ProbeWidth-1:0] probe_d;
+  logic [ProbeWidth-1:0] probe_q;
   logic second_d;
   logic second_q;
   logic take;
-  logic [LevelWidth-1:0] level;
-  logic [12:0] level_w;
-  logic [12:0] level_h;
-  info_t b0_info;
-  logic [3:0][15:0] b0_fs;
-  logic [3:0][15:0] b0_ft;
+  logic two_level;
+  logic [ProbeLogWidth-1:0] probe_log;
+  logic [ProbeWidth-1:0] last_probe;
+  logic step_last;
+  logic signed [5:0] multiple;  // 2j + 1 - N
+  logic [DiffWidth-1:0] major_ds;
+  logic [DiffWidth-1:0] major_dt;
+  info_t p0_info;
 
   assign take = load[1] && head_valid_i;
-  assign level = second_q ? lod_i.l1 : lod_i.l0;
-  assign level_w = (coord_i.desc.width >> level) | 13'((coord_i.desc.width >> level) == '0);
-  assign level_h = (coord_i.desc.height >> level) | 13'((coord_i.desc.height >> level) == '0);
-  assign head_pop_o = take && (!lod_i.two_level || second_q);
-  assign second_d = take ? (lod_i.two_level && !second_q) : second_q;
+  assign two_level = lod_i.two_level && !coord_i.zero;
+  assign probe_log = coord_i.zero ? '0 : lod_i.probe_log;
+  assign last_probe = ProbeWidth'((5'd1 << probe_log) - 5'd1);
+  assign step_last = (probe_q == last_probe) && (!two_level || second_q);
+  assign head_pop_o = take && step_last;
+  assign multiple = $signed({1'b0, probe_q, 1'b1}) - $signed(6'(6'd1 << probe_log));
+  assign major_ds = lod_i.major_y ? coord_i.ds[1] : coord_i.ds[0];
+  assign major_dt = lod_i.major_y ? coord_i.dt[1] : coord_i.dt[0];
+
+  always_comb begin
+    probe_d  = probe_q;
+    second_d = second_q;
+    if (take) begin
+      if (two_level && !second_q) begin
+        second_d = 1'b1;
+      end else begin
+        second_d = 1'b0;
+        probe_d  = step_last ? '0 : probe_q + 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      probe_q  <= '0;
       second_q <= 1'b0;
     end else begin
+      probe_q  <= probe_d;
       second_q <= second_d;
     end
   end
 
   always_comb begin
-    b0_info.ctx = coord_i.ctx;
-    b0_info.tag = coord_i.tag;
-    b0_info.zero = coord_i.zero;
-    b0_info.linear = lod_i.linear;
-    b0_info.two_level = lod_i.two_level;
-    b0_info.second = second_q;
-    b0_info.mip_w = lod_i.mip_w;
-    b0_info.base = coord_i.desc.base;
-    b0_info.w = level_w;
-    b0_info.h = level_h;
-    for (int p = 0; p < 4; p++) begin
-      b0_fs[p] = wrap_frac(coord_i.s[p], coord_i.desc.wrap_s);
-      b0_ft[p] = wrap_frac(coord_i.t[p], coord_i.desc.wrap_t);
+    p0_info.ctx = coord_i.ctx;
+    p0_info.tag = coord_i.tag;
+    p0_info.zero = coord_i.zero;
+    p0_info.linear = lod_i.linear;
+    p0_info.two_level = two_level;
+    p0_info.second = second_q;
+    p0_info.first = (probe_q == '0) && !second_q;
+    p0_info.last = step_last;
+    p0_info.mip_w = lod_i.mip_w;
+    p0_info.probe_log = probe_log;
+    p0_info.base = coord_i.desc.base;
+    p0_info.fmt = coord_i.desc.fmt;
+    p0_info.wrap_s = coord_i.desc.wrap_s;
+    p0_info.wrap_t = coord_i.desc.wrap_t;
+    p0_info.w = coord_i.desc.width;
+    p0_info.h = coord_i.desc.height;
+  end
+
+  // P1: PROBE OFFSETS
+  info_t p1_info_q;
+  logic [DescIdxWidth-1:0] p1_entry_q;
+  logic [LevelWidth-1:0] p1_level_q;
+  logic [3:0][31:0] p1_s_q;
+  logic [3:0][31:0] p1_t_q;
+  logic [ProductWidth-1:0] p1_ps_q;  // signed
+  logic [ProductWidth-1:0] p1_pt_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load[1]) begin
+      p1_info_q  <= p0_info;
+      p1_entry_q <= coord_i.entry;
+      p1_level_q <= second_q ? lod_i.l1 : lod_i.l0;
+      p1_s_q     <= coord_i.s;
+      p1_t_q     <= coord_i.t;
+      p1_ps_q    <= ProductWidth'($signed(major_ds) * multiple);
+      p1_pt_q    <= ProductWidth'($signed(major_dt) * multiple);
     end
   end
 
-  assign level_re_o = take;
-  assign level_raddr_o = {coord_i.entry, level};
+  // Level sizes and wrapped fractions
+  logic signed [33:0] offset_s;
+  logic signed [33:0] offset_t;
+  info_t p1_info;
+  logic [3:0][15:0] p1_fs;
+  logic [3:0][15:0] p1_ft;
+
+  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate.
+  assign offset_s = 34'($signed(p1_ps_q) >>> (p1_info_q.probe_log + 1'b1));
+  assign offset_t = 34'($signed(p1_pt_q) >>> (p1_info_q.probe_log + 1'b1));
+
+  always_comb begin
+    p1_info = p1_info_q;
+    p1_info.w = (p1_info_q.w >> p1_level_q) | 13'((p1_info_q.w >> p1_level_q) == '0);
+    p1_info.h = (p1_info_q.h >> p1_level_q) | 13'((p1_info_q.h >> p1_level_q) == '0);
+    for (int p = 0; p < 4; p++) begin
+      p1_fs[p] = wrap_frac(34'($signed(p1_s_q[p])) + 34'(offset_s), p1_info_q.wrap_s);
+      p1_ft[p] = wrap_frac(34'($signed(p1_t_q[p])) + 34'(offset_t), p1_info_q.wrap_t);
+    end
+  end
+
+  assign level_re_o = load[2] && valid_q[1];
+  assign level_raddr_o = {p1_entry_q, p1_level_q};
 
   // B1: REGISTERED FRACTIONS, LEVEL TABLE READ
   info_t b1_info_q;
-  wrap_e [1:0] b1_wrap_q;
   logic [3:0][15:0] b1_fs_q;
   logic [3:0][15:0] b1_ft_q;
 
   always_ff @(posedge clk_i) begin
-    if (load[1]) begin
-      b1_info_q <= b0_info;
-      b1_wrap_q <= {coord_i.desc.wrap_t, coord_i.desc.wrap_s};
-      b1_fs_q   <= b0_fs;
-      b1_ft_q   <= b0_ft;
+    if (load[2]) begin
+      b1_info_q <= p1_info;
+      b1_fs_q   <= p1_fs;
+      b1_ft_q   <= p1_ft;
     end
   end
 
   // B2: U AND V ON THE LEVEL
   info_t b2_info_q;
-  wrap_e [1:0] b2_wrap_q;
+  logic [1:0] b1_width_log;
+  logic [10:0] b2_blocks_w_q;
   logic [3:0][28:0] b2_u_q;
   logic [3:0][28:0] b2_v_q;
   logic [LevelOffWidth-1:0] b2_offset_q;
 
+  assign b1_width_log = block_width_log(texel_bytes_log(b1_info_q.fmt));
+
   always_ff @(posedge clk_i) begin
-    if (load[2]) begin
-      b2_info_q   <= b1_info_q;
-      b2_wrap_q   <= b1_wrap_q;
-      b2_offset_q <= level_rdata_i;
+    if (load[3]) begin
+      b2_info_q     <= b1_info_q;
+      b2_offset_q   <= level_rdata_i;
+      b2_blocks_w_q <= 11'((14'(b1_info_q.w) + (14'd1 << b1_width_log) - 14'd1) >> b1_width_log);
       for (int p = 0; p < 4; p++) begin
         b2_u_q[p] <= 29'(b1_fs_q[p]) * 29'(b1_info_q.w);
         b2_v_q[p] <= 29'(b1_ft_q[p]) * 29'(b1_info_q.h);
@@ -191,61 +271,70 @@ module chr_tex_addr_texel
   // B3: TEXEL COORDINATES AND WEIGHTS
   info_t b3_info_q;
   logic [LevelOffWidth-1:0] b3_offset_q;
+  logic [10:0] b3_blocks_w_q;
   logic [3:0][1:0][11:0] b3_x_q;
   logic [3:0][1:0][11:0] b3_y_q;
   logic [3:0][7:0] b3_fu_q;
   logic [3:0][7:0] b3_fv_q;
 
   always_ff @(posedge clk_i) begin
-    if (load[3]) begin
-      b3_info_q   <= b2_info_q;
-      b3_offset_q <= b2_offset_q;
+    if (load[4]) begin
+      b3_info_q     <= b2_info_q;
+      b3_offset_q   <= b2_offset_q;
+      b3_blocks_w_q <= b2_blocks_w_q;
       for (int p = 0; p < 4; p++) begin
         {b3_x_q[p][0], b3_x_q[p][1], b3_fu_q[p]} <= texel_pair(
-            b2_u_q[p], b2_info_q.w, b2_info_q.linear, b2_wrap_q[0]
+            b2_u_q[p], b2_info_q.w, b2_info_q.linear, b2_info_q.wrap_s
         );
         {b3_y_q[p][0], b3_y_q[p][1], b3_fv_q[p]} <= texel_pair(
-            b2_v_q[p], b2_info_q.h, b2_info_q.linear, b2_wrap_q[1]
+            b2_v_q[p], b2_info_q.h, b2_info_q.linear, b2_info_q.wrap_t
         );
       end
     end
   end
 
   // B4: BLOCK ROWS
-  logic [10:0] blocks_w;
-  /* verilator lint_off UNUSEDSIGNAL */  // the level size is used up by now
+  logic [1:0] b3_height_log;
+  /* verilator lint_off UNUSEDSIGNAL */  // the level size and base are used up by now
   info_t b4_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [LevelOffWidth-1:0] b4_offset_q;
+  line_addr_t b4_start_q;  // start of the level
   logic [3:0][1:0][11:0] b4_x_q;
   /* verilator lint_off UNUSEDSIGNAL */  // rows beyond the set bits come from the product
   logic [3:0][1:0][11:0] b4_y_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [3:0][1:0][20:0] b4_row_q;
+  logic [3:0][1:0][21:0] b4_row_q;
   logic [3:0][7:0] b4_fu_q;
   logic [3:0][7:0] b4_fv_q;
 
-  assign blocks_w = 11'((14'(b3_info_q.w) + 14'd3) >> 2);
+  assign b3_height_log = block_height_log(texel_bytes_log(b3_info_q.fmt));
 
   always_ff @(posedge clk_i) begin
-    if (load[4]) begin
+    if (load[5]) begin
       b4_info_q   <= b3_info_q;
-      b4_offset_q <= b3_offset_q;
+      b4_start_q  <= b3_info_q.base + line_addr_t'(b3_offset_q);
       b4_x_q      <= b3_x_q;
       b4_y_q      <= b3_y_q;
       b4_fu_q     <= b3_fu_q;
       b4_fv_q     <= b3_fv_q;
       for (int p = 0; p < 4; p++) begin
         for (int j = 0; j < 2; j++) begin
-          b4_row_q[p][j] <= 21'(b3_y_q[p][j][11:2]) * 21'(blocks_w);
+          b4_row_q[p][j] <= 22'(b3_y_q[p][j] >> b3_height_log) * 22'(b3_blocks_w_q);
         end
       end
     end
   end
 
-  // B5: LINE ADDRESSES
+  // B5: LINE ADDRESSES AND PLACES IN THE LINE
+  logic [1:0] b4_bytes_log;
+  logic [1:0] b4_width_log;
+  logic [1:0] b4_height_log;
   tex_step_t b5_step_d;
   tex_step_t b5_step_q;
+
+  assign b4_bytes_log = texel_bytes_log(b4_info_q.fmt);
+  assign b4_width_log = block_width_log(b4_bytes_log);
+  assign b4_height_log = block_height_log(b4_bytes_log);
 
   always_comb begin
     b5_step_d = '0;
@@ -258,43 +347,58 @@ module chr_tex_addr_texel
     b5_step_d.meta.mip_w = b4_info_q.mip_w;
     b5_step_d.meta.fu = b4_fu_q;
     b5_step_d.meta.fv = b4_fv_q;
-    b5_step_d.meta.fmt = FMT_RGBA8;
-    b5_step_d.meta.probe_log = '0;
-    b5_step_d.meta.first = !b4_info_q.second;
-    b5_step_d.meta.last = !b4_info_q.two_level || b4_info_q.second;
+    b5_step_d.meta.fmt = b4_info_q.fmt;
+    b5_step_d.meta.probe_log = b4_info_q.probe_log;
+    b5_step_d.meta.first = b4_info_q.first;
+    b5_step_d.meta.last = b4_info_q.last;
     for (int p = 0; p < 4; p++) begin
       for (int k = 0; k < 4; k++) begin
         logic [11:0] x;
-        logic [ 6:0] y;
-        logic [ 5:0] set;
+        logic [11:0] y;
+        logic [9:0] column;
+        logic [4:0] row;
+        logic [5:0] set;
+        logic [5:0] place;  // byte in the block
         x = b4_x_q[p][k%2];
-        y = b4_y_q[p][k/2][6:0];
-        set = block_set(x[6:2], y[6:2]);
-        b5_step_d.texel[4*p+k].line = b4_info_q.base + line_addr_t'(b4_offset_q) +
-            line_addr_t'(b4_row_q[p][k/2]) + line_addr_t'(x[11:2]);
+        y = b4_y_q[p][k/2];
+        column = 10'(x >> b4_width_log);
+        row = 5'(y >> b4_height_log);
+        set = block_set(column[4:0], row);
+        unique case (b4_bytes_log)
+          2'd0: place = {y[2:0], x[2:0]};
+          2'd1: place = {y[1:0], x[2:0], 1'b0};
+          2'd3: place = {y[0], x[1:0], 3'b000};
+          default: place = {y[1:0], x[1:0], 2'b00};
+        endcase
+        b5_step_d.texel[4*p+k].line = b4_start_q + line_addr_t'(b4_row_q[p][k/2]) +
+            line_addr_t'(column);
         b5_step_d.texel[4*p+k].bank = set[1:0];
         b5_step_d.texel[4*p+k].set_hi = set[5:2];
-        b5_step_d.texel[4*p+k].offset = {y[1:0], x[1:0]};
+        b5_step_d.texel[4*p+k].offset = place[5:2];
+        b5_step_d.meta.byte_sel[4*p+k] = place[1:0];
       end
     end
     if (b4_info_q.zero) begin
       b5_step_d.texel = '0;
+      b5_step_d.meta.byte_sel = '0;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (load[5]) begin
+    if (load[Stages]) begin
       b5_step_q <= b5_step_d;
     end
   end
 
-  assign step_valid_o = valid_q[5];
+  assign step_valid_o = valid_q[Stages];
   assign step_o = b5_step_q;
-  assign busy_o = (valid_q != '0);
 
   // ASSERTIONS
   `CHR_ASSERT(step_stable, step_valid_o && !step_ready_i |=> step_valid_o && $stable(step_o))
-  `CHR_ASSERT(pop_after_last_level, head_pop_o |-> head_valid_i)
+  `CHR_ASSERT(pop_after_last_step, head_pop_o |-> head_valid_i)
+  `CHR_ASSERT(probe_in_count, head_valid_i |-> (probe_q <= last_probe))
+  `CHR_ASSERT(eight_byte_texels_aligned, step_valid_o && (texel_bytes_log(step_o.meta.fmt) == 2'd3)
+                                         |-> (step_o.texel[0].offset[0] == 1'b0))
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
   `CHR_ASSERT_KNOWN(step_ready_known, step_ready_i)
 

@@ -81,6 +81,7 @@ package chr_tex_pkg;
     ctx_t                    ctx;
     logic [TexTagWidth-1:0]  tag;
     logic                    zero;
+    logic                    holds_entry;  // counted in the entry's use count
     logic [DescIdxWidth-1:0] entry;
     tex_desc_t               desc;
     logic [3:0][31:0]        s;      // signed 16.16
