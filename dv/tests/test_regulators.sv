@@ -110,10 +110,12 @@ task automatic bucket_report();
 endtask
 
 // Bytes issued for a context over clocks [first, last] against REG_RATE, within REG_BURST
-// plus the largest burst of the window. Returns the measured bytes per clock.
+// plus the largest burst of the window. The lower bound holds only where the context always
+// has a request waiting, so a window with dependent reads in it checks the upper bound alone.
+// Returns the measured bytes per clock.
 task automatic regulator_window(input int unsigned c, input int unsigned rate,
                                 input int unsigned burst, input longint unsigned first,
-                                input longint unsigned last, input string what,
+                                input longint unsigned last, input bit lower, input string what,
                                 output real measured);
   longint unsigned bytes;
   longint unsigned largest;
@@ -129,7 +131,7 @@ task automatic regulator_window(input int unsigned c, input int unsigned rate,
   note($sformatf("%s: ctx %0d REG_RATE 0x%04h (%0.4f bytes per clock), %0d clocks: %0d bytes (%0.4f per clock), expected %0.0f +- %0.0f",
                  what, c, rate, real'(rate) / 256.0, clocks, bytes, measured, expected,
                  tolerance));
-  check(real'(bytes) >= expected - tolerance && real'(bytes) <= expected + tolerance,
+  check((!lower || real'(bytes) >= expected - tolerance) && real'(bytes) <= expected + tolerance,
         $sformatf("%s: ctx %0d issued %0d bytes in %0d clocks, REG_RATE 0x%04h allows %0.0f +- %0.0f",
                   what, c, bytes, clocks, rate, expected, tolerance));
 endtask
@@ -304,7 +306,7 @@ task automatic regulator_rates(output bit passed);
     end
     wait_cycles(clocks[phase]);
     check(pass_done_count[0] == 0, $sformatf("the pass ended in phase %0d", phase));
-    regulator_window(0, rates[phase], bursts[phase], start + BucketGrace, cycle,
+    regulator_window(0, rates[phase], bursts[phase], start + BucketGrace, cycle, 1'b1,
                      $sformatf("phase %0d", phase), measured);
     summary = {summary, $sformatf(" 0x%04h:%0.4f", rates[phase], measured)};
   end
@@ -353,18 +355,26 @@ task automatic regulator_burst(output bit passed);
   start = cycle;
   pass_done_wait(0, 1, 150_000, finish, ok);
 
-  // From the first burst to the last one
-  first = 0;
-  last = 0;
-  foreach (u_mem.log_q[i]) begin
-    if (u_mem.log_q[i].id != 0) continue;
-    if (first == 0) first = u_mem.log_q[i].cycle;
-    last = u_mem.log_q[i].cycle;
-  end
+  // The whole pass, and the store of tile 0, whose data waits in the tile buffer throughout
   note($sformatf("pass took %0d clocks, %0d bursts above REG_BURST", finish - start,
                  bucket_over_size[0]));
   check(bucket_over_size[0] != 0, "no burst was costlier than REG_BURST");
-  if (ok && last > first) regulator_window(0, 32'h0100, 8, first, last - 1, "pass", measured);
+  if (ok) regulator_window(0, 32'h0100, 8, start, finish, 1'b0, "pass", measured);
+  first = 0;
+  last = 0;
+  foreach (u_mem.log_q[i]) begin
+    addr_t offset;
+    if (u_mem.log_q[i].id != 0 || !u_mem.log_q[i].write) continue;
+    offset = u_mem.log_q[i].addr - work.scene.passes[0].color_base;
+    if (offset >= 32 * work.scene.passes[0].color_pitch ||
+        offset % work.scene.passes[0].color_pitch >= 128) continue;
+    if (first == 0) first = u_mem.log_q[i].cycle;
+    last = u_mem.log_q[i].cycle;
+  end
+  check(last > first, "tile 0 was stored in fewer than two bursts");
+  if (ok && last > first) begin
+    regulator_window(0, 32'h0100, 8, first, last - 1, 1'b1, "tile 0 store", measured);
+  end
   bucket_report();
   reg_check_context(0, work.ring, work.result);
   reg_texel_report();
