@@ -303,9 +303,10 @@ task automatic isolation_tex_desc(output bit passed);
   first_read = 0;
   while (first_read == 0 && cycle < test_start_cycle + 1_000_000) begin
     wait_cycles(10);
-    if (iso_ar_desc.size() != 0) foreach (iso_ar_desc[i]) if (iso_ar_desc[i] && first_read == 0) first_read = iso_ar_cycle[i];
-    if (iso_desc_reads.size() != 0 && first_read == 0) first_read = iso_desc_reads[0].issued;
+    foreach (iso_ar_desc[i]) if (iso_ar_desc[i]) first_read = iso_ar_cycle[i];
+    if (iso_desc_reads.size() != 0) first_read = iso_desc_reads[0].issued;
   end
+  check(first_read != 0, "ctx 0 read no descriptor");
   reg_program(1, hits.ring, 32'h1, 1'b1);
   start = cycle;
   pass_done_wait(1, 1, 400_000, finish, ok);
