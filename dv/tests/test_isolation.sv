@@ -133,12 +133,35 @@ endfunction
 
 // MEMORY PORT
 // Context 1 renders alone, then beside context 0 holding a tile slot in DRAIN with its one
-// texture read kept in memory, then beside context 0 storing that tile at 1/16 byte per clock
-// with a run of NOPs behind it. Context 0 holds one slot in the last two runs, so they differ
-// only in where its requests wait, and context 1 must take about as long in both.
+// quad kept by the shader model, then beside context 0 storing that tile at 1/16 byte per
+// clock with a run of NOPs behind it. Context 0 holds one slot in the last two runs, so they
+// differ only in where its requests wait, and context 1 must take about as long in both.
 localparam real IsolationPortSlack = 1.10;
-localparam int unsigned IsolationHeldLatency = 20_000;
+localparam longint unsigned IsolationHeld = 64'h7FFF_FFFF_0000_0000;
 localparam int unsigned IsolationNops = 10;
+
+bit iso_hold_ctx0;
+
+// The shader model picks up the changed due clocks at its next edge.
+always @(negedge clk) begin
+  if (rst_n && iso_hold_ctx0) begin
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int i = 0; i < u_shader.jobs[lane].size(); i++) begin
+        if (u_shader.jobs[lane][i].quad.ctx == 0) u_shader.jobs[lane][i].due = IsolationHeld;
+      end
+    end
+  end
+end
+
+task automatic iso_release_ctx0();
+  @(negedge clk);
+  iso_hold_ctx0 = 1'b0;
+  for (int lane = 0; lane < NumLanes; lane++) begin
+    for (int i = 0; i < u_shader.jobs[lane].size(); i++) begin
+      if (u_shader.jobs[lane][i].quad.ctx == 0) u_shader.jobs[lane][i].due = u_shader.cycle_q;
+    end
+  end
+endtask
 
 task automatic isolation_mem_port(output bit passed);
   chr_ref_pkg::image_t image;
@@ -152,21 +175,17 @@ task automatic isolation_mem_port(output bit passed);
   longint unsigned start;
   longint unsigned finish;
   longint unsigned held;
-  addr_t texture_first;
-  addr_t texture_last;
   string names[3];
   bit ok;
 
   set_budget(1_500_000);
-  names = '{"alone", "beside a tile held in memory", "beside a tile held by its regulator"};
+  names = '{"alone", "beside a tile held in DRAIN", "beside a tile held by its regulator"};
   passes.push_back(chr_scene_iso_pkg::hit_pass(96, 64, 3, 401));
   reg_build(1, passes, RenderHeapOffset, image, expected, work);
   passes.delete();
   passes.push_back(chr_scene_iso_pkg::held_tile_pass(402));
   reg_build(0, passes, RenderHeapOffset, image, expected, holder);
   holder.ring.ring_head += IsolationNops;
-  texture_first = holder.scene.passes[0].textures[0].base;
-  texture_last = texture_first + 255;
   work.result = chr_ref_pkg::run_context(expected, work.ring);
   expected_work = expected;
   holder.result = chr_ref_pkg::run_context(expected, holder.ring);
@@ -178,23 +197,22 @@ task automatic isolation_mem_port(output bit passed);
     else bucket_reset();
     pass_done_reset();
     models_benchmark_mode(100, 100);
-    u_mem.clear_latency_overrides();
     reg_load(image, '{work, holder}, '{1, 0});
     u_mem.clear_log();
     u_shader.clear_stats();
 
     // Context 0 takes its slot first
     if (run > 0) begin
-      if (run == 1) u_mem.add_latency_range(texture_first, texture_last, IsolationHeldLatency);
+      if (run == 1) iso_hold_ctx0 = 1'b1;
       else regulator_set(0, 32'h0010, 64);
       reg_program(0, holder.ring, 32'h1, 1'b1);
       held = 0;
       while (held == 0 && cycle < test_start_cycle + 1_000_000) begin
         wait_cycles(20);
-        if (run == 1) held = u_mem.first_burst_in(0, 1'b0, texture_first, texture_last, 0);
+        if (run == 1) held = (u_shader.dispatched_ctx[0] != 0) ? cycle : 0;
         else held = u_mem.first_burst_in(0, 1'b1, 32'h0, 32'hFFFF_FFFF, 0);
       end
-      check(held != 0, $sformatf("context 0 issued no %s", (run == 1) ? "texture read" : "store"));
+      check(held != 0, $sformatf("context 0 %s", (run == 1) ? "dispatched no quad" : "issued no store"));
     end
 
     reg_program(1, work.ring, 32'h1, 1'b0);
@@ -210,6 +228,7 @@ task automatic isolation_mem_port(output bit passed);
     end
 
     // Context 0 finishes unregulated
+    if (run == 1) iso_release_ctx0();
     if (run == 2) begin
       regulator_set(0, 0, 64);
       pass_done_wait(0, 1, 200_000, finish, ok);
@@ -481,6 +500,7 @@ task automatic run_isolation_test(input string name, output bit found, output bi
     "isolation": isolation(passed);
     default: found = 1'b0;
   endcase
+  iso_hold_ctx0 = 1'b0;
   iso_watch = 1'b0;
   iso_feed = 1'b0;
   bucket_check = 1'b0;
