@@ -94,12 +94,6 @@ module chr_axi_mem
     logic [1:0] resp;
   } error_range_t;
 
-  typedef struct {
-    addr_t       base;
-    addr_t       limit;
-    int unsigned latency;
-  } latency_range_t;
-
   // CONFIGURATION
   // Defaults are the random mode. Tests change them through the tasks below.
   /* verilator lint_off PROCASSINIT */  // defaults set at declaration, changed by test tasks
@@ -127,7 +121,6 @@ module chr_axi_mem
   /* verilator lint_on PROCASSINIT */
 
   error_range_t error_ranges[$];
-  latency_range_t rd_latency_ranges[$];  // fixed read latency by address, ahead of the ID's
   int unsigned  id_rd_latency [NumIds];  // fixed latency of an ID, 0 for the common range
   int unsigned  id_wr_latency [NumIds];
   addr_t        win_base[NumIds][4];
@@ -242,18 +235,7 @@ module chr_axi_mem
     id_wr_latency[id] = wr_latency;
   endtask
 
-  // Reads that touch [base, limit] respond after exactly latency clocks.
-  task automatic add_latency_range(input addr_t base, input addr_t limit,
-                                   input int unsigned latency);
-    latency_range_t range;
-    range.base = base;
-    range.limit = limit;
-    range.latency = latency;
-    rd_latency_ranges.push_back(range);
-  endtask
-
   task automatic clear_latency_overrides();
-    rd_latency_ranges.delete();
     for (int id = 0; id < NumIds; id++) begin
       id_rd_latency[id] = 0;
       id_wr_latency[id] = 0;
@@ -558,15 +540,7 @@ module chr_axi_mem
     log_q.push_back(entry);
   endfunction
 
-  function automatic longint unsigned read_latency(input id_t id, input addr_t addr,
-                                                   input int unsigned len);
-    addr_t last;
-    last = addr + addr_t'((len + 1) * AxiBeatBytes - 1);
-    foreach (rd_latency_ranges[i]) begin
-      if (addr <= rd_latency_ranges[i].limit && last >= rd_latency_ranges[i].base) begin
-        return longint'(rd_latency_ranges[i].latency);
-      end
-    end
+  function automatic longint unsigned read_latency(input id_t id);
     if (id_rd_latency[id] != 0) return longint'(id_rd_latency[id]);
     return longint'(rng_range(rng_q, rd_latency_min, rd_latency_max));
   endfunction
@@ -666,7 +640,7 @@ module chr_axi_mem
         burst.addr = araddr_i;
         burst.len = int'(arlen_i);
         burst.resp = injected_resp(1'b0, araddr_i, int'(arlen_i));
-        burst.due = cycle_q + read_latency(arid_i, araddr_i, int'(arlen_i));
+        burst.due = cycle_q + read_latency(arid_i);
         burst.serial = serial_count++;
         rd_q[arid_i].push_back(burst);
         rd_bursts[arid_i]++;
