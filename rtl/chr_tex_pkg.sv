@@ -41,7 +41,7 @@ package chr_tex_pkg;
   localparam int unsigned DescBeats = (32 + AxiBeatBytes - 1) / AxiBeatBytes;
 
   // FORMATS AND PROBES
-  localparam int unsigned TexelBits = 32;  // bits of one texel in the cache's return
+  localparam int unsigned TexelBits = 64;  // bits of one texel in the cache's return
   localparam int unsigned ProbeLogWidth = 3;  // log2 of the probe count, 0 to 4
   localparam int unsigned MaxProbeLog = $clog2(MaxAniso);
   localparam int unsigned DiffWidth = 33;  // quad difference of a 16.16 coordinate
