@@ -175,16 +175,23 @@ module chr_tex_cache_data
 
   // TEXEL SELECTION AND ASSEMBLY
   // Parts of a level step from other contexts may come in between, so each
-  // context keeps its own partly assembled step.
-  logic [NumContexts-1:0][TexTexels-1:0][31:0] asm_d;
-  logic [NumContexts-1:0][TexTexels-1:0][31:0] asm_q;
-  logic [TexTexels-1:0][31:0] merged;
+  // context keeps its own partly assembled step. A texel is taken from its
+  // aligned pair of words and shifted down to bit 0. The bytes above it are
+  // left over from the pair, and the filter ignores them.
+  logic [NumContexts-1:0][TexTexels-1:0][TexelBits-1:0] asm_d;
+  logic [NumContexts-1:0][TexTexels-1:0][TexelBits-1:0] asm_q;
+  logic [TexTexels-1:0][TexelBits-1:0] merged;
 
   always_comb begin
     for (int i = 0; i < TexTexels; i++) begin
       logic [LineBits-1:0] line;
+      logic [63:0] pair;
+      logic [2:0] byte_idx;
       line = d2_lines_q[d2_ref_q.texel_bank[i]];
-      merged[i] = d2_ref_q.use_texel[i] ? line[32*d2_ref_q.offset[i]+:32] : asm_q[d2_ctx_q][i];
+      pair = line[64*d2_ref_q.offset[i][3:1]+:64];
+      byte_idx = {d2_ref_q.offset[i][0], d2_ref_q.meta.byte_sel[i]};
+      merged[i] = d2_ref_q.use_texel[i] ? TexelBits'(pair >> {byte_idx, 3'b000}) :
+          asm_q[d2_ctx_q][i];
     end
   end
 

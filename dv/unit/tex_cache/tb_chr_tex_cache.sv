@@ -5,11 +5,11 @@ module tb_chr_tex_cache;
   import chr_tex_pkg::*;
   import chr_tb_pkg::*;
 
-  localparam int TexelsPerBeat = AxiDataWidth / 32;
+  localparam int WordsPerBeat = AxiDataWidth / 32;
   localparam int TrafficCycles = 40000;
   localparam int DrainLimit = 20000;
   localparam int WatchdogCycles = 2000;
-  localparam int NumTextures = 4;
+  localparam int NumTextures = 7;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -59,6 +59,7 @@ module tb_chr_tex_cache;
   typedef struct {
     int        id;
     tex_step_t step;
+    int        bytes[TexTexels];
     int        gen;
     int        errs;
   } expect_t;
@@ -73,6 +74,7 @@ module tb_chr_tex_cache;
     line_addr_t base;
     int         width;
     int         height;
+    int         bytes;   // per texel
   } texture_t;
 
   rng_t rng;
@@ -97,6 +99,10 @@ module tb_chr_tex_cache;
   texture_t textures[NumTextures];
   bit traffic_on = 1'b1;
   int solo = -1;  // the only context that sends, when not negative
+  int step_bytes[TexTexels];  // texel sizes of the step being built
+  int pending_bytes[TexTexels];  // texel sizes of the step on the port
+  logic [TexTexels-1:0][1:0] step_sel;  // first byte of each texel in its word
+  int size_steps[9];
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -127,21 +133,42 @@ module tb_chr_tex_cache;
     return x | 32'h1;
   endfunction
 
+  // Texel of b bytes at byte offset within a line, as the bytes of the line's words.
+  function automatic logic [63:0] texel_value(input int c, input int g, input line_addr_t line,
+                                              input int offset, input int b);
+    logic [575:0] bytes;
+    bytes = '0;
+    for (int k = 0; k < 16; k++) begin
+      bytes[32*k+:32] = mem_word(c, g, line, k);
+    end
+    return 64'(bytes[8*offset+:64]) & ((b == 8) ? '1 : ((64'd1 << (8 * b)) - 64'd1));
+  endfunction
+
   // STEP GENERATION
-  function automatic tex_texel_t texel_at(input texture_t tex, input int x, input int y);
+  // Blocks are 8x8, 8x4, 4x4 or 4x2 texels for 1, 2, 4 or 8 bytes per texel.
+  function automatic tex_texel_t texel_at(input texture_t tex, input int x, input int y,
+                                          input int i);
     tex_texel_t t;
+    int block_w;
+    int block_h;
     int bx;
     int by;
+    int byte_offset;
     logic [5:0] set;
+    block_w = (tex.bytes <= 2) ? 8 : 4;
+    block_h = 64 / (tex.bytes * block_w);
     x = ((x % tex.width) + tex.width) % tex.width;
     y = ((y % tex.height) + tex.height) % tex.height;
-    bx = x / 4;
-    by = y / 4;
+    bx = x / block_w;
+    by = y / block_h;
     set = block_set(5'(bx), 5'(by));
-    t.line = tex.base + line_addr_t'(by * ((tex.width + 3) / 4) + bx);
+    t.line = tex.base + line_addr_t'(by * ((tex.width + block_w - 1) / block_w) + bx);
     t.bank = set[1:0];
     t.set_hi = set[5:2];
-    t.offset = 4'(4 * (y % 4) + (x % 4));
+    byte_offset = tex.bytes * (block_w * (y % block_h) + (x % block_w));
+    t.offset = 4'(byte_offset / 4);
+    step_bytes[i] = tex.bytes;
+    step_sel[i] = 2'(byte_offset % 4);
     return t;
   endfunction
 
@@ -169,9 +196,11 @@ module tb_chr_tex_cache;
       x   = draw(0, tex.width - 1);
       y   = draw(0, tex.height - 1);
       d   = draw(0, 2);
+      size_steps[tex.bytes]++;
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
-          s.texel[4*p+k] = texel_at(tex, x + d * (p % 2) + (k % 2), y + d * (p / 2) + (k / 2));
+          s.texel[4*p+k] = texel_at(tex, x + d * (p % 2) + (k % 2), y + d * (p / 2) + (k / 2),
+                                    4 * p + k);
         end
       end
     end else if (kind < 65) begin
@@ -183,7 +212,7 @@ module tb_chr_tex_cache;
       column_steps++;
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
-          s.texel[4*p+k] = texel_at(tex, x + (k % 2), y + d * p + (k / 2));
+          s.texel[4*p+k] = texel_at(tex, x + (k % 2), y + d * p + (k / 2), 4 * p + k);
         end
       end
     end else if (kind < 85) begin
@@ -193,16 +222,18 @@ module tb_chr_tex_cache;
       wrap_steps++;
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
-          s.texel[4*p+k] = texel_at(tex, 259 + (p % 2) + (k % 2), y + (p / 2) + (k / 2));
+          s.texel[4*p+k] = texel_at(tex, 259 + (p % 2) + (k % 2), y + (p / 2) + (k / 2),
+                                    4 * p + k);
         end
       end
     end else begin
       // Scattered texels
       for (int i = 0; i < TexTexels; i++) begin
         tex = textures[draw(0, NumTextures-1)];
-        s.texel[i] = texel_at(tex, draw(0, tex.width - 1), draw(0, tex.height - 1));
+        s.texel[i] = texel_at(tex, draw(0, tex.width - 1), draw(0, tex.height - 1), i);
       end
     end
+    s.meta.byte_sel = step_sel;
     return s;
   endfunction
 
@@ -233,20 +264,28 @@ module tb_chr_tex_cache;
     if (e.step.zero) return;
     for (int i = 0; i < TexTexels; i++) begin
       bit ok;
+      logic [63:0] mask;
       ok = 1'b0;
+      // The return holds TexelBits of each texel.
+      mask = (8 * e.bytes[i] >= TexelBits) ? 64'(TexelBits'('1)) :
+          ((64'd1 << (8 * e.bytes[i])) - 64'd1);
       for (int g = e.gen; g <= gen[c]; g++) begin
-        if (out.texel[i] == mem_word(c, g, e.step.texel[i].line, int'(e.step.texel[i].offset)))
+        if ((64'(out.texel[i]) & mask) ==
+            (texel_value(c, g, e.step.texel[i].line,
+                         4 * int'(e.step.texel[i].offset) + int'(e.step.meta.byte_sel[i]),
+                         e.bytes[i]) & mask))
           ok = 1'b1;
       end
       if (e.errs != err_count[c] && out.texel[i] == '0) ok = 1'b1;
       check(ok, $sformatf(
-            "context %0d step %0d texel %0d: %h, line %h offset %0d, pass %0d",
+            "context %0d step %0d texel %0d: %h, line %h word %0d byte %0d, pass %0d",
             c,
             e.id,
             i,
             out.texel[i],
             e.step.texel[i].line,
             e.step.texel[i].offset,
+            e.step.meta.byte_sel[i],
             e.gen
             ));
     end
@@ -289,9 +328,9 @@ module tb_chr_tex_cache;
         r.err = err_mode[c];
         r.data = '0;
         if (!err_mode[c]) begin
-          for (int k = 0; k < TexelsPerBeat; k++) begin
+          for (int k = 0; k < WordsPerBeat; k++) begin
             r.data[32*k+:32] =
-                mem_word(c, gen[c], line_addr_t'(f.req.addr >> 6), f.beat * TexelsPerBeat + k);
+                mem_word(c, gen[c], line_addr_t'(f.req.addr >> 6), f.beat * WordsPerBeat + k);
           end
         end else begin
           err_count[c]++;
@@ -314,6 +353,7 @@ module tb_chr_tex_cache;
       c = int'(step.ctx);
       e.id = int'(step.meta.tag);
       e.step = step;
+      e.bytes = pending_bytes;
       e.gen = gen[c];
       e.errs = err_count[c];
       pending[c].push_back(e);
@@ -328,6 +368,7 @@ module tb_chr_tex_cache;
       if (solo >= 0) c = solo;
       step_valid <= 1'b1;
       step <= make_step(c, next_id);
+      pending_bytes = step_bytes;
       next_id = (next_id + 1) % 65536;
     end
   endtask
@@ -407,9 +448,10 @@ module tb_chr_tex_cache;
       observe_mem();
       if (step_valid && step_ready) begin
         expect_t e;
-        e.id   = int'(step.meta.tag);
-        e.step = step;
-        e.gen  = gen[c];
+        e.id    = int'(step.meta.tag);
+        e.step  = step;
+        e.bytes = pending_bytes;
+        e.gen   = gen[c];
         e.errs = err_count[c];
         pending[c].push_back(e);
         issued++;
@@ -420,10 +462,12 @@ module tb_chr_tex_cache;
         s = make_step(c, next_id);
         s.zero = 1'b0;
         for (int i = 0; i < TexTexels; i++) begin
-          s.texel[i] = texel_at(textures[0], 8 + (i % 4), 4 + (i / 4));
+          s.texel[i] = texel_at(textures[0], 8 + (i % 4), 4 + (i / 4), i);
         end
+        s.meta.byte_sel = step_sel;
         step_valid <= 1'b1;
         step <= s;
+        pending_bytes = step_bytes;
         next_id = (next_id + 1) % 65536;
       end
       drive_mem();
@@ -444,10 +488,13 @@ module tb_chr_tex_cache;
     $display("tb_chr_tex_cache: seed %0d, %0d contexts, %0d-bit bus", seed, NumContexts,
              AxiDataWidth);
 
-    textures[0] = '{base: line_addr_t'(26'h0001000), width: 64, height: 64};
-    textures[1] = '{base: line_addr_t'(26'h0002000), width: 260, height: 16};
-    textures[2] = '{base: line_addr_t'(26'h0003000), width: 16, height: 512};
-    textures[3] = '{base: line_addr_t'(26'h0008000), width: 1024, height: 8};
+    textures[0] = '{base: line_addr_t'(26'h0001000), width: 64, height: 64, bytes: 4};
+    textures[1] = '{base: line_addr_t'(26'h0002000), width: 260, height: 16, bytes: 4};
+    textures[2] = '{base: line_addr_t'(26'h0003000), width: 16, height: 512, bytes: 4};
+    textures[3] = '{base: line_addr_t'(26'h0008000), width: 1024, height: 8, bytes: 4};
+    textures[4] = '{base: line_addr_t'(26'h0009000), width: 128, height: 64, bytes: 1};
+    textures[5] = '{base: line_addr_t'(26'h000A000), width: 100, height: 40, bytes: 2};
+    textures[6] = '{base: line_addr_t'(26'h000B000), width: 36, height: 20, bytes: 8};
     for (int c = 0; c < NumContexts; c++) begin
       gen[c] = 0;
       err_count[c] = 0;
@@ -513,6 +560,9 @@ module tb_chr_tex_cache;
     check(wrap_steps > 40 && column_steps > 40, $sformatf(
           "too few wrap (%0d) or column (%0d) steps", wrap_steps, column_steps));
     check(passes > 5, "too few pass starts");
+    check(size_steps[1] > 40 && size_steps[2] > 40 && size_steps[8] > 40, $sformatf(
+          "too few footprints of 1-byte (%0d), 2-byte (%0d) or 8-byte (%0d) texels",
+          size_steps[1], size_steps[2], size_steps[8]));
     check(err_beats > 0, "no error fills");
     $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
              completed, relaxed, passes, err_beats, cfg[0].way_mask);
