@@ -2,6 +2,7 @@
 rtl/chr_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
+rtl/chr_tex_filter_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv
@@ -44,7 +45,10 @@ rtl/chr_tex_cache_data.sv
 rtl/chr_tex_cache_miss.sv
 rtl/chr_tex_cache_split.sv
 rtl/chr_tex_cache_tag.sv
+rtl/chr_tex_decode.sv
 rtl/chr_tex_filter.sv
+rtl/chr_tex_filter_half.sv
+rtl/chr_tex_filter_unorm.sv
 rtl/chr_tex_unit.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv

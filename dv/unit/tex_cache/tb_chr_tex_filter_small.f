@@ -1,0 +1,2 @@
++define+CHR_SMALL
+-f dv/unit/tex_cache/tb_chr_tex_filter.f

@@ -1,0 +1,95 @@
+// Types and helpers private to the texture filter.
+package chr_tex_filter_pkg;
+
+  import chr_pkg::*;
+  import chr_tex_pkg::*;
+
+  // Every unit reads only some of the constants.
+  /* verilator lint_off UNUSEDPARAM */
+
+  // UNORM CHANNELS AT FILTER PRECISION
+  // Red also carries the depth of D24S8, green and blue the linear sRGB values.
+  localparam int unsigned RedBits = 24;
+  localparam int unsigned GreenBits = 12;
+  localparam int unsigned BlueBits = 12;
+  localparam int unsigned AlphaBits = 8;
+
+  // FP16 TERMS
+  // A texel's value in units of 2^-24 is mant << shift. The products with the
+  // weights (2^24 for one) are summed exactly. A step's sum stays below 2^64
+  // and a quad's below 2^64 times the probe count.
+  localparam int unsigned HalfMantBits = 11;
+  localparam int unsigned HalfShiftBits = 5;
+  localparam int unsigned WeightBits = 25;  // level, column and row weights, up to 2^24
+  localparam int unsigned PairWeightBits = 17;  // column and row weights, up to 2^16
+  localparam int unsigned ProductBits = HalfMantBits + WeightBits - 1;
+  localparam int unsigned TermBits = ProductBits + 30 + 1;  // shifted, signed
+  localparam int unsigned StepSumBits = TermBits + 2;
+  localparam int unsigned AccWidth = 65 + MaxProbeLog;
+  localparam int unsigned MagWidth = AccWidth - 1;
+  localparam int unsigned MagIdxWidth = $clog2(MagWidth);
+
+  localparam logic [15:0] HalfNan = 16'h7E00;
+  localparam logic [15:0] HalfPosInf = 16'h7C00;
+  localparam logic [15:0] HalfNegInf = 16'hFC00;
+
+  /* verilator lint_on UNUSEDPARAM */
+
+  typedef struct packed {
+    logic [AlphaBits-1:0] a;
+    logic [BlueBits-1:0]  b;
+    logic [GreenBits-1:0] g;
+    logic [RedBits-1:0]   r;
+  } unorm_texel_t;
+
+  typedef struct packed {
+    logic                     sign;
+    logic [HalfShiftBits-1:0] shift;
+    logic [HalfMantBits-1:0]  mant;   // zero for NaN and infinities
+  } half_term_t;
+
+  typedef struct packed {
+    logic nan;
+    logic pos_inf;
+    logic neg_inf;
+  } half_flags_t;
+
+  // FP16 result that the texels' special values decide.
+  typedef enum logic [1:0] {
+    SPECIAL_NONE    = 2'd0,
+    SPECIAL_NAN     = 2'd1,
+    SPECIAL_POS_INF = 2'd2,
+    SPECIAL_NEG_INF = 2'd3
+  } special_e;
+
+  // Level, column and row weights of texel 4p+k, k = 0 (x0, y0), 1 (x1, y0),
+  // 2 (x0, y1), 3 (x1, y1).
+  function automatic logic [8:0] column_weight(input logic [7:0] fu, input int unsigned k);
+    return (k % 2 == 1) ? {1'b0, fu} : 9'd256 - {1'b0, fu};
+  endfunction
+
+  function automatic logic [8:0] row_weight(input logic [7:0] fv, input int unsigned k);
+    return (k / 2 == 1) ? {1'b0, fv} : 9'd256 - {1'b0, fv};
+  endfunction
+
+  // Unorm fields widened by repeating their bit pattern.
+  function automatic logic [7:0] widen_to_8(input logic [7:0] value, input int unsigned bits);
+    case (bits)
+      2: return {4{value[1:0]}};
+      4: return {2{value[3:0]}};
+      5: return {value[4:0], value[4:2]};
+      6: return {value[5:0], value[5:4]};
+      default: return value;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] widen_to_16(input logic [11:0] value,
+                                              input int unsigned bits);
+    case (bits)
+      10: return {value[9:0], value[9:4]};
+      12: return {value[11:0], value[11:8]};
+      default: return {2{value[7:0]}};
+    endcase
+  endfunction
+
+endpackage
