@@ -6,6 +6,7 @@
 dv/tb/chr_tb_pkg.sv
 dv/tb/chr_reg_model_pkg.sv
 dv/tb/chr_shader_pkg.sv
+dv/model/chr_ref_tex_pkg.sv
 dv/model/chr_ref_pkg.sv
 dv/model/chr_scene_pkg.sv
 dv/tb/chr_axi_mem.sv

@@ -8,6 +8,7 @@ package chr_ref_pkg;
 
   import chr_pkg::*;
   import chr_shader_pkg::*;
+  import chr_ref_tex_pkg::*;
 
   typedef logic [7:0] image_t[addr_t];
   typedef logic signed [127:0] wide_t;
@@ -15,10 +16,6 @@ package chr_ref_pkg;
   // SAMPLE PATTERN
   localparam int SampleX[4] = '{6, 14, 2, 10};
   localparam int SampleY[4] = '{2, 6, 10, 14};
-
-  // The release builds no anisotropic filtering, so the model limits every descriptor to one
-  // probe and the isotropic LOD. Raising this enables the probe formulas of the texture path.
-  localparam int unsigned RefMaxAniso = 1;
 
   localparam int unsigned TileBytesDepth = 16384;
 
@@ -503,7 +500,7 @@ package chr_ref_pkg;
     if (desc.levels < 1 || desc.levels > full_chain(desc.width, desc.height)) return 1'b0;
     if (desc.wrap_s == 2'd3 || desc.wrap_t == 2'd3 || desc.mip_mode == 2'd3) return 1'b0;
     if (!(desc.max_aniso inside {1, 2, 4, 8, 16})) return 1'b0;
-    if (desc.format != FMT_RGBA8) return 1'b0;
+    if (desc.format > FMT_D24S8) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -513,22 +510,37 @@ package chr_ref_pkg;
     return (value < 1) ? 1 : value;
   endfunction
 
+  // Blocks of one level, across and down.
+  function automatic int level_blocks_wide(input tex_desc_t desc, input int level);
+    int block;
+    block = tex_block_width(desc.format);
+    return (level_size(desc.width, level) + block - 1) / block;
+  endfunction
+
+  function automatic int level_blocks_high(input tex_desc_t desc, input int level);
+    int block;
+    block = tex_block_height(desc.format);
+    return (level_size(desc.height, level) + block - 1) / block;
+  endfunction
+
   function automatic addr_t level_base(input tex_desc_t desc, input int level);
     addr_t addr;
     addr = desc.base;
     for (int l = 0; l < level; l++) begin
-      addr += addr_t'(64 * ((level_size(desc.width, l) + 3) / 4) *
-                      ((level_size(desc.height, l) + 3) / 4));
+      addr += addr_t'(64 * level_blocks_wide(desc, l) * level_blocks_high(desc, l));
     end
     return addr;
   endfunction
 
   function automatic addr_t texel_addr(input tex_desc_t desc, input int level, input int x,
                                        input int y);
-    int blocks_wide;
-    blocks_wide = (level_size(desc.width, level) + 3) / 4;
-    return level_base(desc, level) + addr_t'(64 * ((y >> 2) * blocks_wide + (x >> 2)) +
-                                             4 * (4 * (y & 3) + (x & 3)));
+    int block_w;
+    int block_h;
+    block_w = tex_block_width(desc.format);
+    block_h = tex_block_height(desc.format);
+    return level_base(desc, level) +
+           addr_t'(64 * ((y / block_h) * level_blocks_wide(desc, level) + x / block_w) +
+                   tex_texel_bytes(desc.format) * (block_w * (y % block_h) + x % block_w));
   endfunction
 
   // Signed 16.16 of an FP32 value, rounded down, NaN and denormals as zero.
@@ -602,41 +614,34 @@ package chr_ref_pkg;
     end
   endfunction
 
-  function automatic logic [31:0] fetch_texel(const ref image_t image, input tex_desc_t desc,
+  // Raw texel bits, the format's bytes only.
+  function automatic logic [63:0] fetch_texel(const ref image_t image, input tex_desc_t desc,
                                               input int level, input int x, input int y);
-    return image_word(image, texel_addr(desc, level, x, y));
+    logic [63:0] value;
+    addr_t addr;
+    value = '0;
+    addr = texel_addr(desc, level, x, y);
+    for (int i = 0; i < tex_texel_bytes(desc.format); i++) begin
+      value[8*i+:8] = image_byte(image, addr + addr_t'(i));
+    end
+    return value;
   endfunction
 
-  function automatic logic [31:0] sample_level(const ref image_t image, input tex_desc_t desc,
-                                               input int level, input longint s,
-                                               input longint t, input bit linear);
+  // The texels that one probe reads on one level, with the bilinear weights.
+  function automatic tex_taps_t sample_level(const ref image_t image, input tex_desc_t desc,
+                                             input int level, input longint s, input longint t,
+                                             input bit linear);
     /* verilator no_inline_task */
-    int x0;
-    int x1;
-    int y0;
-    int y1;
-    int fu;
-    int fv;
-    logic [31:0] c00;
-    logic [31:0] c10;
-    logic [31:0] c01;
-    logic [31:0] c11;
-    logic [31:0] result;
-    wrap_axis(desc.wrap_s, s, level_size(desc.width, level), linear, x0, x1, fu);
-    wrap_axis(desc.wrap_t, t, level_size(desc.height, level), linear, y0, y1, fv);
-    if (!linear) return fetch_texel(image, desc, level, x0, y0);
-    c00 = fetch_texel(image, desc, level, x0, y0);
-    c10 = fetch_texel(image, desc, level, x1, y0);
-    c01 = fetch_texel(image, desc, level, x0, y1);
-    c11 = fetch_texel(image, desc, level, x1, y1);
-    for (int channel = 0; channel < 4; channel++) begin
-      int top;
-      int bottom;
-      top = int'(c00[8*channel+:8]) * (256 - fu) + int'(c10[8*channel+:8]) * fu;
-      bottom = int'(c01[8*channel+:8]) * (256 - fu) + int'(c11[8*channel+:8]) * fu;
-      result[8*channel+:8] = 8'((top * (256 - fv) + bottom * fv + 32768) >> 16);
+    tex_taps_t taps;
+    int x[2];
+    int y[2];
+    wrap_axis(desc.wrap_s, s, level_size(desc.width, level), linear, x[0], x[1], taps.fu);
+    wrap_axis(desc.wrap_t, t, level_size(desc.height, level), linear, y[0], y[1], taps.fv);
+    taps.count = linear ? 4 : 1;
+    for (int i = 0; i < taps.count; i++) begin
+      taps.raw[i] = fetch_texel(image, desc, level, x[i & 1], y[i >> 1]);
     end
-    return result;
+    return taps;
   endfunction
 
   // Filtered texels of one request on a valid descriptor.
@@ -657,6 +662,8 @@ package chr_ref_pkg;
     int aniso_limit;
     int log_probes;
     int lod;
+    int levels;
+    bit trilinear;
     longint lod_low;
     longint lod_high;
     longint lod_wide;
@@ -682,7 +689,6 @@ package chr_ref_pkg;
     log_probes = 0;
     aniso_limit = desc.max_aniso;
     if (aniso_limit > int'(MaxAniso)) aniso_limit = int'(MaxAniso);
-    if (aniso_limit > int'(RefMaxAniso)) aniso_limit = int'(RefMaxAniso);
     if (aniso_limit > 1 && rmin != 0 && !explicit_lod) begin
       longint k;
       int limit_log;
@@ -703,6 +709,7 @@ package chr_ref_pkg;
     trace.lod = lod;
 
     // Levels
+    levels = desc.levels;
     trace.minify = lod > 0;
     trace.level0 = 0;
     trace.level1 = 0;
@@ -713,56 +720,100 @@ package chr_ref_pkg;
       case (desc.mip_mode)
         MIP_NEAREST: begin
           trace.level0 = (lod + 128) >> 8;
-          if (trace.level0 > desc.levels - 1) trace.level0 = desc.levels - 1;
+          if (trace.level0 > levels - 1) trace.level0 = levels - 1;
           trace.level1 = trace.level0;
         end
         MIP_LINEAR: begin
           trace.level0 = lod >> 8;
-          if (trace.level0 > desc.levels - 1) trace.level0 = desc.levels - 1;
-          trace.level1 = (trace.level0 + 1 > desc.levels - 1) ? desc.levels - 1 : trace.level0 + 1;
-          trace.mip_weight = (trace.level0 == desc.levels - 1) ? 0 : (lod & 255);
+          if (trace.level0 > levels - 1) trace.level0 = levels - 1;
+          trace.level1 = (trace.level0 + 1 > levels - 1) ? levels - 1 : trace.level0 + 1;
+          trace.mip_weight = (trace.level0 == levels - 1) ? 0 : (lod & 255);
         end
         default: ;
       endcase
     end
-    trace.texels = 4 * (trace.linear ? 4 : 1) *
-                   ((trace.minify && desc.mip_mode == MIP_LINEAR) ? 2 : 1) * trace.probes;
+    trilinear = trace.minify && desc.mip_mode == MIP_LINEAR;
+    trace.texels = 4 * (trace.linear ? 4 : 1) * (trilinear ? 2 : 1) * trace.probes;
 
     // Probes and levels
     for (int p = 0; p < 4; p++) begin
-      int sum[4];
+      longint sum[4];
       longint ds;
       longint dt;
+      tex_fp16_acc_t half_acc[4];
+      logic [7:0] stencil;
       ds = (trace.rx >= trace.ry) ? trace.s_fixed[1] - trace.s_fixed[0]
                                   : trace.s_fixed[2] - trace.s_fixed[0];
       dt = (trace.rx >= trace.ry) ? trace.t_fixed[1] - trace.t_fixed[0]
                                   : trace.t_fixed[2] - trace.t_fixed[0];
-      for (int channel = 0; channel < 4; channel++) sum[channel] = 0;
+      stencil = '0;
+      for (int c = 0; c < 4; c++) begin
+        sum[c] = 0;
+        half_acc[c].sum = 0;
+        half_acc[c].nan = 1'b0;
+        half_acc[c].pos_inf = 1'b0;
+        half_acc[c].neg_inf = 1'b0;
+      end
       for (int j = 0; j < trace.probes; j++) begin
         longint s;
         longint t;
-        logic [31:0] first;
-        logic [31:0] second;
-        logic [31:0] value;
+        tex_taps_t taps[2];
+        longint value[2][4];
         s = trace.s_fixed[p];
         t = trace.t_fixed[p];
         if (trace.probes > 1) begin
           s += (ds * longint'(2 * j + 1 - trace.probes)) >>> (log_probes + 1);
           t += (dt * longint'(2 * j + 1 - trace.probes)) >>> (log_probes + 1);
         end
-        first = sample_level(image, desc, trace.level0, s, t, trace.linear);
-        value = first;
-        if (trace.minify && desc.mip_mode == MIP_LINEAR) begin
-          second = sample_level(image, desc, trace.level1, s, t, trace.linear);
-          for (int channel = 0; channel < 4; channel++) begin
-            value[8*channel+:8] = 8'((int'(first[8*channel+:8]) * (256 - trace.mip_weight) +
-                                      int'(second[8*channel+:8]) * trace.mip_weight + 128) >> 8);
+        taps[0] = sample_level(image, desc, trace.level0, s, t, trace.linear);
+        taps[1] = taps[0];
+        if (trilinear) taps[1] = sample_level(image, desc, trace.level1, s, t, trace.linear);
+
+        // The stencil of the first probe's texel on the first level
+        if (j == 0) begin
+          int nearest;
+          nearest = 0;
+          if (trace.linear) nearest = ((taps[0].fv >= 128) ? 2 : 0) + ((taps[0].fu >= 128) ? 1 : 0);
+          stencil = taps[0].raw[nearest][31:24];
+        end
+
+        if (desc.format == FMT_RGBA16F) begin
+          for (int l = 0; l < (trilinear ? 2 : 1); l++) begin
+            longint level_weight;
+            level_weight = !trilinear ? 256 : ((l == 0) ? 256 - trace.mip_weight : trace.mip_weight);
+            for (int i = 0; i < taps[l].count; i++) begin
+              for (int c = 0; c < 4; c++) begin
+                tex_fp16_add(half_acc[c], taps[l].raw[i][16*c+:16],
+                             level_weight * tex_tap_weight(taps[l], i));
+              end
+            end
+          end
+          continue;
+        end
+
+        tex_level_unorm(desc.format, taps[0], value[0]);
+        if (trilinear) begin
+          tex_level_unorm(desc.format, taps[1], value[1]);
+          for (int c = 0; c < 4; c++) begin
+            value[0][c] = (value[0][c] * (256 - trace.mip_weight) +
+                           value[1][c] * trace.mip_weight + 128) >> 8;
           end
         end
-        for (int channel = 0; channel < 4; channel++) sum[channel] += int'(value[8*channel+:8]);
+        for (int c = 0; c < 4; c++) sum[c] += value[0][c];
       end
-      for (int channel = 0; channel < 4; channel++) begin
-        texel[p][16*channel+:16] = {2{8'((sum[channel] + trace.probes / 2) >> log_probes)}};
+
+      // Results
+      texel[p] = '0;
+      if (desc.format == FMT_RGBA16F) begin
+        for (int c = 0; c < 4; c++) texel[p][16*c+:16] = tex_fp16_result(half_acc[c], 24 + log_probes);
+      end else if (desc.format == FMT_D24S8) begin
+        texel[p][23:0] = 24'((sum[0] + trace.probes / 2) >> log_probes);
+        texel[p][31:24] = stencil;
+      end else begin
+        for (int c = 0; c < 4; c++) begin
+          texel[p][16*c+:16] = 16'(tex_widen((sum[c] + trace.probes / 2) >> log_probes,
+                                             tex_filter_bits(desc.format, c), 16));
+        end
       end
     end
   endfunction

@@ -8,6 +8,7 @@ package chr_scene_pkg;
   import chr_pkg::*;
   import chr_tb_pkg::*;
   import chr_ref_pkg::*;
+  import chr_ref_tex_pkg::*;
   import chr_shader_pkg::*;
 
   localparam logic [31:0] FloatOne = 32'h3F80_0000;
@@ -31,6 +32,7 @@ package chr_scene_pkg;
   typedef struct {
     int unsigned width;
     int unsigned height;
+    logic [3:0]  format;
     logic [1:0]  wrap_s;
     logic [1:0]  wrap_t;
     bit          mag_linear;
@@ -40,7 +42,7 @@ package chr_scene_pkg;
     int unsigned max_aniso;
     int unsigned min_lod;  // 4.4
     int unsigned max_lod;
-    int unsigned pattern;  // 0: random texels, 1: level-coded checker
+    int unsigned pattern;  // 0: random texels, 1: level-coded checker, 2: FP16 specials
     int unsigned seed;
     addr_t       base;  // set by the builder
   } scene_texture_t;
@@ -182,6 +184,7 @@ package chr_scene_pkg;
     scene_texture_t texture;
     texture.width = width;
     texture.height = height;
+    texture.format = FMT_RGBA8;
     texture.wrap_s = WRAP_REPEAT;
     texture.wrap_t = WRAP_REPEAT;
     texture.mag_linear = 1'b1;
@@ -316,14 +319,17 @@ package chr_scene_pkg;
   endfunction
 
   // TEXTURE LEVELS
-  function automatic logic [31:0] texel_value(input scene_texture_t texture, input int level,
+  function automatic logic [63:0] texel_value(input scene_texture_t texture, input int level,
                                               input int x, input int y);
+    logic [31:0] key;
+    key = 32'((level << 26) ^ (y << 13) ^ x);
     if (texture.pattern == 1) begin
       logic [7:0] gray;
       gray = (((x ^ y) & 1) != 0) ? 8'hE0 : 8'h20;
-      return {8'hFF, 8'(40 * level), gray, gray};
+      return {32'h0, 8'hFF, 8'(40 * level), gray, gray};
     end
-    return mix32(texture.seed, 32'((level << 26) ^ (y << 13) ^ x));
+    if (texture.format == FMT_RGBA16F) return half_texel_value(texture, key);
+    return {mix32(texture.seed ^ 32'h0F0F_0F0F, key), mix32(texture.seed, key)};
   endfunction
 
   function automatic void build_texture(ref image_t image, inout scene_t scene,
@@ -335,19 +341,26 @@ package chr_scene_pkg;
     longint unsigned bytes;
     levels = (texture.levels == 0) ? full_chain(texture.width, texture.height)
                                    : int'(texture.levels);
+    desc.base = '0;
+    desc.width = int'(texture.width);
+    desc.height = int'(texture.height);
+    desc.format = texture.format;
     bytes = 0;
     for (int l = 0; l < levels; l++) begin
-      bytes += 64 * ((level_size(texture.width, l) + 3) / 4) *
-                    ((level_size(texture.height, l) + 3) / 4);
+      bytes += 64 * level_blocks_wide(desc, l) * level_blocks_high(desc, l);
     end
     texture.base = heap_alloc(scene, bytes, 64);
     desc.base = texture.base;
-    desc.width = int'(texture.width);
-    desc.height = int'(texture.height);
     for (int l = 0; l < levels; l++) begin
       for (int y = 0; y < level_size(texture.height, l); y++) begin
         for (int x = 0; x < level_size(texture.width, l); x++) begin
-          image_write_word(image, texel_addr(desc, l, x, y), texel_value(texture, l, x, y));
+          logic [63:0] value;
+          addr_t addr;
+          value = texel_value(texture, l, x, y);
+          addr = texel_addr(desc, l, x, y);
+          for (int i = 0; i < tex_texel_bytes(texture.format); i++) begin
+            image[addr + addr_t'(i)] = value[8*i+:8];
+          end
         end
       end
     end
@@ -355,7 +368,7 @@ package chr_scene_pkg;
     words[1] = {16'(texture.height), 16'(texture.width)};
     words[2] = {11'h0, 5'(texture.max_aniso), 4'(levels), 2'(texture.mip_mode),
                 texture.min_linear, texture.mag_linear, 2'(texture.wrap_t), 2'(texture.wrap_s),
-                4'(FMT_RGBA8)};
+                texture.format};
     words[3] = {16'h0, 8'(texture.max_lod), 8'(texture.min_lod)};
     for (int i = 4; i < 8; i++) words[i] = '0;
     for (int i = 0; i < 8; i++) image_write_word(image, desc_addr + addr_t'(4 * i), words[i]);
@@ -859,6 +872,7 @@ package chr_scene_pkg;
                                            input longint value);
     /* verilator no_inline_task */
     case (key)
+      "format": texture.format = 4'(value);
       "wrap_s": texture.wrap_s = 2'(value);
       "wrap_t": texture.wrap_t = 2'(value);
       "mag_linear": texture.mag_linear = value[0];
@@ -948,6 +962,43 @@ package chr_scene_pkg;
     $fclose(file);
     if (open_pass) scene.passes.push_back(pass);
     return errors;
+  endfunction
+
+  // TEXTURE FORMATS
+  // RGBA16F texels: finite values over the whole range, or with pattern 2 a mix of NaN, both
+  // infinities, both zeros, denormals and values near the smallest normal.
+  function automatic logic [63:0] half_texel_value(input scene_texture_t texture,
+                                                   input logic [31:0] key);
+    /* verilator no_inline_task */
+    logic [63:0] value;
+    for (int c = 0; c < 4; c++) begin
+      logic [31:0] h;
+      h = mix32(texture.seed + 32'(c), key);
+      if (texture.pattern != 2) value[16*c+:16] = {h[4], 5'(h[9:5] % 31), h[19:10]};
+      else begin
+        case (h[3:0])
+          4'd0: value[16*c+:16] = {h[4], 5'h1F, h[15:7], 1'b1};
+          4'd1: value[16*c+:16] = 16'h7C00;
+          4'd2: value[16*c+:16] = 16'hFC00;
+          4'd3: value[16*c+:16] = 16'h8000;
+          4'd4: value[16*c+:16] = 16'h0000;
+          4'd5, 4'd6, 4'd7, 4'd8, 4'd9: value[16*c+:16] = {h[4], 3'b000, h[6:5], h[16:7]};
+          default: value[16*c+:16] = {h[4], 5'(h[9:5] % 31), h[19:10]};
+        endcase
+      end
+    end
+    return value;
+  endfunction
+
+  function automatic scene_texture_t texture_of_format(input int unsigned width,
+                                                       input int unsigned height,
+                                                       input logic [3:0] format,
+                                                       input int unsigned seed);
+    scene_texture_t texture;
+    texture = texture_default(width, height);
+    texture.format = format;
+    texture.seed = seed;
+    return texture;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -457,7 +457,7 @@ module tb_chr_ref;
     tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
     check(trace.lod == 0 && !trace.minify && trace.texels == 16, "unit LOD");
     for (int p = 0; p < 4; p++) begin
-      check(texel[p] == widen_rgba8(fetch_texel(image, desc, 0, 1 + (p & 1), 2 + (p >> 1))),
+      check(texel[p] == widen_rgba8(32'(fetch_texel(image, desc, 0, 1 + (p & 1), 2 + (p >> 1)))),
             $sformatf("bilinear at texel center, pixel %0d", p));
     end
 
@@ -495,7 +495,7 @@ module tb_chr_ref;
     tex_filter(image, desc, 1'b1, 16'sd2000, s, t, texel, trace);
     check(trace.level0 == 4 && trace.level1 == 4 && trace.mip_weight == 0, "LOD clamped at 1x1");
     check(level_size(16, 4) == 1 && level_size(8, 4) == 1, "level sizes");
-    check(texel[0] == widen_rgba8(fetch_texel(image, desc, 4, 0, 0)), "1x1 level texel");
+    check(texel[0] == widen_rgba8(32'(fetch_texel(image, desc, 4, 0, 0))), "1x1 level texel");
   endtask
 
   // FAULTS
