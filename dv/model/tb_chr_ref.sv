@@ -5,6 +5,7 @@ module tb_chr_ref;
   import chr_tb_pkg::*;
   import chr_shader_pkg::*;
   import chr_ref_pkg::*;
+  import chr_ref_tex_pkg::*;
   import chr_scene_pkg::*;
 
   /* verilator lint_off WIDTHEXPAND */
@@ -498,6 +499,261 @@ module tb_chr_ref;
     check(texel[0] == widen_rgba8(32'(fetch_texel(image, desc, 4, 0, 0))), "1x1 level texel");
   endtask
 
+  // TEXTURE FORMATS
+  // FP16 of m * 2^-24 for a signed integer m.
+  function automatic logic [15:0] half_of(input longint m, input int extra_shift = 0);
+    return tex_fp16_round(tex_wide_t'(m), 24 + extra_shift);
+  endfunction
+
+  task automatic test_texture_arithmetic();
+    int mismatches;
+    longint channel[4];
+    tex_fp16_acc_t acc;
+
+    // sRGB tables: hand values on both sides of the linear segment, and the round trip
+    check(tex_srgb_decode(0) == 0 && tex_srgb_decode(1) == 1 && tex_srgb_decode(10) == 12 &&
+          tex_srgb_decode(11) == 14 && tex_srgb_decode(64) == 210 &&
+          tex_srgb_decode(128) == 884 && tex_srgb_decode(255) == 4095,
+          $sformatf("sRGB decode: DEC[10] %0d, DEC[11] %0d, DEC[128] %0d", tex_srgb_decode(10),
+                    tex_srgb_decode(11), tex_srgb_decode(128)));
+    mismatches = 0;
+    for (int c = 0; c < 256; c++) if (tex_srgb_encode(tex_srgb_decode(c)) != c) mismatches++;
+    check(mismatches == 0, $sformatf("ENC[DEC[c]] differs from c for %0d codes", mismatches));
+    check(tex_srgb_encode(0) == 0 && tex_srgb_encode(4095) == 255 && tex_srgb(128) == 884,
+          "sRGB encode ends");
+
+    // Unorm widening by repetition
+    check(tex_widen(5'h1F, 5, 8) == 255 && tex_widen(5'h10, 5, 8) == 8'h84 &&
+          tex_widen(6'h21, 6, 8) == 8'h86 && tex_widen(2'b01, 2, 8) == 85 &&
+          tex_widen(4'h9, 4, 8) == 8'h99, "widening to 8 bits");
+    check(tex_widen(8'hA5, 8, 16) == 16'hA5A5 && tex_widen(10'h200, 10, 16) == 16'h8020 &&
+          tex_widen(10'h3FF, 10, 16) == 16'hFFFF && tex_widen(12'h801, 12, 16) == 16'h8018 &&
+          tex_widen(24'h0, 24, 16) == 0, "widening to 16 bits");
+
+    // FP16 rounding
+    check(half_of(64'd1 << 24) == 16'h3C00 && half_of(-(64'd1 << 24)) == 16'hBC00,
+          "FP16 of 1.0 and -1.0");
+    check(half_of(1) == 16'h0001 && half_of(3, 1) == 16'h0002 && half_of(1, 1) == 16'h0000 &&
+          half_of(3, 2) == 16'h0001 && half_of(-1, 1) == 16'h0000, "FP16 denormal rounding");
+    check(half_of(2047, 1) == 16'h0400, "denormal rounds up to the smallest normal");
+    check(half_of((64'd1 << 24) + (64'd1 << 13)) == 16'h3C00 &&
+          half_of((64'd1 << 24) + 3 * (64'd1 << 13)) == 16'h3C02 &&
+          half_of((64'd1 << 24) + (64'd1 << 13) + 1) == 16'h3C01, "FP16 ties to even");
+    check(half_of(64'd65504 << 24) == 16'h7BFF && half_of(64'd65520 << 24) == 16'h7C00,
+          "FP16 largest value and overflow");
+    check(tex_fp16_fixed(16'h0001) == 1 && tex_fp16_fixed(16'h0400) == 1024 &&
+          tex_fp16_fixed(16'h3C00) == 64'd1 << 24 && tex_fp16_fixed(16'hC000) == -(64'd2 << 24),
+          "FP16 to fixed");
+    acc = '{sum: 0, nan: 1'b0, pos_inf: 1'b0, neg_inf: 1'b0};
+    tex_fp16_add(acc, 16'h3C00, 3);
+    tex_fp16_add(acc, 16'h8000, 1);
+    check(tex_fp16_result(acc, 2) == 16'h3A00, "mean of 1.0, 1.0, 1.0 and -0 is 0.75");
+    tex_fp16_add(acc, 16'hFC00, 1);
+    check(tex_fp16_result(acc, 2) == 16'hFC00, "an infinity read gives that infinity");
+    tex_fp16_add(acc, 16'h7C00, 1);
+    check(tex_fp16_result(acc, 2) == 16'h7E00, "both infinities give NaN");
+    acc = '{sum: 0, nan: 1'b0, pos_inf: 1'b1, neg_inf: 1'b0};
+    tex_fp16_add(acc, 16'hFD01, 0);
+    check(tex_fp16_result(acc, 0) == 16'h7E00, "a NaN read with zero weight gives NaN");
+    acc = '{sum: 0, nan: 1'b0, pos_inf: 1'b0, neg_inf: 1'b0};
+    tex_fp16_add(acc, 16'h8000, 65536);
+    check(tex_fp16_result(acc, 16) == 16'h0000, "-0 returns +0");
+
+    // Decode of each format at the filter precision
+    tex_decode(FMT_RGB565, 64'hF81F, channel);
+    check(channel[0] == 255 && channel[1] == 0 && channel[2] == 255 && channel[3] == 255,
+          "RGB565 decode");
+    tex_decode(FMT_RGB565, 64'h07E0, channel);
+    check(channel[0] == 0 && channel[1] == 255 && channel[2] == 0, "RGB565 green");
+    tex_decode(FMT_RGBA4, 64'h1234, channel);
+    check(channel[0] == 8'h11 && channel[1] == 8'h22 && channel[2] == 8'h33 &&
+          channel[3] == 8'h44, "RGBA4 decode");
+    tex_decode(FMT_RGB10A2, 64'h4010_0401, channel);
+    check(channel[0] == 1 && channel[1] == 1 && channel[2] == 1 && channel[3] == 85,
+          "RGB10A2 decode");
+    tex_decode(FMT_RGB10A2, 64'hFFFF_FFFF, channel);
+    check(channel[0] == 1023 && channel[1] == 1023 && channel[2] == 1023 && channel[3] == 255,
+          "RGB10A2 all ones");
+    tex_decode(FMT_R8, 64'hFFFF_FF5A, channel);
+    check(channel[0] == 8'h5A && channel[1] == 0 && channel[2] == 0 && channel[3] == 255,
+          "R8 defaults");
+    tex_decode(FMT_RG8, 64'hFFFF_A55A, channel);
+    check(channel[0] == 8'h5A && channel[1] == 8'hA5 && channel[2] == 0 && channel[3] == 255,
+          "RG8 defaults");
+    tex_decode(FMT_SRGB8_A8, 64'h800B_0A80, channel);
+    check(channel[0] == 884 && channel[1] == 12 && channel[2] == 14 && channel[3] == 8'h80,
+          "sRGB8_A8 decode");
+    tex_decode(FMT_D24S8, 64'h7F12_3456, channel);
+    check(channel[0] == 24'h12_3456, "D24S8 depth");
+
+    // Block geometry
+    check(tex_block_width(FMT_R8) == 8 && tex_block_height(FMT_R8) == 8 &&
+          tex_block_width(FMT_RG8) == 8 && tex_block_height(FMT_RGB565) == 4 &&
+          tex_block_width(FMT_D24S8) == 4 && tex_block_height(FMT_RGB10A2) == 4 &&
+          tex_block_width(FMT_RGBA16F) == 4 && tex_block_height(FMT_RGBA16F) == 2,
+          "block sizes");
+  endtask
+
+  // Writes the raw bits of texel (x, y) of level 0 at an address worked out by hand.
+  function automatic void poke_texel(ref image_t image, input addr_t addr, input int bytes,
+                                     input logic [63:0] value);
+    for (int i = 0; i < bytes; i++) image[addr + addr_t'(i)] = value[8*i+:8];
+  endfunction
+
+  // Four pixels at texel positions (in 1/16 texel) of a w x h level, one quad apart by the
+  // given steps in 1/16 texel.
+  function automatic void quad_coords(input int width, input int height, input int x16,
+                                      input int y16, input int step_x, input int step_y,
+                                      input int step_xy, output logic [3:0][31:0] s,
+                                      output logic [3:0][31:0] t);
+    for (int p = 0; p < 4; p++) begin
+      real sx;
+      real ty;
+      sx = (x16 + (p & 1) * step_x + (p >> 1) * step_xy) / (16.0 * width);
+      ty = (y16 + (p >> 1) * step_y + (p & 1) * step_xy) / (16.0 * height);
+      s[p] = $shortrealtobits(shortreal'(sx));
+      t[p] = $shortrealtobits(shortreal'(ty));
+    end
+  endfunction
+
+  task automatic test_texture_formats();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    tex_desc_t desc;
+    tex_trace_t trace;
+    logic [3:0][31:0] s;
+    logic [3:0][31:0] t;
+    texels_t texel;
+    addr_t base;
+    bit valid;
+
+    scene = scene_new(32'h2800_0000, 2);
+    pass = pass_default(32, 32);
+    pass.textures.push_back(texture_of_format(16, 16, FMT_R8, 3));
+    pass.textures.push_back(texture_of_format(8, 4, FMT_RGBA16F, 4));
+    pass.textures.push_back(texture_of_format(8, 8, FMT_D24S8, 5));
+    pass.textures.push_back(texture_of_format(64, 64, FMT_RGBA8, 6));
+    pass.textures[2].mag_linear = 1'b1;
+    pass.textures[3].levels = 0;
+    pass.textures[3].mip_mode = MIP_LINEAR;
+    pass.textures[3].max_aniso = 16;
+    pass.textures.push_back(pass.textures[3]);
+    pass.textures[4].max_aniso = 2;
+    scene.passes.push_back(pass);
+    void'(build_scene(image, scene, 0));
+    pass = scene.passes[0];
+
+    // Layouts: R8 texel (9, 3) in 8x8 blocks and RGBA16F texel (5, 3) in 4x2 blocks
+    valid = tex_desc_decode(image, pass.tex_desc_base, 0, desc);
+    check(valid && desc.format == FMT_R8, "R8 descriptor");
+    check(texel_addr(desc, 0, 9, 3) == desc.base + 64 + 25, "R8 texel address");
+    check(level_base(desc, 1) == desc.base + 256 && level_base(desc, 2) == desc.base + 320,
+          "R8 level bases");
+    valid = tex_desc_decode(image, pass.tex_desc_base, 1, desc);
+    check(valid && desc.format == FMT_RGBA16F, "RGBA16F descriptor");
+    check(texel_addr(desc, 0, 5, 3) == desc.base + 64 * 3 + 8 * 5, "RGBA16F texel address");
+    check(fetch_texel(image, desc, 0, 5, 3) == {image_word(image, desc.base + 236),
+                                                image_word(image, desc.base + 232)},
+          "RGBA16F texel fetch");
+
+    // RGBA16F nearest: specials pass as the spec says, -0 becomes +0
+    base = desc.base;
+    poke_texel(image, base, 8, 64'h8000_7C01_FC00_3555);
+    for (int p = 0; p < 4; p++) begin
+      s[p] = 32'h3D80_0000;  // 1/16: texel 0 of 8
+      t[p] = 32'h3E00_0000;  // 1/8: texel 0 of 4
+    end
+    desc.mag_linear = 1'b0;
+    tex_filter(image, desc, 1'b1, 16'sd0, s, t, texel, trace);
+    check(texel[0] == 64'h0000_7E00_FC00_3555, $sformatf("RGBA16F nearest: %h", texel[0]));
+
+    // RGBA16F bilinear halfway between texels 0 and 1 of row 0
+    poke_texel(image, base + 8, 8, 64'h0001_3C00_3C00_3C01);
+    desc.mag_linear = 1'b1;
+    for (int p = 0; p < 4; p++) begin
+      s[p] = 32'h3E00_0000;  // 1/8: between texels 0 and 1
+      t[p] = 32'h3E80_0000;  // 1/4: between rows 0 and 1
+    end
+    poke_texel(image, base + 32, 8, 64'h0000_0000_0000_3C00);  // texel (0, 1)
+    poke_texel(image, base + 40, 8, 64'h0000_0000_0000_3C00);  // texel (1, 1)
+    tex_filter(image, desc, 1'b1, 16'sd0, s, t, texel, trace);
+    // Weights of 1/4 on four texels: G reads -inf and B a NaN, and A = 2^-24 / 4 rounds to +0
+    check(trace.linear && texel[0][63:16] == 48'h0000_7E00_FC00,
+          $sformatf("RGBA16F bilinear specials: %h", texel[0]));
+    check(texel[0][15:0] == half_of(tex_fp16_fixed(16'h3555) + tex_fp16_fixed(16'h3C01) +
+                                    2 * tex_fp16_fixed(16'h3C00), 2),
+          $sformatf("RGBA16F bilinear mean: %h", texel[0][15:0]));
+
+    // D24S8: depth filtered, stencil of the texel nearest the sample position
+    valid = tex_desc_decode(image, pass.tex_desc_base, 2, desc);
+    base = desc.base;
+    poke_texel(image, base + 0, 4, 64'h1100_0000);
+    poke_texel(image, base + 4, 4, 64'h22FF_FFFF);
+    poke_texel(image, base + 16, 4, 64'h3300_0000);
+    poke_texel(image, base + 20, 4, 64'h44FF_FFFF);
+    for (int p = 0; p < 4; p++) begin
+      s[p] = 32'h3DA0_0000;  // 5/64: u' = 0.625 - 0.5, fu = 32
+      t[p] = 32'h3E10_0000;  // 9/64: fv = 160
+    end
+    tex_filter(image, desc, 1'b1, 16'sd0, s, t, texel, trace);
+    check(texel[0] == {32'h0, 8'h33, 24'((64'hFF_FFFF * 32 * 256 + 32768) >> 16)},
+          $sformatf("D24S8 bilinear: %h", texel[0]));
+
+    // Anisotropy: 4 texels per pixel across, 1 down on a 64x64 chain
+    valid = tex_desc_decode(image, pass.tex_desc_base, 3, desc);
+    quad_coords(64, 64, 200, 300, 64, 16, 0, s, t);
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    check(trace.probes == 4 && trace.lambda == 0 && trace.texels == 4 * 4 * 4,
+          $sformatf("4:1 footprint: %0d probes, lambda %0d", trace.probes, trace.lambda));
+    quad_coords(64, 64, 200, 300, 16, 64 * 3, 0, s, t);
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    // ry = 9 * 2^20, log2 = 23*256 + LT[32] = 5932, k = (5932 - 4096 + 511) >> 9 = 4, so 16
+    // probes and lambda = 918 - 1024, which magnifies
+    check(trace.probes == 16 && trace.lambda == -106 && !trace.minify,
+          $sformatf("12:1 footprint down: %0d probes, lambda %0d", trace.probes, trace.lambda));
+    quad_coords(64, 64, 200, 300, 32, 32, 32, s, t);
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    check(trace.probes == 1 && trace.rx == trace.ry, "diagonal square footprint is isotropic");
+    tex_filter(image, desc, 1'b1, 16'sd128, s, t, texel, trace);
+    check(trace.probes == 1 && trace.lod == 128, "explicit LOD takes one probe");
+    valid = tex_desc_decode(image, pass.tex_desc_base, 4, desc);
+    quad_coords(64, 64, 200, 300, 64, 16, 0, s, t);
+    tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+    check(trace.probes == 2 && trace.lambda == 256 && trace.texels == 4 * 4 * 2 * 2,
+          $sformatf("MAX_ANISO 2: %0d probes, lambda %0d", trace.probes, trace.lambda));
+
+    // Two probes of a 2:1 footprint are the mean of the probes taken one at a time
+    begin
+      texels_t single[2];
+      tex_trace_t probe_trace;
+      logic [3:0][31:0] probe_s;
+      logic [3:0][31:0] probe_t;
+      quad_coords(64, 64, 200, 300, 32, 16, 0, s, t);
+      tex_filter(image, desc, 1'b0, 16'sd0, s, t, texel, trace);
+      check(trace.probes == 2 && trace.lod == 0, "2:1 footprint takes two probes at LOD 0");
+      // Probes at a quarter of the quad step either side, 0.5 texel
+      for (int j = 0; j < 2; j++) begin
+        for (int p = 0; p < 4; p++) begin
+          probe_s[p] = $shortrealtobits(shortreal'((200 + (p & 1) * 32 + (2 * j - 1) * 8) /
+                                                   1024.0));
+          probe_t[p] = t[p];
+        end
+        // A 1:1 footprint at the probe position, with the probe's LOD forced explicit
+        tex_filter(image, desc, 1'b1, 16'sd0, probe_s, probe_t, single[j], probe_trace);
+      end
+      for (int c = 0; c < 4; c++) begin
+        int first;
+        int second;
+        first = int'(single[0][0][16*c+8+:8]);
+        second = int'(single[1][0][16*c+8+:8]);
+        check(int'(texel[0][16*c+8+:8]) == (first + second + 1) >> 1,
+              $sformatf("two-probe mean, channel %0d: %0d from %0d and %0d", c,
+                        texel[0][16*c+8+:8], first, second));
+      end
+    end
+  endtask
+
   // FAULTS
   task automatic test_faults();
     image_t image;
@@ -636,6 +892,8 @@ module tb_chr_ref;
     test_coverage();
     test_pass_features();
     test_textures();
+    test_texture_arithmetic();
+    test_texture_formats();
     test_planes();
     test_faults();
     test_random();
