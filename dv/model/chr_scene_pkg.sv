@@ -42,7 +42,8 @@ package chr_scene_pkg;
     int unsigned max_aniso;
     int unsigned min_lod;  // 4.4
     int unsigned max_lod;
-    int unsigned pattern;  // 0: random texels, 1: level-coded checker, 2: FP16 specials
+    int unsigned pattern;  // 0 random, 1 level-coded checker, 2 FP16 specials, 3 byte codes,
+                           // 4 RGB10A2 extremes
     int unsigned seed;
     addr_t       base;  // set by the builder
   } scene_texture_t;
@@ -328,6 +329,8 @@ package chr_scene_pkg;
       gray = (((x ^ y) & 1) != 0) ? 8'hE0 : 8'h20;
       return {32'h0, 8'hFF, 8'(40 * level), gray, gray};
     end
+    if (texture.pattern == 3) return code_texel_value(x, y);
+    if (texture.pattern == 4) return extreme_texel_value(texture, key);
     if (texture.format == FMT_RGBA16F) return half_texel_value(texture, key);
     return {mix32(texture.seed ^ 32'h0F0F_0F0F, key), mix32(texture.seed, key)};
   endfunction
@@ -988,6 +991,30 @@ package chr_scene_pkg;
       end
     end
     return value;
+  endfunction
+
+  // Byte code x + 16y in R, its inverse in G, a scramble in B and the code in A.
+  function automatic logic [63:0] code_texel_value(input int x, input int y);
+    logic [7:0] code;
+    code = 8'(x + 16 * y);
+    return {32'h0, code, code ^ 8'h5A, ~code, code};
+  endfunction
+
+  // RGB10A2 fields at their ends and one step inside them.
+  function automatic logic [63:0] extreme_texel_value(input scene_texture_t texture,
+                                                      input logic [31:0] key);
+    logic [31:0] h;
+    logic [9:0] field[3];
+    h = mix32(texture.seed, key);
+    for (int c = 0; c < 3; c++) begin
+      case (h[2*c+:2])
+        2'd0: field[c] = 10'h000;
+        2'd1: field[c] = 10'h3FF;
+        2'd2: field[c] = 10'h001;
+        default: field[c] = 10'h3FE;
+      endcase
+    end
+    return {32'h0, h[7:6], field[2], field[1], field[0]};
   endfunction
 
   function automatic scene_texture_t texture_of_format(input int unsigned width,

@@ -236,6 +236,17 @@ function automatic chr_scene_pkg::scene_pass_t texture_count_pass(input int unsi
   return pass;
 endfunction
 
+// The same pass with footprints of 8 texels across by 1 down and MAX_ANISO 16, so 8 probes, or
+// the build's MaxAniso, at LOD 0.5.
+function automatic chr_scene_pkg::scene_pass_t texture_count_pass_aniso(input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  pass = texture_count_pass(seed, MIP_NEAREST);
+  pass.textures[0].max_aniso = 16;
+  pass.states[0] = texture_state(texture_constant(0, 4, 7, 8, 1'b0, 1'b0, 1'b0));
+  return pass;
+endfunction
+
 // Pass 0 spans six tiles and has a slow drain. Pass 1 loads its target, marks its triangles
 // and negates s, so that its quads and requests are told apart at the ports.
 function automatic void texture_scene_back_to_back(inout render_setup_t setup,
@@ -317,35 +328,39 @@ task automatic texture_texel_count(output bit passed);
   chr_ref_pkg::image_t expected;
   chr_ref_pkg::image_t scratch;
   chr_ref_pkg::ref_ctx_t rings[NumContexts];
-  chr_ref_pkg::ref_ctx_t phase_rings[2];
-  chr_ref_pkg::ref_result_t results[2];
+  chr_ref_pkg::ref_ctx_t phase_rings[3];
+  chr_ref_pkg::ref_result_t results[3];
   chr_ref_pkg::ref_result_t total;
   render_target_t targets[$];
-  logic [31:0] counter[2];
+  logic [31:0] counter[3];
   logic [31:0] previous;
   int unsigned entries;
   int unsigned mismatches;
-  string names[2];
+  string names[3];
   bit ok;
 
   setup = render_setup_new();
   render_add_pass(setup, texture_count_pass(71, MIP_NEAREST), 0);
   render_add_pass(setup, texture_count_pass(71, MIP_LINEAR), 0);
-  names = '{"bilinear", "trilinear"};
+  render_add_pass(setup, texture_count_pass_aniso(71), 0);
+  names = '{"bilinear", "trilinear", "anisotropic"};
 
   // Model each pass on its own ring range, and the whole ring for the final counters
   rings[0] = chr_scene_pkg::build_scene(input_image, setup.scenes[0], 0);
   entries = 1 << rings[0].ring_log2size;
   phase_rings[0] = rings[0];
   phase_rings[0].ring_head = (rings[0].ring_tail + 1) % entries;
-  phase_rings[1] = rings[0];
-  phase_rings[1].ring_tail = phase_rings[0].ring_head;
+  for (int p = 1; p < 3; p++) begin
+    phase_rings[p] = rings[0];
+    phase_rings[p].ring_tail = phase_rings[p - 1].ring_head;
+    phase_rings[p].ring_head = (phase_rings[p].ring_tail + 1) % entries;
+  end
   expected = input_image;
-  for (int p = 0; p < 2; p++) results[p] = chr_ref_pkg::run_context(expected, phase_rings[p]);
+  for (int p = 0; p < 3; p++) results[p] = chr_ref_pkg::run_context(expected, phase_rings[p]);
   scratch = input_image;
   total = chr_ref_pkg::run_context(scratch, rings[0]);
   scratch.delete();
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < 3; p++) begin
     check(results[p].fault_cause == FAULT_NONE, $sformatf("%s pass faults in the model",
                                                           names[p]));
     check(results[p].texel_count_min == results[p].texel_count_max,
@@ -359,7 +374,7 @@ task automatic texture_texel_count(output bit passed);
   render_load(input_image);
   render_texel_image = input_image;
   for (int c = 0; c < NumContexts; c++) render_texel_desc[c].delete();
-  for (int p = 0; p < 2; p++) render_texel_desc[0].push_back(setup.scenes[0].passes[p].tex_desc_base);
+  for (int p = 0; p < 3; p++) render_texel_desc[0].push_back(setup.scenes[0].passes[p].tex_desc_base);
   render_texel_checked = 0;
   render_texel_errors = 0;
   render_texel_check = 1'b1;
@@ -373,7 +388,7 @@ task automatic texture_texel_count(output bit passed);
     render_program(setup, first_rings);
   end
   previous = 0;
-  for (int p = 0; p < 2; p++) begin
+  for (int p = 0; p < 3; p++) begin
     longint unsigned predicted;
     int unsigned requests;
     int unsigned per_pixel;
@@ -398,7 +413,7 @@ task automatic texture_texel_count(output bit passed);
       predicted += longint'(texels);
     end
     texture_pairs.delete();
-    per_pixel = (p == 0) ? 4 : 8;
+    per_pixel = (p == 0) ? 4 : ((p == 1) ? 8 : 4 * ((MaxAniso < 8) ? MaxAniso : 8));
     pixels = (requests == 0) ? 1 : 4 * requests;
     note($sformatf("%s: %0d requests of 4 pixels, TEXEL_COUNT %0d, %0d.%02d texels per pixel",
                    names[p], requests, counter[p], counter[p] / pixels,
