@@ -96,15 +96,32 @@ package chr_ref_tex_pkg;
     return tex_round_half_up(255.0 * code, "sRGB encode", level);
   endfunction
 
-  int  tex_srgb_table[256];
-  bit  tex_srgb_ready;
-
   function automatic int tex_srgb(input int code);
-    if (!tex_srgb_ready) begin
-      for (int c = 0; c < 256; c++) tex_srgb_table[c] = tex_srgb_decode(c);
-      tex_srgb_ready = 1'b1;
+    return tex_srgb_decode(code & 255);
+  endfunction
+
+  // FP32 bits of a real, to nearest with ties to even. The tests use it for coordinates of
+  // moderate size, so denormals and overflow are not handled.
+  function automatic logic [31:0] tex_real_to_fp32(input real value);
+    /* verilator no_inline_task */
+    logic [63:0] bits;
+    logic [52:0] mant;
+    logic [23:0] kept;
+    logic [28:0] rest;
+    int exponent;
+    if (value == 0.0) return 32'h0;
+    bits = $realtobits(value);
+    mant = {1'b1, bits[51:0]};
+    exponent = int'(bits[62:52]) - 1023 + 127;
+    kept = mant[52:29];
+    rest = mant[28:0];
+    if (rest > 29'h1000_0000 || (rest == 29'h1000_0000 && kept[0])) begin
+      if (kept == 24'hFF_FFFF) begin
+        kept = 24'h80_0000;
+        exponent++;
+      end else kept = kept + 1;
     end
-    return tex_srgb_table[code & 255];
+    return {bits[63], 8'(exponent), kept[22:0]};
   endfunction
 
   // FP16

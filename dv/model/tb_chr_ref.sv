@@ -522,6 +522,12 @@ module tb_chr_ref;
     check(tex_srgb_encode(0) == 0 && tex_srgb_encode(4095) == 255 && tex_srgb(128) == 884,
           "sRGB encode ends");
 
+    // FP32 of a real, ties to even
+    check(tex_real_to_fp32(0.5) == 32'h3F00_0000 && tex_real_to_fp32(-1.5) == 32'hBFC0_0000 &&
+          tex_real_to_fp32(1.0 / 3.0) == 32'h3EAA_AAAB &&
+          tex_real_to_fp32(1.0 + 1.0 / 16777216.0) == 32'h3F80_0000 &&
+          tex_real_to_fp32(1.0 + 3.0 / 16777216.0) == 32'h3F80_0002, "real to FP32");
+
     // Unorm widening by repetition
     check(tex_widen(5'h1F, 5, 8) == 255 && tex_widen(5'h10, 5, 8) == 8'h84 &&
           tex_widen(6'h21, 6, 8) == 8'h86 && tex_widen(2'b01, 2, 8) == 85 &&
@@ -611,8 +617,8 @@ module tb_chr_ref;
       real ty;
       sx = (x16 + (p & 1) * step_x + (p >> 1) * step_xy) / (16.0 * width);
       ty = (y16 + (p >> 1) * step_y + (p & 1) * step_xy) / (16.0 * height);
-      s[p] = $shortrealtobits(shortreal'(sx));
-      t[p] = $shortrealtobits(shortreal'(ty));
+      s[p] = tex_real_to_fp32(sx);
+      t[p] = tex_real_to_fp32(ty);
     end
   endfunction
 
@@ -735,8 +741,7 @@ module tb_chr_ref;
       // Probes at a quarter of the quad step either side, 0.5 texel
       for (int j = 0; j < 2; j++) begin
         for (int p = 0; p < 4; p++) begin
-          probe_s[p] = $shortrealtobits(shortreal'((200 + (p & 1) * 32 + (2 * j - 1) * 8) /
-                                                   1024.0));
+          probe_s[p] = tex_real_to_fp32((200 + (p & 1) * 32 + (2 * j - 1) * 8) / 1024.0);
           probe_t[p] = t[p];
         end
         // A 1:1 footprint at the probe position, with the probe's LOD forced explicit

@@ -7,6 +7,7 @@
 /* verilator lint_off BLKSEQ */
 
 localparam logic [TexTagWidth-1:0] TexDirectTagBase = 16'h8000;
+localparam longint unsigned TexFormatBudget = 150_000;  // clocks, about ten times a pass
 
 // What the model's traces of the checked returns show.
 typedef struct {
@@ -75,7 +76,6 @@ endfunction
 
 // Tally of the recorded returns of a context.
 function automatic tex_seen_t tex_seen_pairs(input int unsigned ctx, input addr_t desc_base);
-  /* verilator no_inline_task */
   tex_seen_t seen;
   seen = tex_seen_new();
   foreach (texture_pairs[i]) begin
@@ -354,8 +354,8 @@ function automatic tex_req_t tex_direct_request(input int unsigned index, input 
     down = major_down ? (p & 1) : (p >> 1);
     u = center_u + across * ax + down * bx;
     v = center_v + across * ay + down * by;
-    request.s[p] = $shortrealtobits(shortreal'(u / width));
-    request.t[p] = $shortrealtobits(shortreal'(v / height));
+    request.s[p] = chr_ref_tex_pkg::tex_real_to_fp32(u / width);
+    request.t[p] = chr_ref_tex_pkg::tex_real_to_fp32(v / height);
   end
   return request;
 endfunction
@@ -441,7 +441,7 @@ task automatic tex_direct_run(input chr_scene_pkg::scene_texture_t textures[$],
   check(result.fault_cause == FAULT_NONE && result.texel_count_max == 0,
         "the flat pass faults or samples in the model");
   render_targets(setup, targets);
-  set_budget(400_000);
+  set_budget(TexFormatBudget);
 
   u_shader.set_latency(200, 400);
   render_load(input_image);
@@ -458,20 +458,20 @@ task automatic tex_direct_run(input chr_scene_pkg::scene_texture_t textures[$],
 
   // Send once the pass has started dispatching, and wait for every answer
   start = cycle;
-  while (texture_disp_first[0][0] == 64'hFFFF_FFFF_FFFF_FFFF && cycle - start < 50_000) begin
+  while (texture_disp_first[0][0] == 64'hFFFF_FFFF_FFFF_FFFF && cycle - start < 20_000) begin
     @(posedge clk);
   end
   check(texture_disp_first[0][0] != 64'hFFFF_FFFF_FFFF_FFFF, "the flat pass never dispatched");
   tex_direct_send(requests);
   start = cycle;
   answered = 0;
-  while (answered < requests.size() && cycle - start < 200_000) begin
+  while (answered < requests.size() && cycle - start < 50_000) begin
     @(posedge clk);
     answered = texture_pairs.size();
   end
   check(answered == requests.size(), $sformatf("%0d of %0d requests answered", answered,
                                                 requests.size()));
-  wait_ring_tail(0, rings[0].ring_head, 200_000, ok);
+  wait_ring_tail(0, rings[0].ring_head, 50_000, ok);
   render_texel_check = 1'b0;
   texture_watch = 1'b0;
 
@@ -497,6 +497,7 @@ task automatic tex_format_test(input logic [3:0] format, input int unsigned seed
   int unsigned count;
   setup = render_setup_new();
   tex_scene_format(setup, format, seed);
+  setup.budget = TexFormatBudget;
   texture_watch_start();
   render_execute(setup, passed);
   texture_watch = 1'b0;
@@ -522,6 +523,7 @@ task automatic texture_fmt_srgb_codes(output bit passed);
   int unsigned missing;
   setup = render_setup_new();
   tex_scene_srgb_codes(setup, 111);
+  setup.budget = TexFormatBudget;
   texture_watch_start();
   render_execute(setup, passed);
   texture_watch = 1'b0;
@@ -550,6 +552,7 @@ task automatic texture_fmt_fp16_specials(output bit passed);
   int unsigned zero;
   setup = render_setup_new();
   tex_scene_fp16_specials(setup, 121);
+  setup.budget = TexFormatBudget;
   texture_watch_start();
   render_execute(setup, passed);
   texture_watch = 1'b0;
@@ -586,6 +589,7 @@ task automatic texture_fmt_rgb10a2_extremes(output bit passed);
   logic [15:0] wanted[8];
   setup = render_setup_new();
   tex_scene_rgb10a2_extremes(setup, 131);
+  setup.budget = TexFormatBudget;
   texture_watch_start();
   render_execute(setup, passed);
   texture_watch = 1'b0;
@@ -603,6 +607,7 @@ task automatic texture_fmt_bad_format(output bit passed);
   render_setup_t setup;
   setup = render_setup_new();
   tex_scene_bad_format(setup, 141);
+  setup.budget = TexFormatBudget;
   setup.expect_fault = 1'b1;
   render_execute(setup, passed);
   passed = (test_failures == 0);
@@ -613,7 +618,7 @@ task automatic texture_fmt_two_contexts(output bit passed);
   int unsigned checked[2];
   setup = render_setup_new();
   tex_scene_two_contexts(setup, 151);
-  setup.budget = 1_500_000;
+  setup.budget = 600_000;
   texture_cache_regs(0, 8'h0F, 7'd16);
   texture_cache_regs(1, 8'hF0, 7'd8);
   texture_watch_start();
@@ -635,6 +640,7 @@ task automatic texture_aniso_axes(output bit passed);
   int unsigned count;
   setup = render_setup_new();
   tex_scene_aniso_axes(setup, 161);
+  setup.budget = TexFormatBudget;
   texture_watch_start();
   render_execute(setup, passed);
   texture_watch = 1'b0;
