@@ -218,6 +218,8 @@ function automatic void tex_scene_fp16_specials(inout render_setup_t setup,
   render_add_pass(setup, pass, 0);
 endfunction
 
+// RGB10A2 fields at 0, 1, 1022 and 1023 and every alpha, returned as they are by nearest
+// filtering at one texel per pixel or less, and mixed by bilinear and trilinear filtering.
 function automatic void tex_scene_rgb10a2_extremes(inout render_setup_t setup,
                                                    input int unsigned seed);
   /* verilator no_inline_task */
@@ -229,13 +231,14 @@ function automatic void tex_scene_rgb10a2_extremes(inout render_setup_t setup,
     texture = chr_scene_pkg::texture_of_format(16, 16, FMT_RGB10A2, seed + i);
     texture.pattern = 4;
     texture.mag_linear = i != 0;
+    texture.min_linear = i != 0;
     texture.levels = (i == 2) ? 0 : 1;
     texture.mip_mode = (i == 2) ? MIP_LINEAR : MIP_NONE;
     pass.textures.push_back(texture);
   end
   for (int s = 0; s < 8; s++) begin
-    pass.states.push_back(texture_state(texture_constant(s % 3, 3 + s % 3, 4 - s % 2, 0, 1'b0,
-                                                         s >= 4, 1'b0)));
+    pass.states.push_back(texture_state(texture_constant(s % 3, 4 + (s / 3) % 2, 4 + s % 2, 0,
+                                                         1'b0, s >= 4, 1'b0)));
   end
   texture_cells(pass, 16);
   render_add_pass(setup, pass, 0);
