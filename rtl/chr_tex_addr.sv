@@ -39,8 +39,10 @@ module chr_tex_addr
 
   `include "chr_assert.svh"
 
-  localparam int unsigned ReqDepth = 4;  // requests per context ahead of the lookup
-  localparam int unsigned CoordDepth = 24;
+  localparam int unsigned ReqDepth = 16;  // requests per context ahead of the lookup
+  localparam int unsigned ReqPtrWidth = $clog2(ReqDepth);
+  localparam int unsigned ReqCountWidth = $clog2(ReqDepth + 1);
+  localparam int unsigned CoordDepth = 32;
   localparam int unsigned CoordCountWidth = $clog2(CoordDepth + 1);
 
   // FP32 TO SIGNED 16.16, ROUNDED DOWN
@@ -129,34 +131,76 @@ module chr_tex_addr
 
   // REQUEST QUEUES, ONE PER CONTEXT
   // A context whose oldest request waits for its descriptor holds only its
-  // own queue, so other contexts go on.
+  // own queue, so other contexts go on. The requests wait in one memory,
+  // and only their descriptor indices are kept in registers for the lookup.
+  logic [NumContexts-1:0][ReqPtrWidth-1:0] write_ptr_d;
+  logic [NumContexts-1:0][ReqPtrWidth-1:0] write_ptr_q;
+  logic [NumContexts-1:0][ReqPtrWidth-1:0] read_ptr_d;
+  logic [NumContexts-1:0][ReqPtrWidth-1:0] read_ptr_q;
+  logic [NumContexts-1:0][ReqCountWidth-1:0] count_d;
+  logic [NumContexts-1:0][ReqCountWidth-1:0] count_q;
+  logic [NumContexts-1:0][ReqDepth-1:0][7:0] queued_index_d;
+  logic [NumContexts-1:0][ReqDepth-1:0][7:0] queued_index_q;
   logic [NumContexts-1:0] head_valid;
-  tex_req_t [NumContexts-1:0] head;
+  logic [NumContexts-1:0][7:0] head_index;
   logic [NumContexts-1:0] head_pop;
+  logic issue;
+  logic [CtxWidth-1:0] issue_ctx;
+  /* verilator lint_off UNUSEDSIGNAL */  // the descriptor index is used up by the lookup
+  tex_req_t f1_req;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  for (genvar c = 0; c < NumContexts; c++) begin : g_queue
-    /* verilator lint_off UNUSEDSIGNAL */  // occupancy is not needed
-    logic [$clog2(ReqDepth+1)-1:0] count;
-    logic full;
-    /* verilator lint_on UNUSEDSIGNAL */
-
-    chr_fifo #(
-        .Width ($bits(tex_req_t)),
-        .Depth (ReqDepth),
-        .UseRam(1'b0)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(f0_move && (f0_req_q.ctx == ctx_t'(c))),
-        .push_ready_o(queue_push_ready[c]),
-        .push_data_i (f0_req_q),
-        .pop_valid_o (head_valid[c]),
-        .pop_ready_i (head_pop[c]),
-        .pop_data_o  (head[c]),
-        .count_o     (count),
-        .full_o      (full)
-    );
+  always_comb begin
+    write_ptr_d = write_ptr_q;
+    read_ptr_d = read_ptr_q;
+    count_d = count_q;
+    queued_index_d = queued_index_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      queue_push_ready[c] = (count_q[c] != ReqCountWidth'(ReqDepth));
+      head_valid[c] = (count_q[c] != '0);
+      head_index[c] = queued_index_q[c][read_ptr_q[c]];
+      if (f0_move && (f0_req_q.ctx == ctx_t'(c))) begin
+        queued_index_d[c][write_ptr_q[c]] = f0_req_q.desc;
+        write_ptr_d[c] = write_ptr_q[c] + 1'b1;
+      end
+      if (head_pop[c]) begin
+        read_ptr_d[c] = read_ptr_q[c] + 1'b1;
+      end
+      count_d[c] = count_q[c] + ReqCountWidth'(f0_move && (f0_req_q.ctx == ctx_t'(c))) -
+          ReqCountWidth'(head_pop[c]);
+    end
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q  <= '0;
+      count_q     <= '0;
+    end else begin
+      write_ptr_q <= write_ptr_d;
+      read_ptr_q  <= read_ptr_d;
+      count_q     <= count_d;
+    end
+  end
+
+  // Indices are not reset
+  always_ff @(posedge clk_i) begin
+    queued_index_q <= queued_index_d;
+  end
+
+  chr_ram_1r1w #(
+      .Width($bits(tex_req_t)),
+      .Depth(NumContexts * ReqDepth)
+  ) u_requests (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .re_i   (issue),
+      .raddr_i({issue_ctx, read_ptr_q[issue_ctx]}),
+      .rdata_o(f1_req),
+      .we_i   (f0_move),
+      .waddr_i({f0_req_q.ctx, write_ptr_q[f0_req_q.ctx]}),
+      .wdata_i(f0_req_q)
+  );
 
   // DESCRIPTOR LOOKUP AND ISSUE
   logic [NumContexts-1:0] lookup_valid;
@@ -165,8 +209,6 @@ module chr_tex_addr
   logic [NumContexts-1:0][DescIdxWidth-1:0] hit_entry;
   logic [NumContexts-1:0] issue_req;
   logic [NumContexts-1:0] issue_gnt;
-  logic [CtxWidth-1:0] issue_ctx;
-  logic issue;
   logic credit;
   logic [CoordCountWidth-1:0] coord_count;
   logic f1_valid_q;
@@ -179,7 +221,7 @@ module chr_tex_addr
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       lookup_valid[c] = head_valid[c] && !ctx_halt_i[c];
-      lookup_index[c] = head[c].desc;
+      lookup_index[c] = head_index[c];
       issue_req[c] = credit && head_valid[c] && (ctx_halt_i[c] || hit[c]);
     end
   end
@@ -211,16 +253,12 @@ module chr_tex_addr
   logic coord_valid;
   tex_coord_t coord_head;
 
-  // F1: ISSUED REQUEST
-  /* verilator lint_off UNUSEDSIGNAL */  // the descriptor index is used up by the lookup
-  tex_req_t f1_req_q;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // F1: ISSUED REQUEST, READ FROM THE QUEUE MEMORY
   logic f1_halted_q;
   logic [DescIdxWidth-1:0] f1_entry_q;
 
   always_ff @(posedge clk_i) begin
     if (issue) begin
-      f1_req_q    <= head[issue_ctx];
       f1_halted_q <= ctx_halt_i[issue_ctx];
       f1_entry_q  <= hit_entry[issue_ctx];
     end
@@ -279,15 +317,15 @@ module chr_tex_addr
   logic signed [15:0] f2_lod_q;
 
   always_comb begin
-    f2_coord_d.ctx   = f1_req_q.ctx;
-    f2_coord_d.tag   = f1_req_q.tag;
+    f2_coord_d.ctx   = f1_req.ctx;
+    f2_coord_d.tag   = f1_req.tag;
     f2_coord_d.zero  = f1_halted_q || bad;
     f2_coord_d.holds_entry = !f1_halted_q;
     f2_coord_d.entry = f1_entry_q;
     f2_coord_d.desc  = f1_halted_q ? '0 : desc;
     for (int p = 0; p < 4; p++) begin
-      f2_coord_d.s[p] = to_fixed(f1_req_q.s[p]);
-      f2_coord_d.t[p] = to_fixed(f1_req_q.t[p]);
+      f2_coord_d.s[p] = to_fixed(f1_req.s[p]);
+      f2_coord_d.t[p] = to_fixed(f1_req.t[p]);
     end
     f2_coord_d.ds = '0;
     f2_coord_d.dt = '0;
@@ -296,6 +334,8 @@ module chr_tex_addr
   // F3: QUAD DIFFERENCES FOR THE PROBES
   tex_coord_t f3_coord_d;
   tex_coord_t f3_coord_q;
+  logic f3_explicit_q;
+  logic signed [15:0] f3_lod_q;
 
   always_comb begin
     f3_coord_d = f2_coord_q;
@@ -325,9 +365,11 @@ module chr_tex_addr
   always_ff @(posedge clk_i) begin
     f0_req_q      <= f0_req_d;
     f2_coord_q    <= f2_coord_d;
-    f2_explicit_q <= f1_req_q.explicit_lod;
-    f2_lod_q      <= f1_req_q.lod;
+    f2_explicit_q <= f1_req.explicit_lod;
+    f2_lod_q      <= f1_req.lod;
     f3_coord_q    <= f3_coord_d;
+    f3_explicit_q <= f2_explicit_q;
+    f3_lod_q      <= f2_lod_q;
   end
 
   // LOD PIPELINE
@@ -337,14 +379,14 @@ module chr_tex_addr
   chr_tex_addr_lod u_lod (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .valid_i    (f2_valid_q),
-      .ctx_i      (f2_coord_q.ctx),
-      .zero_i     (f2_coord_q.zero),
-      .explicit_i (f2_explicit_q),
-      .lod_i      (f2_lod_q),
-      .desc_i     (f2_coord_q.desc),
-      .s_i        (f2_coord_q.s[2:0]),
-      .t_i        (f2_coord_q.t[2:0]),
+      .valid_i    (f3_valid_q),
+      .ctx_i      (f3_coord_q.ctx),
+      .zero_i     (f3_coord_q.zero),
+      .explicit_i (f3_explicit_q),
+      .lod_i      (f3_lod_q),
+      .desc_i     (f3_coord_q.desc),
+      .ds_i       (f3_coord_q.ds),
+      .dt_i       (f3_coord_q.dt),
       .valid_o    (lod_valid),
       .lod_o      (lod),
       .cnt_valid_o(texel_cnt_valid_o),

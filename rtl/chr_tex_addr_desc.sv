@@ -79,8 +79,6 @@ module chr_tex_addr_desc
   logic [DescEntries-1:0] valid_q;
   logic [DescEntries-1:0] bad_d;
   logic [DescEntries-1:0] bad_q;
-  ctx_t [DescEntries-1:0] ctx_d;
-  ctx_t [DescEntries-1:0] ctx_q;
   logic [DescEntries-1:0][7:0] index_d;
   logic [DescEntries-1:0][7:0] index_q;
   tex_desc_t [DescEntries-1:0] desc_d;
@@ -99,8 +97,8 @@ module chr_tex_addr_desc
   addr_t fill_addr_q;
   logic [DescIdxWidth-1:0] victim_d;
   logic [DescIdxWidth-1:0] victim_q;
-  logic [DescIdxWidth-1:0] next_victim_d;
-  logic [DescIdxWidth-1:0] next_victim_q;
+  logic [NumContexts-1:0][DescSlotWidth-1:0] next_victim_d;
+  logic [NumContexts-1:0][DescSlotWidth-1:0] next_victim_q;
   logic [127:0] words_d;
   logic [127:0] words_q;
   logic first_beat_d;
@@ -115,18 +113,20 @@ module chr_tex_addr_desc
   tex_desc_t fill_desc_q;
 
   // LOOKUP
-  logic [NumContexts-1:0][DescEntries-1:0] match;
+  // Each context has entries of its own, so another context's misses never
+  // evict them.
+  logic [NumContexts-1:0][DescPerContext-1:0] match;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       hit_o[c] = 1'b0;
       entry_o[c] = '0;
-      for (int e = DescEntries - 1; e >= 0; e--) begin
-        match[c][e] = valid_q[e] && (ctx_q[e] == ctx_t'(c)) &&
-            (index_q[e] == lookup_index_i[c]);
-        if (match[c][e]) begin
+      for (int i = DescPerContext - 1; i >= 0; i--) begin
+        match[c][i] = valid_q[c*DescPerContext+i] &&
+            (index_q[c*DescPerContext+i] == lookup_index_i[c]);
+        if (match[c][i]) begin
           hit_o[c] = 1'b1;
-          entry_o[c] = DescIdxWidth'(e);
+          entry_o[c] = DescIdxWidth'(c * DescPerContext + i);
         end
       end
     end
@@ -172,32 +172,35 @@ module chr_tex_addr_desc
   );
 
   // VICTIM
-  // Free entries come first, then the others in turn from next_victim. A
-  // request may take the victim in the clock it is dropped, so the walk
-  // waits in ST_CLAIM until that request is done with it.
-  logic [DescEntries-1:0] idle;
-  logic [DescEntries-1:0] idle_free;
-  logic [DescEntries-1:0] idle_upper;
+  // Among the filling context's entries, free ones come first, then the
+  // others in turn from next_victim. A request may take the victim in the
+  // clock it is dropped, so the walk waits in ST_CLAIM until that request is
+  // done with it.
+  logic [DescPerContext-1:0] idle;
+  logic [DescPerContext-1:0] idle_free;
+  logic [DescPerContext-1:0] idle_upper;
   logic any_idle;
+  logic [DescSlotWidth-1:0] victim_slot;
   logic [DescIdxWidth-1:0] victim;
 
   always_comb begin
-    for (int e = 0; e < DescEntries; e++) begin
-      idle[e] = (uses_q[e] == '0);
-      idle_free[e] = idle[e] && !valid_q[e];
-      idle_upper[e] = idle[e] && (DescIdxWidth'(e) >= next_victim_q);
+    for (int i = 0; i < DescPerContext; i++) begin
+      idle[i] = (uses_q[int'(fill_ctx_q)*DescPerContext+i] == '0);
+      idle_free[i] = idle[i] && !valid_q[int'(fill_ctx_q)*DescPerContext+i];
+      idle_upper[i] = idle[i] && (DescSlotWidth'(i) >= next_victim_q[fill_ctx_q]);
     end
     any_idle = (idle != '0);
-    victim = '0;
-    for (int e = DescEntries - 1; e >= 0; e--) begin
-      if (idle[e]) victim = DescIdxWidth'(e);
+    victim_slot = '0;
+    for (int i = DescPerContext - 1; i >= 0; i--) begin
+      if (idle[i]) victim_slot = DescSlotWidth'(i);
     end
-    for (int e = DescEntries - 1; e >= 0; e--) begin
-      if (idle_upper[e]) victim = DescIdxWidth'(e);
+    for (int i = DescPerContext - 1; i >= 0; i--) begin
+      if (idle_upper[i]) victim_slot = DescSlotWidth'(i);
     end
-    for (int e = DescEntries - 1; e >= 0; e--) begin
-      if (idle_free[e]) victim = DescIdxWidth'(e);
+    for (int i = DescPerContext - 1; i >= 0; i--) begin
+      if (idle_free[i]) victim_slot = DescSlotWidth'(i);
     end
+    victim = DescIdxWidth'(int'(fill_ctx_q) * DescPerContext + int'(victim_slot));
   end
 
   // DECODE AND CHECK
@@ -353,7 +356,6 @@ module chr_tex_addr_desc
     offset_d = offset_q;
     valid_d = valid_q;
     bad_d = bad_q;
-    ctx_d = ctx_q;
     index_d = index_q;
     desc_d = desc_q;
 
@@ -406,7 +408,7 @@ module chr_tex_addr_desc
         if (any_idle) begin
           state_d = ST_CLAIM;
           victim_d = victim;
-          next_victim_d = victim + 1'b1;
+          next_victim_d[fill_ctx_q] = victim_slot + 1'b1;
           valid_d[victim] = 1'b0;
         end
       end
@@ -427,7 +429,6 @@ module chr_tex_addr_desc
         state_d = ST_IDLE;
         valid_d[victim_q] = !stale_d;
         bad_d[victim_q] = fill_bad_q;
-        ctx_d[victim_q] = fill_ctx_q;
         index_d[victim_q] = fill_index_q;
         desc_d[victim_q] = fill_desc_q;
       end
@@ -435,7 +436,7 @@ module chr_tex_addr_desc
     endcase
 
     for (int e = 0; e < DescEntries; e++) begin
-      if (invalidate_i[ctx_d[e]]) begin
+      if (invalidate_i[e/DescPerContext]) begin
         valid_d[e] = 1'b0;
       end
     end
@@ -475,7 +476,6 @@ module chr_tex_addr_desc
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     bad_q        <= bad_d;
-    ctx_q        <= ctx_d;
     index_q      <= index_d;
     desc_q       <= desc_d;
     fill_index_q <= fill_index_d;

@@ -18,8 +18,8 @@ module chr_tex_addr_lod
     /* verilator lint_off UNUSEDSIGNAL */  // base, format and wrap modes are not needed here
     input tex_desc_t                desc_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic        [ 2:0][31:0] s_i,         // pixels 0 to 2, signed 16.16
-    input logic        [ 2:0][31:0] t_i,
+    input logic [1:0][DiffWidth-1:0] ds_i,  // pixel 1 - pixel 0, pixel 2 - pixel 0, 16.16
+    input logic [1:0][DiffWidth-1:0] dt_i,
 
     output logic           valid_o,
     output tex_lod_t       lod_o,
@@ -81,17 +81,18 @@ module chr_tex_addr_lod
 
   // S1: COORDINATE DIFFERENCES
   // The differences are taken before the scale by the level-0 size, so
-  // each derivative needs one product instead of two.
+  // each derivative needs one product instead of two. They are registered
+  // here again so the multipliers have inputs of their own.
   logic [3:0][32:0] s1_ds_d;  // dux, dvx, duy, dvy
   logic [3:0][32:0] s1_ds_q;
   logic [1:0][12:0] s1_size_d;  // width, height
   logic [1:0][12:0] s1_size_q;
 
   always_comb begin
-    s1_ds_d[0]   = 33'($signed(s_i[1])) - 33'($signed(s_i[0]));
-    s1_ds_d[1]   = 33'($signed(t_i[1])) - 33'($signed(t_i[0]));
-    s1_ds_d[2]   = 33'($signed(s_i[2])) - 33'($signed(s_i[0]));
-    s1_ds_d[3]   = 33'($signed(t_i[2])) - 33'($signed(t_i[0]));
+    s1_ds_d[0]   = ds_i[0];
+    s1_ds_d[1]   = dt_i[0];
+    s1_ds_d[2]   = ds_i[1];
+    s1_ds_d[3]   = dt_i[1];
     s1_size_d[0] = desc_i.width;
     s1_size_d[1] = desc_i.height;
   end

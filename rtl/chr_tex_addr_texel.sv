@@ -29,7 +29,7 @@ module chr_tex_addr_texel
 
   `include "chr_assert.svh"
 
-  localparam int unsigned Stages = 6;
+  localparam int unsigned Stages = 8;
   localparam int unsigned ProductWidth = DiffWidth + 6;
   localparam int unsigned ProbeWidth = 4;
 
@@ -131,7 +131,7 @@ module chr_tex_addr_texel
   logic [ProbeLogWidth-1:0] probe_log;
   logic [ProbeWidth-1:0] last_probe;
   logic step_last;
-  logic signed [5:0] multiple;  // 2j + 1 - N
+  logic [5:0] multiple;  // 2j + 1 - N, signed
   logic [DiffWidth-1:0] major_ds;
   logic [DiffWidth-1:0] major_dt;
   info_t p0_info;
@@ -142,7 +142,7 @@ module chr_tex_addr_texel
   assign last_probe = ProbeWidth'((5'd1 << probe_log) - 5'd1);
   assign step_last = (probe_q == last_probe) && (!two_level || second_q);
   assign head_pop_o = take && step_last;
-  assign multiple = $signed({1'b0, probe_q, 1'b1}) - $signed(6'(6'd1 << probe_log));
+  assign multiple = {1'b0, probe_q, 1'b1} - 6'(6'd1 << probe_log);
   assign major_ds = lod_i.major_y ? coord_i.ds[1] : coord_i.ds[0];
   assign major_dt = lod_i.major_y ? coord_i.dt[1] : coord_i.dt[0];
 
@@ -194,44 +194,86 @@ module chr_tex_addr_texel
   logic [LevelWidth-1:0] p1_level_q;
   logic [3:0][31:0] p1_s_q;
   logic [3:0][31:0] p1_t_q;
-  logic [ProductWidth-1:0] p1_ps_q;  // signed
-  logic [ProductWidth-1:0] p1_pt_q;
+  logic [DiffWidth-1:0] p1_ds_q;
+  logic [DiffWidth-1:0] p1_dt_q;
+  logic [5:0] p1_multiple_q;
 
   always_ff @(posedge clk_i) begin
     if (load[1]) begin
-      p1_info_q  <= p0_info;
-      p1_entry_q <= coord_i.entry;
-      p1_level_q <= second_q ? lod_i.l1 : lod_i.l0;
-      p1_s_q     <= coord_i.s;
-      p1_t_q     <= coord_i.t;
-      p1_ps_q    <= ProductWidth'($signed(major_ds) * multiple);
-      p1_pt_q    <= ProductWidth'($signed(major_dt) * multiple);
+      p1_info_q     <= p0_info;
+      p1_entry_q    <= coord_i.entry;
+      p1_level_q    <= second_q ? lod_i.l1 : lod_i.l0;
+      p1_s_q        <= coord_i.s;
+      p1_t_q        <= coord_i.t;
+      p1_ds_q       <= major_ds;
+      p1_dt_q       <= major_dt;
+      p1_multiple_q <= multiple;
     end
   end
 
-  // Level sizes and wrapped fractions
-  logic signed [33:0] offset_s;
-  logic signed [33:0] offset_t;
-  info_t p1_info;
-  logic [3:0][15:0] p1_fs;
-  logic [3:0][15:0] p1_ft;
+  logic signed [ProductWidth-1:0] product_s;
+  logic signed [ProductWidth-1:0] product_t;
 
+  assign product_s = ProductWidth'($signed(p1_ds_q) * $signed(p1_multiple_q));
+  assign product_t = ProductWidth'($signed(p1_dt_q) * $signed(p1_multiple_q));
+
+  // P2: PROBE COORDINATES
   // The offset stays below 2^31, so 34 bits hold its sum with the coordinate.
-  assign offset_s = 34'($signed(p1_ps_q) >>> (p1_info_q.probe_log + 1'b1));
-  assign offset_t = 34'($signed(p1_pt_q) >>> (p1_info_q.probe_log + 1'b1));
+  info_t p2_info_q;
+  logic [DescIdxWidth-1:0] p2_entry_q;
+  logic [LevelWidth-1:0] p2_level_q;
+  logic [3:0][31:0] p2_s_q;
+  logic [3:0][31:0] p2_t_q;
+  logic [33:0] p2_offset_s_q;
+  logic [33:0] p2_offset_t_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load[2]) begin
+      p2_info_q     <= p1_info_q;
+      p2_entry_q    <= p1_entry_q;
+      p2_level_q    <= p1_level_q;
+      p2_s_q        <= p1_s_q;
+      p2_t_q        <= p1_t_q;
+      p2_offset_s_q <= 34'(product_s >>> (p1_info_q.probe_log + 1'b1));
+      p2_offset_t_q <= 34'(product_t >>> (p1_info_q.probe_log + 1'b1));
+    end
+  end
+
+  // P3: LEVEL SIZES AND WRAPPED FRACTIONS
+  info_t p3_info_q;
+  logic [DescIdxWidth-1:0] p3_entry_q;
+  logic [LevelWidth-1:0] p3_level_q;
+  logic [3:0][33:0] p3_s_q;
+  logic [3:0][33:0] p3_t_q;
+
+  always_ff @(posedge clk_i) begin
+    if (load[3]) begin
+      p3_info_q  <= p2_info_q;
+      p3_entry_q <= p2_entry_q;
+      p3_level_q <= p2_level_q;
+      for (int p = 0; p < 4; p++) begin
+        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_s_q;
+        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_t_q;
+      end
+    end
+  end
+
+  info_t p3_info;
+  logic [3:0][15:0] p3_fs;
+  logic [3:0][15:0] p3_ft;
 
   always_comb begin
-    p1_info = p1_info_q;
-    p1_info.w = (p1_info_q.w >> p1_level_q) | 13'((p1_info_q.w >> p1_level_q) == '0);
-    p1_info.h = (p1_info_q.h >> p1_level_q) | 13'((p1_info_q.h >> p1_level_q) == '0);
+    p3_info = p3_info_q;
+    p3_info.w = (p3_info_q.w >> p3_level_q) | 13'((p3_info_q.w >> p3_level_q) == '0);
+    p3_info.h = (p3_info_q.h >> p3_level_q) | 13'((p3_info_q.h >> p3_level_q) == '0);
     for (int p = 0; p < 4; p++) begin
-      p1_fs[p] = wrap_frac(34'($signed(p1_s_q[p])) + 34'(offset_s), p1_info_q.wrap_s);
-      p1_ft[p] = wrap_frac(34'($signed(p1_t_q[p])) + 34'(offset_t), p1_info_q.wrap_t);
+      p3_fs[p] = wrap_frac(p3_s_q[p], p3_info_q.wrap_s);
+      p3_ft[p] = wrap_frac(p3_t_q[p], p3_info_q.wrap_t);
     end
   end
 
-  assign level_re_o = load[2] && valid_q[1];
-  assign level_raddr_o = {p1_entry_q, p1_level_q};
+  assign level_re_o = load[4] && valid_q[3];
+  assign level_raddr_o = {p3_entry_q, p3_level_q};
 
   // B1: REGISTERED FRACTIONS, LEVEL TABLE READ
   info_t b1_info_q;
@@ -239,10 +281,10 @@ module chr_tex_addr_texel
   logic [3:0][15:0] b1_ft_q;
 
   always_ff @(posedge clk_i) begin
-    if (load[2]) begin
-      b1_info_q <= p1_info;
-      b1_fs_q   <= p1_fs;
-      b1_ft_q   <= p1_ft;
+    if (load[4]) begin
+      b1_info_q <= p3_info;
+      b1_fs_q   <= p3_fs;
+      b1_ft_q   <= p3_ft;
     end
   end
 
@@ -257,7 +299,7 @@ module chr_tex_addr_texel
   assign b1_width_log = block_width_log(texel_bytes_log(b1_info_q.fmt));
 
   always_ff @(posedge clk_i) begin
-    if (load[3]) begin
+    if (load[5]) begin
       b2_info_q     <= b1_info_q;
       b2_offset_q   <= level_rdata_i;
       b2_blocks_w_q <= 11'((14'(b1_info_q.w) + (14'd1 << b1_width_log) - 14'd1) >> b1_width_log);
@@ -276,9 +318,20 @@ module chr_tex_addr_texel
   logic [3:0][1:0][11:0] b3_y_q;
   logic [3:0][7:0] b3_fu_q;
   logic [3:0][7:0] b3_fv_q;
+  logic [3:0][1:0][11:0] b3_block_row_q;
+  logic [1:0] b2_height_log;
+  logic [3:0][31:0] b2_pair_y;
+
+  assign b2_height_log = block_height_log(texel_bytes_log(b2_info_q.fmt));
+
+  always_comb begin
+    for (int p = 0; p < 4; p++) begin
+      b2_pair_y[p] = texel_pair(b2_v_q[p], b2_info_q.h, b2_info_q.linear, b2_info_q.wrap_t);
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (load[4]) begin
+    if (load[6]) begin
       b3_info_q     <= b2_info_q;
       b3_offset_q   <= b2_offset_q;
       b3_blocks_w_q <= b2_blocks_w_q;
@@ -286,15 +339,14 @@ module chr_tex_addr_texel
         {b3_x_q[p][0], b3_x_q[p][1], b3_fu_q[p]} <= texel_pair(
             b2_u_q[p], b2_info_q.w, b2_info_q.linear, b2_info_q.wrap_s
         );
-        {b3_y_q[p][0], b3_y_q[p][1], b3_fv_q[p]} <= texel_pair(
-            b2_v_q[p], b2_info_q.h, b2_info_q.linear, b2_info_q.wrap_t
-        );
+        {b3_y_q[p][0], b3_y_q[p][1], b3_fv_q[p]} <= b2_pair_y[p];
+        b3_block_row_q[p][0] <= b2_pair_y[p][31:20] >> b2_height_log;
+        b3_block_row_q[p][1] <= b2_pair_y[p][19:8] >> b2_height_log;
       end
     end
   end
 
   // B4: BLOCK ROWS
-  logic [1:0] b3_height_log;
   /* verilator lint_off UNUSEDSIGNAL */  // the level size and base are used up by now
   info_t b4_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -307,10 +359,9 @@ module chr_tex_addr_texel
   logic [3:0][7:0] b4_fu_q;
   logic [3:0][7:0] b4_fv_q;
 
-  assign b3_height_log = block_height_log(texel_bytes_log(b3_info_q.fmt));
 
   always_ff @(posedge clk_i) begin
-    if (load[5]) begin
+    if (load[7]) begin
       b4_info_q   <= b3_info_q;
       b4_start_q  <= b3_info_q.base + line_addr_t'(b3_offset_q);
       b4_x_q      <= b3_x_q;
@@ -319,7 +370,7 @@ module chr_tex_addr_texel
       b4_fv_q     <= b3_fv_q;
       for (int p = 0; p < 4; p++) begin
         for (int j = 0; j < 2; j++) begin
-          b4_row_q[p][j] <= 22'(b3_y_q[p][j] >> b3_height_log) * 22'(b3_blocks_w_q);
+          b4_row_q[p][j] <= 22'(b3_block_row_q[p][j]) * 22'(b3_blocks_w_q);
         end
       end
     end

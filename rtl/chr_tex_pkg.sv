@@ -33,7 +33,9 @@ package chr_tex_pkg;
   localparam int unsigned MissCountWidth = $clog2(TexMissEntries + 1);
 
   // DESCRIPTORS
-  localparam int unsigned DescEntries = 8;
+  localparam int unsigned DescPerContext = 4;  // entries that only the context fills
+  localparam int unsigned DescEntries = NumContexts * DescPerContext;
+  localparam int unsigned DescSlotWidth = $clog2(DescPerContext);
   localparam int unsigned DescIdxWidth = $clog2(DescEntries);
   localparam int unsigned MaxLevels = 16;
   localparam int unsigned LevelWidth = 4;
