@@ -78,7 +78,16 @@ module chr_order_tagq #(
   end
 
   for (genvar k = 0; k < NumPop; k++) begin : g_head
-    assign head_d[k] = near[32'(pop_num_i)+k];
+    // Each pop count selects with a constant index. Counts above NumPop are excluded by
+    // assertion and select no pop.
+    always_comb begin
+      head_d[k] = near[k];
+      for (int unsigned n = 1; n <= NumPop; n++) begin
+        if (32'(pop_num_i) == n) begin
+          head_d[k] = near[n+k];
+        end
+      end
+    end
     assign head_tag_o[k] = head_q[k];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
