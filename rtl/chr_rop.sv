@@ -1,6 +1,7 @@
 // Color blending of one lane into the color plane of the tile buffer.
 module chr_rop
   import chr_pkg::*;
+  import chr_rop_pkg::*;
 (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -28,330 +29,288 @@ module chr_rop
 
   `include "chr_assert.svh"
 
-  typedef logic [8:0] key_t;
+  localparam int unsigned KeyBits = $bits(slot_t) + WordAddrWidth;
+  localparam int unsigned WriteStage = 9;
+  localparam int unsigned LastStage = 11;  // two stages past the write, for forwarding
+  localparam int unsigned BlendWindow = 5;  // a blending word waits for these stages
+
+  typedef logic [KeyBits-1:0] key_t;
 
   typedef struct packed {
-    logic access;                 // reads the plane and may write it
-    slot_t             slot;
-    key_t              key;
-    word_addr_t        word;
-    logic [15:0]       coverage;
-    blend_t            blend;
-    logic [15:0][31:0] color;
-  } op_t;
+    logic        access;      // reads the plane word and writes it
+    logic        blend;       // needs the stored word in stage 3
+    logic        last;        // last word of the quad
+    slot_t       slot;
+    word_addr_t  word;
+    format_e     fmt;
+    logic [15:0] coverage;    // per sample of the word
+    logic [3:0]  write_mask;
+  } ctl_t;
 
   typedef struct packed {
-    logic               arith;  // take the weighted sum, else the fixed value
-    logic signed [17:0] sum;
-    logic [7:0]         fixed;
-  } channel_t;
+    blend_t                       blend;
+    logic                         quad_x_odd;
+    logic                         quad_y_odd;
+    color_t [SamplesPerQuad-1:0]  color;  // RGBA16F: the word's samples in 7:0
+  } source_t;
 
   // HELPERS
-  function automatic logic [7:0] factor(input blend_factor_e code, input int unsigned channel,
-                                        input logic [31:0] src, input logic [31:0] dst,
-                                        input logic [31:0] konst);
-    logic [7:0] s;
-    logic [7:0] d;
-    logic [7:0] k;
-    logic [7:0] sa;
-    logic [7:0] da;
-    logic [7:0] ka;
-    s  = src[8*channel+:8];
-    d  = dst[8*channel+:8];
-    k  = konst[8*channel+:8];
-    sa = src[31:24];
-    da = dst[31:24];
-    ka = konst[31:24];
-    case (code)
-      BF_ZERO:                     return 8'd0;
-      BF_ONE:                      return 8'd255;
-      BF_SRC_COLOR:                return s;
-      BF_ONE_MINUS_SRC_COLOR:      return ~s;
-      BF_DST_COLOR:                return d;
-      BF_ONE_MINUS_DST_COLOR:      return ~d;
-      BF_SRC_ALPHA:                return sa;
-      BF_ONE_MINUS_SRC_ALPHA:      return ~sa;
-      BF_DST_ALPHA:                return da;
-      BF_ONE_MINUS_DST_ALPHA:      return ~da;
-      BF_CONSTANT_COLOR:           return k;
-      BF_ONE_MINUS_CONSTANT_COLOR: return ~k;
-      BF_CONSTANT_ALPHA:           return ka;
-      BF_ONE_MINUS_CONSTANT_ALPHA: return ~ka;
-      BF_SRC_ALPHA_SATURATE: begin
-        if (channel == 3) begin
-          return 8'd255;
-        end
-        return (sa < ~da) ? sa : ~da;
-      end
-      default:                     return 8'd0;
-    endcase
+  // These read a few fields of wide arguments.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic key_t key_of(input ctl_t ctl);
+    return {ctl.slot, ctl.word};
   endfunction
 
-  function automatic logic [7:0] div255_clamped(input logic signed [17:0] value);
-    logic [16:0] biased;
-    logic [ 9:0] scaled;
-    biased = (value < 0) ? 17'd128 : 17'(value) + 17'd128;
-    scaled = 10'(({1'b0, biased} + 18'(biased >> 8)) >> 8);
-    return (scaled > 10'd255) ? 8'd255 : scaled[7:0];
+  // Bits of one 32-bit sample that a unorm access writes
+  function automatic logic [31:0] written_field(input format_e fmt, input logic covered,
+                                                input logic [3:0] write_mask);
+    channel_fmt_t info;
+    logic [31:0]  bits;
+    bits = '0;
+    for (int unsigned channel = 0; channel < 4; channel++) begin
+      info = channel_fmt(fmt, channel);
+      if (info.present && covered && write_mask[channel]) begin
+        bits = bits | (((32'd1 << info.bits) - 32'd1) << info.offset);
+      end
+    end
+    return bits;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ADMISSION
-  // A quad right behind another at its word waits one clock, because the
-  // blend needs the older result one stage before that result is ready.
-  op_t  entry_op;
-  logic s1_valid_q;
-  op_t  s1_op_q;
-  logic hazard;
+  // An RGBA16F quad enters as two words on consecutive clocks, and a blending word waits
+  // while an older access to its word is within BlendWindow stages.
+  ctl_t                   entry;
+  source_t                entry_source;
+  logic                   wide;
+  logic                   second_q;
+  logic                   second_d;
+  logic [BlendWindow:1]   near_hit;
+  logic                   hazard;
+  logic                   issue;
+  logic [LastStage:1]     valid_q;
+  ctl_t [LastStage:1]     ctl_q;
 
-  assign entry_op.access = !in_i.kill && (in_i.coverage != '0) && (in_i.st.blend.write_mask != '0);
-  assign entry_op.slot = in_i.slot;
-  assign entry_op.key = 9'({in_i.slot, in_i.qy, in_i.qx});
-  assign entry_op.word = quad_word(in_i.qx, in_i.qy);
-  assign entry_op.coverage = in_i.coverage;
-  assign entry_op.blend = in_i.st.blend;
-  for (genvar sample = 0; sample < SamplesPerQuad; sample++) begin : g_src
-    for (genvar channel = 0; channel < 4; channel++) begin : g_channel
-      assign entry_op.color[sample][8*channel+:8] = in_i.color[sample][16*channel+8+:8];
+  assign wide = (slot_fmt_i[in_i.slot] == FMT_RGBA16F);
+
+  always_comb begin
+    entry.slot = in_i.slot;
+    entry.fmt = slot_fmt_i[in_i.slot];
+    entry.write_mask = in_i.st.blend.write_mask;
+    entry.last = !wide || second_q;
+    if (!wide) begin
+      entry.coverage = in_i.coverage;
+      entry.word = quad_word(in_i.qx, in_i.qy);
+    end else begin
+      entry.coverage = {8'd0, second_q ? in_i.coverage[15:8] : in_i.coverage[7:0]};
+      entry.word = quad_word(in_i.qx, {in_i.qy[2:0], second_q});
+    end
+    entry.access = !in_i.kill && (entry.coverage != '0) && (entry.write_mask != '0);
+    entry.blend = entry.access && in_i.st.blend.enable;
+  end
+
+  assign entry_source.blend = in_i.st.blend;
+  assign entry_source.quad_x_odd = in_i.qx[0];
+  assign entry_source.quad_y_odd = in_i.qy[0];
+
+  for (genvar sample = 0; sample < SamplesPerQuad; sample++) begin : g_entry_color
+    if (sample < SamplesPerWideWord) begin : g_low
+      assign entry_source.color[sample] = (wide && second_q) ?
+          in_i.color[sample+SamplesPerWideWord] : in_i.color[sample];
+    end else begin : g_high
+      assign entry_source.color[sample] = in_i.color[sample];
     end
   end
 
-  assign hazard = in_valid_i && s1_valid_q && s1_op_q.access && entry_op.access &&
-      (s1_op_q.key == entry_op.key);
-  assign in_ready_o = !hazard;
+  for (genvar stage = 1; stage <= BlendWindow; stage++) begin : g_near
+    assign near_hit[stage] = valid_q[stage] && ctl_q[stage].access &&
+        (key_of(ctl_q[stage]) == key_of(entry));
+  end
+
+  assign hazard = in_valid_i && entry.blend && (near_hit != '0);
+  assign issue = in_valid_i && !hazard;
+  assign in_ready_o = !in_valid_i || (!hazard && entry.last);
+  assign second_d = (issue && wide) ? !second_q : second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      second_q <= 1'b0;
+    end else begin
+      second_q <= second_d;
+    end
+  end
 
   // PIPELINE
-  localparam int unsigned LastStage = 6;
-
-  logic [LastStage:1] valid_d;
-  logic [LastStage:1] valid_q;
-  op_t                s2_op_q;
-  op_t                s3_op_q;
-  op_t                s4_op_q;
-
-  assign valid_d = {valid_q[LastStage-1:1], in_valid_i && in_ready_o};
+  source_t s1_source_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= valid_d;
+      valid_q <= {valid_q[LastStage-1:1], issue};
     end
   end
 
-  assign s1_valid_q = valid_q[1];
-
   always_ff @(posedge clk_i) begin
-    s1_op_q <= entry_op;
-    s2_op_q <= s1_op_q;
-    s3_op_q <= s2_op_q;
-    s4_op_q <= s3_op_q;
+    ctl_q       <= {ctl_q[LastStage-1:1], entry};
+    s1_source_q <= entry_source;
   end
 
   // STAGE 1: PLANE READ
-  assign crd_valid_o = valid_q[1] && s1_op_q.access;
-  assign crd_o.slot  = s1_op_q.slot;
-  assign crd_o.word  = s1_op_q.word;
+  assign crd_valid_o = valid_q[1] && ctl_q[1].access;
+  assign crd_o.slot  = ctl_q[1].slot;
+  assign crd_o.word  = ctl_q[1].word;
 
   // FORWARDING
-  // Writes leave in stage 6, so the results of ops two to five ahead are
-  // taken from stages 6 to 8 in place of the plane data.
-  logic             s5_access_q;
-  key_t             s5_key_q;
-  logic             s6_access_q;
-  key_t             s6_key_q;
-  slot_t            s6_slot_q;
-  word_addr_t       s6_word_q;
-  word_t            s6_data_q;
-  logic             s6_changed_q;
-  logic             s7_fwd_q;
-  key_t             s7_key_q;
-  word_t            s7_data_q;
-  word_t            s8_data_q;
-  logic       [3:1] s3_hit_d;
-  logic       [3:1] s3_hit_q;
-  logic             s4_hit_d;
-  logic             s4_hit_q;
-  logic             s2_look;
+  // The plane write leaves in stage 9. A word read in stage 1 misses the writes of the three
+  // accesses ahead of it at distances 6 to 8, which stage 3 takes from stages 9 to 11. A
+  // word that does not blend may follow closer, and stages 4 to 8 take any newer write of
+  // its word from stage 9 before the merge.
+  function automatic logic same_word(input logic valid_a, input ctl_t ctl_a, input logic valid_b,
+                                     input ctl_t ctl_b);
+    return valid_a && valid_b && ctl_a.access && ctl_b.access && (key_of(ctl_a) == key_of(ctl_b));
+  endfunction
 
-  assign s2_look = valid_q[2] && s2_op_q.access;
-  assign s3_hit_d[1] = s2_look && valid_q[5] && s5_access_q && (s5_key_q == s2_op_q.key);
-  assign s3_hit_d[2] = s2_look && valid_q[6] && s6_access_q && (s6_key_q == s2_op_q.key);
-  assign s3_hit_d[3] = s2_look && s7_fwd_q && (s7_key_q == s2_op_q.key);
-  assign s4_hit_d = valid_q[3] && s3_op_q.access && valid_q[5] && s5_access_q &&
-      (s5_key_q == s3_op_q.key);
+  logic [2:0]          read_hit_d;  // stage 2 against stages 8, 9 and 10
+  logic [2:0]          read_hit_q;
+  logic [8:4]          late_hit_d;  // stages 3 to 7 against stage 8
+  logic [8:4]          late_hit_q;
+  word_t [LastStage:WriteStage] data_q;
+
+  for (genvar distance = 0; distance < 3; distance++) begin : g_read_hit
+    assign read_hit_d[distance] = same_word(valid_q[2], ctl_q[2], valid_q[8+distance],
+                                            ctl_q[8+distance]);
+  end
+
+  for (genvar stage = 4; stage <= 8; stage++) begin : g_late_hit
+    assign late_hit_d[stage] = same_word(valid_q[stage-1], ctl_q[stage-1], valid_q[8], ctl_q[8]);
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_hit_q <= '0;
-      s4_hit_q <= 1'b0;
+      read_hit_q <= '0;
+      late_hit_q <= '0;
     end else begin
-      s3_hit_q <= s3_hit_d;
-      s4_hit_q <= s4_hit_d;
+      read_hit_q <= read_hit_d;
+      late_hit_q <= late_hit_d;
     end
   end
 
   // STAGE 3: STORED WORD
-  word_t s4_old_d;
-  word_t s4_old_q;
+  word_t stored_word;
 
   always_comb begin
-    if (s3_hit_q[1]) begin
-      s4_old_d = s6_data_q;
-    end else if (s3_hit_q[2]) begin
-      s4_old_d = s7_data_q;
-    end else if (s3_hit_q[3]) begin
-      s4_old_d = s8_data_q;
+    if (read_hit_q[0]) begin
+      stored_word = data_q[9];
+    end else if (read_hit_q[1]) begin
+      stored_word = data_q[10];
+    end else if (read_hit_q[2]) begin
+      stored_word = data_q[11];
     end else begin
-      s4_old_d = crd_data_i;
+      stored_word = crd_data_i;
     end
   end
 
+  // STAGES 4 TO 8: STORED WORD CARRIED TO THE MERGE
+  word_t [8:4] old_q;
+  word_t [8:4] old;
+
   always_ff @(posedge clk_i) begin
-    s4_old_q <= s4_old_d;
+    old_q[4] <= stored_word;
   end
 
-  // STAGE 4: FACTORS AND PRODUCTS
-  word_t                  dst;
-  channel_t   [15:0][3:0] s5_channel_d;
-  channel_t   [15:0][3:0] s5_channel_q;
-  word_t                  s5_old_q;
-  slot_t                  s5_slot_q;
-  word_addr_t             s5_word_q;
-  blend_t                 blend;
+  for (genvar stage = 4; stage <= 8; stage++) begin : g_old
+    assign old[stage] = late_hit_q[stage] ? data_q[9] : old_q[stage];
+    if (stage < 8) begin : g_next
+      always_ff @(posedge clk_i) begin
+        old_q[stage+1] <= old[stage];
+      end
+    end
+  end
 
-  assign dst   = s4_hit_q ? s6_data_q : s4_old_q;
-  assign blend = s4_op_q.blend;
+  // ARITHMETIC
+  word_t unorm_result;
+  word_t wide_result;
 
-  // Dither has no effect on RGBA8.
-  logic unused_dither;
-  assign unused_dither = blend.dither;
+  chr_rop_unorm u_unorm (
+      .clk_i       (clk_i),
+      .fmt_i       (ctl_q[1].fmt),
+      .blend_i     (s1_source_q.blend),
+      .quad_x_odd_i(s1_source_q.quad_x_odd),
+      .quad_y_odd_i(s1_source_q.quad_y_odd),
+      .color_i     (s1_source_q.color),
+      .dst_i       (stored_word),
+      .result_o    (unorm_result)
+  );
 
-  for (genvar sample = 0; sample < SamplesPerQuad; sample ++) begin : g_sample
-    logic [31:0] src_pixel;
-    logic [31:0] dst_pixel;
+  chr_rop_fp16 u_fp16 (
+      .clk_i   (clk_i),
+      .blend_i (s1_source_q.blend),
+      .color_i (s1_source_q.color[SamplesPerWideWord-1:0]),
+      .dst_i   (stored_word),
+      .result_o(wide_result)
+  );
 
-    assign src_pixel = s4_op_q.color[sample];
-    assign dst_pixel = dst[32*sample+:32];
+  // STAGE 8: MERGE
+  // Uncovered samples, masked channels and channels that the format lacks keep their bits.
+  word_t written;
+  word_t merged;
 
-    for (genvar channel = 0; channel < 4; channel++) begin : g_channel
-      blend_factor_e        src_code;
-      blend_factor_e        dst_code;
-      blend_eq_e            equation;
-      logic          [ 7:0] s;
-      logic          [ 7:0] d;
-      logic          [15:0] src_product;
-      logic          [15:0] dst_product;
-      logic                 keep;
-
-      assign src_code = (channel == 3) ? blend.src_alpha : blend.src_rgb;
-      assign dst_code = (channel == 3) ? blend.dst_alpha : blend.dst_rgb;
-      assign equation = (channel == 3) ? blend.eq_alpha : blend.eq_rgb;
-      assign s = src_pixel[8*channel+:8];
-      assign d = dst_pixel[8*channel+:8];
-      assign src_product = s * factor(src_code, channel, src_pixel, dst_pixel, blend.constant);
-      assign dst_product = d * factor(dst_code, channel, src_pixel, dst_pixel, blend.constant);
-      assign keep = !s4_op_q.coverage[sample] || !blend.write_mask[channel];
-
-      always_comb begin
-        s5_channel_d[sample][channel] = '0;
-        if (keep) begin
-          s5_channel_d[sample][channel].fixed = d;
-        end else if (!blend.enable) begin
-          s5_channel_d[sample][channel].fixed = s;
-        end else begin
-          case (equation)
-            BEQ_ADD: begin
-              s5_channel_d[sample][channel].arith = 1'b1;
-              s5_channel_d[sample][channel].sum   = 18'(src_product) + 18'(dst_product);
-            end
-            BEQ_SUB: begin
-              s5_channel_d[sample][channel].arith = 1'b1;
-              s5_channel_d[sample][channel].sum   = 18'(src_product) - 18'(dst_product);
-            end
-            BEQ_REV_SUB: begin
-              s5_channel_d[sample][channel].arith = 1'b1;
-              s5_channel_d[sample][channel].sum   = 18'(dst_product) - 18'(src_product);
-            end
-            BEQ_MIN: s5_channel_d[sample][channel].fixed = (s < d) ? s : d;
-            default: s5_channel_d[sample][channel].fixed = (s > d) ? s : d;
-          endcase
+  always_comb begin
+    written = '0;
+    if (ctl_q[8].fmt == FMT_RGBA16F) begin
+      for (int unsigned sample = 0; sample < SamplesPerWideWord; sample++) begin
+        for (int unsigned channel = 0; channel < 4; channel++) begin
+          if (ctl_q[8].coverage[sample] && ctl_q[8].write_mask[channel]) begin
+            written[64*sample+16*channel+:16] = '1;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned f = 0; f < 7; f++) begin
+        if (ctl_q[8].fmt == format_e'(f)) begin
+          for (int unsigned sample = 0; sample < SamplesPerQuad; sample++) begin
+            written[32*sample+:32] = written_field(format_e'(f), ctl_q[8].coverage[sample],
+                                                   ctl_q[8].write_mask);
+          end
         end
       end
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    s5_channel_q <= s5_channel_d;
-    s5_old_q     <= dst;
-    s5_access_q  <= s4_op_q.access;
-    s5_key_q     <= s4_op_q.key;
-    s5_slot_q    <= s4_op_q.slot;
-    s5_word_q    <= s4_op_q.word;
-  end
-
-  // STAGE 5: SCALING AND MERGE
-  word_t        s6_data_d;
-  logic  [15:0] sample_changed;
-
-  for (genvar sample = 0; sample < SamplesPerQuad; sample ++) begin : g_merge
-    for (genvar channel = 0; channel < 4; channel++) begin : g_channel
-      channel_t value;
-      assign value = s5_channel_q[sample][channel];
-      assign s6_data_d[32*sample+8*channel+:8] = value.arith ? div255_clamped(
-          value.sum
-      ) : value.fixed;
-    end
-    assign sample_changed[sample] = (s6_data_d[32*sample+:32] != s5_old_q[32*sample+:32]);
-  end
+  assign merged = (written & ((ctl_q[8].fmt == FMT_RGBA16F) ? wide_result : unorm_result)) |
+      (~written & old[8]);
 
   always_ff @(posedge clk_i) begin
-    s6_access_q  <= s5_access_q;
-    s6_key_q     <= s5_key_q;
-    s6_slot_q    <= s5_slot_q;
-    s6_word_q    <= s5_word_q;
-    s6_data_q    <= s6_data_d;
-    s6_changed_q <= |sample_changed;
-  end
-
-  // STAGE 6: PLANE WRITE AND COMMIT
-  assign cwr_valid_o = valid_q[6] && s6_access_q && s6_changed_q;
-  assign cwr_o.slot = s6_slot_q;
-  assign cwr_o.word = s6_word_q;
-  assign cwr_o.data = s6_data_q;
-
-  assign commit_valid_o = valid_q[6];
-  assign commit_slot_o = s6_slot_q;
-
-  logic s7_fwd_d;
-
-  assign s7_fwd_d = valid_q[6] && s6_access_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s7_fwd_q <= 1'b0;
-    end else begin
-      s7_fwd_q <= s7_fwd_d;
+    data_q[9] <= merged;
+    for (int unsigned stage = WriteStage + 1; stage <= LastStage; stage++) begin
+      data_q[stage] <= data_q[stage-1];
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    s7_key_q  <= s6_key_q;
-    s7_data_q <= s6_data_q;
-    s8_data_q <= s7_data_q;
-  end
+  // STAGE 9: PLANE WRITE AND COMMIT
+  assign cwr_valid_o = valid_q[WriteStage] && ctl_q[WriteStage].access;
+  assign cwr_o.slot = ctl_q[WriteStage].slot;
+  assign cwr_o.word = ctl_q[WriteStage].word;
+  assign cwr_o.data = data_q[WriteStage];
+
+  assign commit_valid_o = valid_q[WriteStage] && ctl_q[WriteStage].last;
+  assign commit_slot_o = ctl_q[WriteStage].slot;
 
   // ASSERTIONS
   `CHR_ASSERT(in_payload_stable, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_i))
-  `CHR_ASSERT(only_rgba8, crd_valid_o |-> (slot_fmt_i[crd_o.slot] == FMT_RGBA8))
-  `CHR_ASSERT(
-      no_back_to_back_word,
-      valid_q[1] && valid_q[2] && s1_op_q.access && s2_op_q.access |-> (s1_op_q.key != s2_op_q.key))
-  `CHR_ASSERT(write_needs_access, cwr_valid_o |-> s6_access_q && valid_q[6])
-  `CHR_ASSERT(plane_data_known, valid_q[3] && s3_op_q.access && !(|s3_hit_q) |-> !$isunknown
-                                (crd_data_i))
+  `CHR_ASSERT(second_word_follows, second_q |-> in_valid_i)
+  `CHR_ASSERT(target_format, crd_valid_o |-> format_is_target(slot_fmt_i[crd_o.slot]))
+  `CHR_ASSERT(write_needs_access, cwr_valid_o |-> ctl_q[WriteStage].access)
+  `CHR_ASSERT(blend_sees_every_write, (late_hit_q != '0) |-> !(|(late_hit_q & {
+              ctl_q[8].blend, ctl_q[7].blend, ctl_q[6].blend, ctl_q[5].blend, ctl_q[4].blend})))
+  `CHR_ASSERT(plane_data_known,
+              valid_q[3] && ctl_q[3].access && (read_hit_q == '0) |-> !$isunknown(crd_data_i))
   `CHR_ASSERT_KNOWN(in_valid_known, in_valid_i)
-  `CHR_COVER(hazard_wait, in_valid_i && hazard)
-  `CHR_COVER(forward_two_ahead, valid_q[4] && s4_hit_q)
-  `CHR_COVER(forward_five_ahead, valid_q[3] && s3_hit_q[3] && !s3_hit_q[1] && !s3_hit_q[2])
+  `CHR_COVER(blend_wait, in_valid_i && hazard)
+  `CHR_COVER(wide_second_wait, in_valid_i && second_q && hazard)
+  `CHR_COVER(forward_into_read, valid_q[3] && read_hit_q[0])
+  `CHR_COVER(forward_eight_ahead, valid_q[3] && (read_hit_q == 3'b100))
+  `CHR_COVER(forward_into_merge, valid_q[8] && late_hit_q[8])
 
 endmodule

@@ -3,6 +3,7 @@
 rtl/chr_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
+rtl/chr_rop_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv
@@ -33,6 +34,8 @@ rtl/chr_raster_prep.sv
 rtl/chr_rbe.sv
 rtl/chr_regs.sv
 rtl/chr_rop.sv
+rtl/chr_rop_fp16.sv
+rtl/chr_rop_unorm.sv
 rtl/chr_setup.sv
 rtl/chr_setup_mul.sv
 rtl/chr_setup_plane.sv
