@@ -176,34 +176,52 @@ package chr_rop_pkg;
   endfunction
 
   // First half of an addition of flushed operands: special cases, alignment and the sum.
+  // Operands are ordered by exponent alone, and equal exponents take a path without a shift
+  // that subtracts both ways, so no full magnitude compare precedes the shifter.
   function automatic half_sum_t half_add_align(input half_t a, input half_t b);
-    half_sum_t result;
-    logic a_zero;
-    logic b_zero;
-    logic swap;
-    half_t larger;
-    half_t smaller;
-    logic [4:0] distance;
+    half_sum_t   result;
+    logic        a_zero;
+    logic        b_zero;
+    logic        swap;
+    logic        subtract;
+    half_t       larger;
+    half_t       smaller;
+    logic [4:0]  distance;
     logic [30:0] shifted;
     logic [14:0] aligned;
+    logic [14:0] apart_sum;
+    logic [14:0] a_minus_b;
+    logic [14:0] b_minus_a;
     result = '0;
     a_zero = (a[14:10] == '0);
     b_zero = (b[14:10] == '0);
-    swap = (b[14:0] > a[14:0]);
+    subtract = (a[15] != b[15]);
+    swap = (b[14:10] > a[14:10]);
     larger = swap ? b : a;
     smaller = swap ? a : b;
-    distance = larger[14:10] - smaller[14:10];
+    distance = swap ? (b[14:10] - a[14:10]) : (a[14:10] - b[14:10]);
     shifted = {1'b1, smaller[9:0], 20'd0} >> distance;
     aligned = {1'b0, shifted[30:17]};
     aligned[0] = aligned[0] | (shifted[16:0] != '0);
-    result.sign = larger[15];
+    apart_sum = subtract ? ({2'b01, larger[9:0], 3'd0} - aligned) :
+        ({2'b01, larger[9:0], 3'd0} + aligned);
+    a_minus_b = {2'b00, a[9:0], 3'd0} - {2'b00, b[9:0], 3'd0};
+    b_minus_a = {2'b00, b[9:0], 3'd0} - {2'b00, a[9:0], 3'd0};
     result.exponent = larger[14:10];
-    if (larger[15] != smaller[15]) begin
-      result.sum = {2'b01, larger[9:0], 3'd0} - aligned;
+    if (a[14:10] != b[14:10]) begin
+      result.sign = larger[15];
+      result.sum = apart_sum;
+    end else if (!subtract) begin
+      result.sign = a[15];
+      result.sum = {2'b01, a[9:0], 3'd0} + {2'b01, b[9:0], 3'd0};
+    end else if (b_minus_a[14]) begin
+      result.sign = a[15];
+      result.sum = a_minus_b;
     end else begin
-      result.sum = {2'b01, larger[9:0], 3'd0} + aligned;
+      result.sign = b[15];
+      result.sum = b_minus_a;
     end
-    if (half_is_nan(a) || half_is_nan(b) || (half_is_inf(a) && half_is_inf(b) && (a[15] != b[15])))
+    if (half_is_nan(a) || half_is_nan(b) || (half_is_inf(a) && half_is_inf(b) && subtract))
     begin
       result.fixed = 1'b1;
       result.fixed_value = HalfNan;
