@@ -41,7 +41,7 @@ module chr_rop_fp16
     PICK_EARLY,            // chosen from source, constant and d in stage 3
     PICK_ONE_MINUS_DST,
     PICK_ONE_MINUS_DST_ALPHA,
-    PICK_SATURATE          // min(s.a, 1 - d.a), in stage 5
+    PICK_SATURATE          // min(s.a, 1 - d.a), in stage 5 beside the products
   } pick_e;
 
   // CONTROL PIPELINE
@@ -203,77 +203,93 @@ module chr_rop_fp16
     s4_src_q <= s3_src_q;
   end
 
-  // STAGE 4: 1 - d ROUNDING AND FACTOR PICK
+  // STAGE 4: 1 - d ROUNDING
   pixel_t [SamplesPerWideWord-1:0] s5_raw_q;
   pixel_t [SamplesPerWideWord-1:0] s5_src_q;
   pixel_t [SamplesPerWideWord-1:0] s5_dst_q;
+  pixel_t [SamplesPerWideWord-1:0] s5_dst_inverse_q;
   pixel_t [SamplesPerWideWord-1:0] s5_src_factor_q;
   pixel_t [SamplesPerWideWord-1:0] s5_dst_factor_q;
-  half_t  [SamplesPerWideWord-1:0] s5_dst_alpha_inverse_q;
-  logic   [NumChannels-1:0]    s5_src_saturate_q;
-  logic   [NumChannels-1:0]    s5_dst_saturate_q;
+  pick_e  [NumChannels-1:0]        s5_src_pick_q;
+  pick_e  [NumChannels-1:0]        s5_dst_pick_q;
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_late
-    pixel_t dst_inverse;
-
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      assign dst_inverse[channel] = half_add_round(s4_dst_inverse_q[sample][channel]);
-
       always_ff @(posedge clk_i) begin
-        case (s4_src_pick_q[channel])
-          PICK_ONE_MINUS_DST:       s5_src_factor_q[sample][channel] <= dst_inverse[channel];
-          PICK_ONE_MINUS_DST_ALPHA: s5_src_factor_q[sample][channel] <= dst_inverse[3];
-          default:                  s5_src_factor_q[sample][channel] <=
-                                        s4_src_factor_q[sample][channel];
-        endcase
-        case (s4_dst_pick_q[channel])
-          PICK_ONE_MINUS_DST:       s5_dst_factor_q[sample][channel] <= dst_inverse[channel];
-          PICK_ONE_MINUS_DST_ALPHA: s5_dst_factor_q[sample][channel] <= dst_inverse[3];
-          default:                  s5_dst_factor_q[sample][channel] <=
-                                        s4_dst_factor_q[sample][channel];
-        endcase
+        s5_dst_inverse_q[sample][channel] <= half_add_round(s4_dst_inverse_q[sample][channel]);
       end
-    end
-
-    always_ff @(posedge clk_i) begin
-      s5_dst_alpha_inverse_q[sample] <= dst_inverse[3];
-    end
-  end
-
-  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_saturate
-    always_ff @(posedge clk_i) begin
-      s5_src_saturate_q[channel] <= (s4_src_pick_q[channel] == PICK_SATURATE);
-      s5_dst_saturate_q[channel] <= (s4_dst_pick_q[channel] == PICK_SATURATE);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s5_raw_q <= s4_raw_q;
-    s5_src_q <= s4_src_q;
-    s5_dst_q <= s4_dst_q;
+    s5_raw_q        <= s4_raw_q;
+    s5_src_q        <= s4_src_q;
+    s5_dst_q        <= s4_dst_q;
+    s5_src_factor_q <= s4_src_factor_q;
+    s5_dst_factor_q <= s4_dst_factor_q;
+    s5_src_pick_q   <= s4_src_pick_q;
+    s5_dst_pick_q   <= s4_dst_pick_q;
   end
 
-  // STAGE 5: SATURATE AND PRODUCTS
-  // The saturate factor holds s.a where it was chosen early, so min() finishes it here.
+  // STAGE 5: FACTOR PICK AND PRODUCTS
+  // A saturate factor holds s.a from stage 3. The product with 1 - d.a is formed beside it
+  // and chosen by min(s.a, 1 - d.a), so the compare runs parallel to the multipliers.
   half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_src_product_q;
   half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_dst_product_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_raw_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_src_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_dst_q;
 
+  function automatic half_t pick_factor(input pick_e pick, input int unsigned channel,
+                                        input half_t early, input pixel_t dst_inverse);
+    case (pick)
+      PICK_ONE_MINUS_DST:       return dst_inverse[channel];
+      PICK_ONE_MINUS_DST_ALPHA: return dst_inverse[3];
+      default:                  return early;
+    endcase
+  endfunction
+
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product
+    half_t src_alpha;
+    half_t alpha_inverse;
+    logic  inverse_smaller;  // min(s.a, 1 - d.a) is 1 - d.a, NaN included
+
+    assign src_alpha = s5_src_q[sample][3];
+    assign alpha_inverse = s5_dst_inverse_q[sample][3];
+    assign inverse_smaller = half_is_nan(alpha_inverse) ||
+        (!half_is_nan(src_alpha) && half_less(alpha_inverse, src_alpha));
+
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      half_t src_factor;
-      half_t dst_factor;
-      half_t saturate;
+      half_prod_t src_product;
+      half_prod_t dst_product;
 
-      assign saturate = half_min(s5_src_q[sample][3], s5_dst_alpha_inverse_q[sample]);
-      assign src_factor = s5_src_saturate_q[channel] ? saturate : s5_src_factor_q[sample][channel];
-      assign dst_factor = s5_dst_saturate_q[channel] ? saturate : s5_dst_factor_q[sample][channel];
+      assign src_product = half_mul_start(s5_src_q[sample][channel], pick_factor(
+          s5_src_pick_q[channel], channel, s5_src_factor_q[sample][channel],
+          s5_dst_inverse_q[sample]));
+      assign dst_product = half_mul_start(s5_dst_q[sample][channel], pick_factor(
+          s5_dst_pick_q[channel], channel, s5_dst_factor_q[sample][channel],
+          s5_dst_inverse_q[sample]));
 
-      always_ff @(posedge clk_i) begin
-        s6_src_product_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel], src_factor);
-        s6_dst_product_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel], dst_factor);
+      if (channel < 3) begin : g_saturate
+        half_prod_t src_saturated;
+        half_prod_t dst_saturated;
+
+        assign src_saturated = half_mul_start(s5_src_q[sample][channel], alpha_inverse);
+        assign dst_saturated = half_mul_start(s5_dst_q[sample][channel], alpha_inverse);
+
+        always_ff @(posedge clk_i) begin
+          s6_src_product_q[sample][channel] <=
+              (s5_src_pick_q[channel] == PICK_SATURATE && inverse_smaller) ? src_saturated :
+              src_product;
+          s6_dst_product_q[sample][channel] <=
+              (s5_dst_pick_q[channel] == PICK_SATURATE && inverse_smaller) ? dst_saturated :
+              dst_product;
+        end
+      end else begin : g_plain
+        always_ff @(posedge clk_i) begin
+          s6_src_product_q[sample][channel] <= src_product;
+          s6_dst_product_q[sample][channel] <= dst_product;
+        end
       end
     end
   end
