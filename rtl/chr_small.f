@@ -6,6 +6,7 @@ rtl/chr_tex_pkg.sv
 rtl/chr_mem_port_pkg.sv
 rtl/common/chr_ram_pkg.sv
 rtl/chr_tex_filter_pkg.sv
+rtl/chr_rop_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv
@@ -39,6 +40,8 @@ rtl/chr_raster_prep.sv
 rtl/chr_rbe.sv
 rtl/chr_regs.sv
 rtl/chr_rop.sv
+rtl/chr_rop_fp16.sv
+rtl/chr_rop_unorm.sv
 rtl/chr_setup.sv
 rtl/chr_setup_mul.sv
 rtl/chr_setup_plane.sv
