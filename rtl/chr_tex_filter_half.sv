@@ -202,7 +202,6 @@ module chr_tex_filter_half
   // below the leading one, a denormal result its bits down to 2^-24.
   logic [3:0][3:0][MagWidth-1:0] mag7_q;
   logic [3:0][3:0][MagIdxWidth-1:0] lsb_q;
-  logic [3:0][3:0] zero7_q;
   logic [3:0][3:0] sign7_q;
 
   always_ff @(posedge clk_i) begin
@@ -221,7 +220,6 @@ module chr_tex_filter_half
         denormal_lsb = MagIdxWidth'(24) + MagIdxWidth'(info_q[6].probe_log);
         lsb_q[p][c] <= (lead >= denormal_lsb + MagIdxWidth'(10)) ? lead - MagIdxWidth'(10) :
             denormal_lsb;
-        zero7_q[p][c] <= (mag_q[p][c] == '0);
       end
     end
   end
@@ -232,11 +230,9 @@ module chr_tex_filter_half
   logic [3:0][3:0] sticky_q;
   logic [3:0][3:0][4:0] exponent_q;
   logic [3:0][3:0] sign8_q;
-  logic [3:0][3:0] zero8_q;
 
   always_ff @(posedge clk_i) begin
     sign8_q <= sign7_q;
-    zero8_q <= zero7_q;
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
         logic [MagWidth-1:0] below;
@@ -254,7 +250,8 @@ module chr_tex_filter_half
 
   // H10: ROUNDING TO NEAREST EVEN
   // The rounded significand may carry into the next binade, which the add
-  // into the exponent field absorbs.
+  // into the exponent field absorbs. A negative mean that rounds to zero
+  // returns +0.
   logic [3:0][3:0][15:0] result_q;
 
   always_ff @(posedge clk_i) begin
@@ -269,7 +266,7 @@ module chr_tex_filter_half
           SPECIAL_NAN: result_q[p][c] <= HalfNan;
           SPECIAL_POS_INF: result_q[p][c] <= HalfPosInf;
           SPECIAL_NEG_INF: result_q[p][c] <= HalfNegInf;
-          default: result_q[p][c] <= zero8_q[p][c] ? '0 : {sign8_q[p][c], magnitude};
+          default: result_q[p][c] <= {sign8_q[p][c] && (magnitude != '0), magnitude};
         endcase
       end
     end

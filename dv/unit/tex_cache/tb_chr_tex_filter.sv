@@ -160,6 +160,7 @@ module tb_chr_tex_filter;
     if (kind < 14) return chance(50) ? 16'h0000 : 16'h8000;
     if (kind < 24) return {1'(draw(0, 1)), 5'd0, 10'(draw(0, 1023))};
     if (kind < 28) return {1'(draw(0, 1)), 15'h7BFF};
+    if (kind < 34) return {1'(draw(0, 1)), 5'd0, 10'(draw(0, 3))};
     if (kind < 60) return {1'(draw(0, 1)), 5'(draw(1, 4)), 10'(draw(0, 1023))};
     return {1'(draw(0, 1)), 5'(draw(1, 30)), 10'(draw(0, 1023))};
   endfunction
@@ -329,7 +330,7 @@ module tb_chr_tex_filter;
           else begin
             m = (half_sum[p][ch] < 0) ? 128'(-half_sum[p][ch]) : 128'(half_sum[p][ch]);
             h = half_nearest(m, 24 + probe_log);
-            h[15] = (half_sum[p][ch] < 0);
+            h[15] = (half_sum[p][ch] < 0) && (h[14:0] != '0);
           end
           if (nan[p][ch] || pos_inf[p][ch] || neg_inf[p][ch]) special_count++;
           e.texel[p][16*ch+:16] = h;
