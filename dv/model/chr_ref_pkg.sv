@@ -284,6 +284,7 @@ package chr_ref_pkg;
     state.cull = cull_e'(words[0][7:6]);
     state.front_ccw = words[0][8];
     state.scissor_en = words[0][9];
+    state.blend.dither = words[0][10];
     state.front = face_decode(words[1], words[2]);
     state.back = face_decode(words[3], words[4]);
     state.blend.enable = words[5][0];
@@ -362,100 +363,530 @@ package chr_ref_pkg;
     return 1'b1;
   endfunction
 
-  // BLENDING
-  function automatic int div255(input int value);
-    return (value + 128 + ((value + 128) >> 8)) >> 8;
+  // COLOR FORMATS
+  typedef logic [63:0] stored_t;  // a sample or pixel in the format's stored bits
+
+  // Bit position and width of a channel in the stored value, width 0 when the format lacks it.
+  function automatic void channel_field(input format_e fmt, input int channel,
+                                        output int position, output int width);
+    /* verilator no_inline_task */
+    int positions[4];
+    int widths[4];
+    case (fmt)
+      FMT_RGB565: begin
+        positions = '{11, 5, 0, 0};
+        widths = '{5, 6, 5, 0};
+      end
+      FMT_RGBA4: begin
+        positions = '{12, 8, 4, 0};
+        widths = '{4, 4, 4, 4};
+      end
+      FMT_RGB10A2: begin
+        positions = '{0, 10, 20, 30};
+        widths = '{10, 10, 10, 2};
+      end
+      FMT_R8: begin
+        positions = '{0, 0, 0, 0};
+        widths = '{8, 0, 0, 0};
+      end
+      FMT_RG8: begin
+        positions = '{0, 8, 0, 0};
+        widths = '{8, 8, 0, 0};
+      end
+      FMT_RGBA16F: begin
+        positions = '{0, 16, 32, 48};
+        widths = '{16, 16, 16, 16};
+      end
+      default: begin
+        positions = '{0, 8, 16, 24};
+        widths = '{8, 8, 8, 8};
+      end
+    endcase
+    position = positions[channel];
+    width = widths[channel];
   endfunction
 
-  function automatic int blend_factor(input blend_factor_e factor, input int channel,
-                                      input logic [31:0] src, input logic [31:0] dst,
-                                      input logic [31:0] constant);
+  function automatic int channel_get(input stored_t value, input int position, input int width);
+    return int'((value >> position) & ((64'd1 << width) - 1));
+  endfunction
+
+  function automatic stored_t channel_put(input stored_t value, input int position,
+                                          input int width, input int field);
+    stored_t mask;
+    mask = ((64'd1 << width) - 1) << position;
+    return (value & ~mask) | ((stored_t'(field) << position) & mask);
+  endfunction
+
+  function automatic int blend_precision(input format_e fmt, input int channel);
+    if (fmt == FMT_RGB10A2) return 10;
+    if (fmt == FMT_SRGB8_A8 && channel < 3) return 12;
+    return 8;
+  endfunction
+
+  function automatic bit is_srgb_channel(input format_e fmt, input int channel);
+    return fmt == FMT_SRGB8_A8 && channel < 3;
+  endfunction
+
+  function automatic stored_t stored_mask(input format_e fmt);
+    int bytes;
+    bytes = int'(format_bytes(fmt));
+    return (bytes == 8) ? '1 : ((64'd1 << (8 * bytes)) - 1);
+  endfunction
+
+  // Repeats the n-bit pattern from the top until m bits are filled.
+  function automatic int widen(input int value, input int from_bits, input int to_bits);
+    longint filled;
+    int bits;
+    filled = 0;
+    bits = 0;
+    while (bits < to_bits) begin
+      filled = (filled << from_bits) | longint'(value);
+      bits += from_bits;
+    end
+    return int'(filled >> (bits - to_bits));
+  endfunction
+
+  function automatic int unorm16_to(input int value, input int bits);
+    return int'((longint'(value) * ((longint'(1) << bits) - 1) + 32768) >> 16);
+  endfunction
+
+  localparam int DitherMatrix[4][4] = '{'{0, 8, 2, 10}, '{12, 4, 14, 6}, '{3, 11, 1, 9},
+                                        '{15, 7, 13, 5}};
+
+  // A blend result of precision B stored in n bits, with the ordered dither at pixel (x, y).
+  function automatic int narrow(input int value, input int from_bits, input int to_bits,
+                                input bit dither, input int x, input int y);
+    longint round_term;
+    if (from_bits == to_bits) return value;
+    round_term = longint'(1) << (from_bits - 1);
+    if (dither) round_term = longint'(2 * DitherMatrix[y & 3][x & 3] + 1) << (from_bits - 5);
+    return int'((longint'(value) * ((longint'(1) << to_bits) - 1) + round_term) >> from_bits);
+  endfunction
+
+  // SRGB TABLES
+  // Built once from the formulas in real arithmetic. An entry whose scaled value lies too close
+  // to a rounding boundary to be decided in double precision stops the simulation.
+  int  srgb_dec_table[256];
+  int  srgb_enc_table[4096];
+  bit  srgb_ready = 1'b0;
+
+  function automatic int round_half_up(input real value, input string what);
+    real floor_value;
+    floor_value = $floor(value + 0.5);
+    if ((value + 0.5) - floor_value < 1.0e-9) $fatal(1, "%s is not exactly determined", what);
+    return int'(floor_value);
+  endfunction
+
+  function automatic void srgb_init();
     /* verilator no_inline_task */
-    int s;
-    int d;
-    int k;
-    int sa;
-    int da;
-    int ka;
-    s = int'(src[8*channel+:8]);
-    d = int'(dst[8*channel+:8]);
-    k = int'(constant[8*channel+:8]);
-    sa = int'(src[31:24]);
-    da = int'(dst[31:24]);
-    ka = int'(constant[31:24]);
+    if (srgb_ready) return;
+    for (int c = 0; c < 256; c++) begin
+      real x;
+      real linear;
+      x = real'(c) / 255.0;
+      if (x <= 0.04045) linear = x / 12.92;
+      else linear = ((x + 0.055) / 1.055) ** 2.4;
+      srgb_dec_table[c] = round_half_up(4095.0 * linear, $sformatf("DEC[%0d]", c));
+    end
+    for (int l = 0; l < 4096; l++) begin
+      real y;
+      real code;
+      y = real'(l) / 4095.0;
+      if (y <= 0.0031308) code = 12.92 * y;
+      else code = 1.055 * (y ** (1.0 / 2.4)) - 0.055;
+      srgb_enc_table[l] = round_half_up(255.0 * code, $sformatf("ENC[%0d]", l));
+    end
+    srgb_ready = 1'b1;
+  endfunction
+
+  function automatic int srgb_dec(input int code);
+    srgb_init();
+    return srgb_dec_table[code & 255];
+  endfunction
+
+  function automatic int srgb_enc(input int linear);
+    srgb_init();
+    return srgb_enc_table[linear & 4095];
+  endfunction
+
+  // FP16
+  localparam logic [15:0] Fp16Nan = 16'h7E00;
+  localparam logic [15:0] Fp16One = 16'h3C00;
+
+  // An operand with its denormal taken as zero: value = mant * 2^exp, mant 0 for zero.
+  typedef struct {
+    bit     nan;
+    bit     inf;
+    bit     sign;
+    longint mant;
+    int     exp;
+  } fp16_value_t;
+
+  function automatic fp16_value_t fp16_unpack(input logic [15:0] bits);
+    fp16_value_t value;
+    value.sign = bits[15];
+    value.nan = bits[14:10] == 5'h1F && bits[9:0] != 0;
+    value.inf = bits[14:10] == 5'h1F && bits[9:0] == 0;
+    value.mant = 0;
+    value.exp = 0;
+    if (bits[14:10] != 0 && bits[14:10] != 5'h1F) begin
+      value.mant = longint'({1'b1, bits[9:0]});
+      value.exp = int'(bits[14:10]) - 25;
+    end
+    return value;
+  endfunction
+
+  function automatic logic [15:0] fp16_flush(input logic [15:0] bits);
+    if (bits[14:10] == 0) return {bits[15], 15'h0};
+    if (bits[14:10] == 5'h1F && bits[9:0] != 0) return Fp16Nan;
+    return bits;
+  endfunction
+
+  function automatic int wide_leading_one(input wide_t value);
+    for (int position = 126; position >= 0; position--) if (value[position]) return position;
+    return -1;
+  endfunction
+
+  // The value magnitude * 2^exp (magnitude > 0) rounded to 11 significant bits, ties to even,
+  // then limited to the normal range.
+  function automatic logic [15:0] fp16_round(input bit sign, input wide_t magnitude,
+                                             input int exp);
+    /* verilator no_inline_task */
+    int lead;
+    int shift;
+    wide_t kept;
+    wide_t rest;
+    wide_t half;
+    int exponent;
+    lead = wide_leading_one(magnitude);
+    if (lead > 10) begin
+      shift = lead - 10;
+      kept = magnitude >> shift;
+      rest = magnitude - (kept << shift);
+      half = wide_t'(1) << (shift - 1);
+      if (rest > half || (rest == half && kept[0])) kept = kept + 1;
+      if (kept == 2048) begin
+        kept = 1024;
+        shift++;
+      end
+      exp += shift;
+    end else begin
+      kept = magnitude << (10 - lead);
+      exp -= 10 - lead;
+    end
+    exponent = exp + 10;
+    if (exponent >= 16) return {sign, 15'h7C00};
+    if (exponent < -14) return {sign, 15'h0000};
+    return {sign, 5'(exponent + 15), 10'(kept)};
+  endfunction
+
+  function automatic logic [15:0] fp16_mul(input logic [15:0] a_bits, input logic [15:0] b_bits);
+    /* verilator no_inline_task */
+    fp16_value_t a;
+    fp16_value_t b;
+    bit sign;
+    a = fp16_unpack(a_bits);
+    b = fp16_unpack(b_bits);
+    sign = a.sign ^ b.sign;
+    if (a.nan || b.nan) return Fp16Nan;
+    if ((a.inf && !b.inf && b.mant == 0) || (b.inf && !a.inf && a.mant == 0)) return Fp16Nan;
+    if (a.inf || b.inf) return {sign, 15'h7C00};
+    if (a.mant == 0 || b.mant == 0) return {sign, 15'h0000};
+    return fp16_round(sign, wide_t'(a.mant * b.mant), a.exp + b.exp);
+  endfunction
+
+  // Exact sum of FP16 operands, rounded once; the sum of four is divided by scale_log2.
+  function automatic logic [15:0] fp16_sum(input logic [15:0] terms[4], input int count,
+                                           input int scale_log2);
+    /* verilator no_inline_task */
+    fp16_value_t value[4];
+    bit positive_inf;
+    bit negative_inf;
+    bit all_negative_zero;
+    wide_t total;
+    for (int i = 0; i < count; i++) begin
+      value[i] = fp16_unpack(terms[i]);
+      if (value[i].nan) return Fp16Nan;
+    end
+    positive_inf = 1'b0;
+    negative_inf = 1'b0;
+    for (int i = 0; i < count; i++) begin
+      if (value[i].inf && !value[i].sign) positive_inf = 1'b1;
+      if (value[i].inf && value[i].sign) negative_inf = 1'b1;
+    end
+    if (positive_inf && negative_inf) return Fp16Nan;
+    if (positive_inf) return 16'h7C00;
+    if (negative_inf) return 16'hFC00;
+
+    // Every normal FP16 value is a whole multiple of 2^-24
+    total = 0;
+    all_negative_zero = 1'b1;
+    for (int i = 0; i < count; i++) begin
+      wide_t term;
+      term = wide_t'(value[i].mant) <<< (value[i].exp + 24);
+      total = value[i].sign ? total - term : total + term;
+      if (!(value[i].sign && value[i].mant == 0)) all_negative_zero = 1'b0;
+    end
+    if (total == 0) return all_negative_zero ? 16'h8000 : 16'h0000;
+    if (total < 0) return fp16_round(1'b1, -total, -24 - scale_log2);
+    return fp16_round(1'b0, total, -24 - scale_log2);
+  endfunction
+
+  function automatic logic [15:0] fp16_add(input logic [15:0] a, input logic [15:0] b);
+    logic [15:0] terms[4];
+    terms = '{a, b, 16'h0, 16'h0};
+    return fp16_sum(terms, 2, 0);
+  endfunction
+
+  function automatic logic [15:0] fp16_sub(input logic [15:0] a, input logic [15:0] b);
+    return fp16_add(a, {~b[15], b[14:0]});
+  endfunction
+
+  function automatic real fp16_real(input logic [15:0] bits);
+    fp16_value_t value;
+    real magnitude;
+    value = fp16_unpack(bits);
+    if (value.inf) magnitude = 1.0e30;
+    else magnitude = real'(value.mant) * (2.0 ** value.exp);
+    return value.sign ? -magnitude : magnitude;
+  endfunction
+
+  // MIN and MAX: NaN if either is NaN, the first operand when the two are equal.
+  function automatic logic [15:0] fp16_select(input logic [15:0] a, input logic [15:0] b,
+                                              input bit take_max);
+    logic [15:0] first;
+    logic [15:0] second;
+    first = fp16_flush(a);
+    second = fp16_flush(b);
+    if (first == Fp16Nan || second == Fp16Nan) return Fp16Nan;
+    if (fp16_real(first) == fp16_real(second)) return first;
+    if (take_max) return (fp16_real(first) > fp16_real(second)) ? first : second;
+    return (fp16_real(first) < fp16_real(second)) ? first : second;
+  endfunction
+
+  // The FP16 value nearest code/255, for the blend constant.
+  function automatic logic [15:0] fp16_from_unorm8(input int code);
+    wide_t quotient;
+    wide_t remainder;
+    if (code == 0) return 16'h0000;
+    quotient = (wide_t'(code) << 40) / 255;
+    remainder = (wide_t'(code) << 40) - quotient * 255;
+    return fp16_round(1'b0, (quotient << 1) | wide_t'(remainder != 0), -41);
+  endfunction
+
+  // BLENDING
+  function automatic longint blend_div(input longint value, input int bits);
+    longint rounded;
+    rounded = value + (longint'(1) << (bits - 1));
+    return (rounded + (rounded >> bits)) >> bits;
+  endfunction
+
+  function automatic int div255(input int value);
+    return int'(blend_div(longint'(value), 8));
+  endfunction
+
+  // Channel values at precision bits: the source converted from unorm16, the destination and
+  // constant widened (sRGB destination channels through DEC), a missing channel as 0 or 1.0.
+  function automatic int source_at(input color_t src, input int channel, input int bits);
+    return unorm16_to(int'(src[16*channel+:16]), bits);
+  endfunction
+
+  function automatic int dest_at(input format_e fmt, input stored_t dst, input int channel,
+                                 input int bits);
+    int position;
+    int width;
+    channel_field(fmt, channel, position, width);
+    if (width == 0) return (channel == 3) ? (1 << bits) - 1 : 0;
+    if (is_srgb_channel(fmt, channel)) return srgb_dec(channel_get(dst, position, width));
+    return widen(channel_get(dst, position, width), width, bits);
+  endfunction
+
+  function automatic int constant_at(input logic [31:0] constant, input int channel,
+                                     input int bits);
+    return widen(int'(constant[8*channel+:8]), 8, bits);
+  endfunction
+
+  function automatic longint blend_factor(input blend_factor_e factor, input format_e fmt,
+                                          input int channel, input int bits, input color_t src,
+                                          input stored_t dst, input logic [31:0] constant);
+    /* verilator no_inline_task */
+    longint one;
+    longint src_alpha;
+    longint dst_alpha;
+    one = (longint'(1) << bits) - 1;
+    src_alpha = source_at(src, 3, bits);
+    dst_alpha = dest_at(fmt, dst, 3, bits);
     case (factor)
       BF_ZERO: return 0;
-      BF_ONE: return 255;
-      BF_SRC_COLOR: return s;
-      BF_ONE_MINUS_SRC_COLOR: return 255 - s;
-      BF_DST_COLOR: return d;
-      BF_ONE_MINUS_DST_COLOR: return 255 - d;
-      BF_SRC_ALPHA: return sa;
-      BF_ONE_MINUS_SRC_ALPHA: return 255 - sa;
-      BF_DST_ALPHA: return da;
-      BF_ONE_MINUS_DST_ALPHA: return 255 - da;
-      BF_CONSTANT_COLOR: return k;
-      BF_ONE_MINUS_CONSTANT_COLOR: return 255 - k;
-      BF_CONSTANT_ALPHA: return ka;
-      BF_ONE_MINUS_CONSTANT_ALPHA: return 255 - ka;
-      BF_SRC_ALPHA_SATURATE: return (channel == 3) ? 255 : ((sa < 255 - da) ? sa : 255 - da);
+      BF_ONE: return one;
+      BF_SRC_COLOR: return source_at(src, channel, bits);
+      BF_ONE_MINUS_SRC_COLOR: return one - source_at(src, channel, bits);
+      BF_DST_COLOR: return dest_at(fmt, dst, channel, bits);
+      BF_ONE_MINUS_DST_COLOR: return one - dest_at(fmt, dst, channel, bits);
+      BF_SRC_ALPHA: return src_alpha;
+      BF_ONE_MINUS_SRC_ALPHA: return one - src_alpha;
+      BF_DST_ALPHA: return dst_alpha;
+      BF_ONE_MINUS_DST_ALPHA: return one - dst_alpha;
+      BF_CONSTANT_COLOR: return constant_at(constant, channel, bits);
+      BF_ONE_MINUS_CONSTANT_COLOR: return one - constant_at(constant, channel, bits);
+      BF_CONSTANT_ALPHA: return constant_at(constant, 3, bits);
+      BF_ONE_MINUS_CONSTANT_ALPHA: return one - constant_at(constant, 3, bits);
+      BF_SRC_ALPHA_SATURATE: begin
+        if (channel == 3) return one;
+        return (src_alpha < one - dst_alpha) ? src_alpha : one - dst_alpha;
+      end
       default: return 0;
     endcase
   endfunction
 
-  // A returned color narrowed to RGBA8, each channel as (c * 255 + 32768) >> 16.
-  function automatic logic [31:0] narrow_rgba8(input color_t value);
-    logic [31:0] result;
-    for (int channel = 0; channel < 4; channel++) begin
-      result[8*channel+:8] = 8'((int'(value[16*channel+:16]) * 255 + 32768) >> 16);
-    end
-    return result;
-  endfunction
-
-  function automatic logic [31:0] blend(input blend_t state, input logic [31:0] src,
-                                        input logic [31:0] dst);
+  function automatic logic [15:0] blend_factor_fp16(input blend_factor_e factor,
+                                                    input int channel, input color_t src,
+                                                    input stored_t dst,
+                                                    input logic [31:0] constant);
     /* verilator no_inline_task */
-    logic [31:0] result;
-    for (int channel = 0; channel < 4; channel++) begin
-      int s;
-      int d;
-      int fs;
-      int fd;
-      int value;
-      blend_eq_e equation;
-      s = int'(src[8*channel+:8]);
-      d = int'(dst[8*channel+:8]);
-      equation = (channel == 3) ? state.eq_alpha : state.eq_rgb;
-      fs = blend_factor((channel == 3) ? state.src_alpha : state.src_rgb, channel, src, dst,
-                        state.constant);
-      fd = blend_factor((channel == 3) ? state.dst_alpha : state.dst_rgb, channel, src, dst,
-                        state.constant);
-      if (!state.enable) value = s;
-      else begin
-        case (equation)
-          BEQ_ADD: begin
-            value = div255(s * fs + d * fd);
-            if (value > 255) value = 255;
-          end
-          BEQ_SUB: value = div255((s * fs > d * fd) ? s * fs - d * fd : 0);
-          BEQ_REV_SUB: value = div255((d * fd > s * fs) ? d * fd - s * fs : 0);
-          BEQ_MIN: value = (s < d) ? s : d;
-          default: value = (s > d) ? s : d;
-        endcase
+    logic [15:0] s;
+    logic [15:0] d;
+    logic [15:0] k;
+    logic [15:0] src_alpha;
+    logic [15:0] dst_alpha;
+    logic [15:0] constant_alpha;
+    s = src[16*channel+:16];
+    d = dst[16*channel+:16];
+    k = fp16_from_unorm8(int'(constant[8*channel+:8]));
+    src_alpha = src[63:48];
+    dst_alpha = dst[63:48];
+    constant_alpha = fp16_from_unorm8(int'(constant[31:24]));
+    case (factor)
+      BF_ZERO: return 16'h0000;
+      BF_ONE: return Fp16One;
+      BF_SRC_COLOR: return s;
+      BF_ONE_MINUS_SRC_COLOR: return fp16_sub(Fp16One, s);
+      BF_DST_COLOR: return d;
+      BF_ONE_MINUS_DST_COLOR: return fp16_sub(Fp16One, d);
+      BF_SRC_ALPHA: return src_alpha;
+      BF_ONE_MINUS_SRC_ALPHA: return fp16_sub(Fp16One, src_alpha);
+      BF_DST_ALPHA: return dst_alpha;
+      BF_ONE_MINUS_DST_ALPHA: return fp16_sub(Fp16One, dst_alpha);
+      BF_CONSTANT_COLOR: return k;
+      BF_ONE_MINUS_CONSTANT_COLOR: return fp16_sub(Fp16One, k);
+      BF_CONSTANT_ALPHA: return constant_alpha;
+      BF_ONE_MINUS_CONSTANT_ALPHA: return fp16_sub(Fp16One, constant_alpha);
+      BF_SRC_ALPHA_SATURATE: begin
+        if (channel == 3) return Fp16One;
+        return fp16_select(src_alpha, fp16_sub(Fp16One, dst_alpha), 1'b0);
       end
-      result[8*channel+:8] = state.write_mask[channel] ? 8'(value) : dst[8*channel+:8];
+      default: return 16'h0000;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] blend_channel_fp16(input blend_t state, input int channel,
+                                                     input color_t src, input stored_t dst);
+    /* verilator no_inline_task */
+    logic [15:0] s;
+    logic [15:0] d;
+    logic [15:0] source_term;
+    logic [15:0] dest_term;
+    blend_eq_e equation;
+    s = src[16*channel+:16];
+    d = dst[16*channel+:16];
+    if (!state.enable) return s;
+    equation = (channel == 3) ? state.eq_alpha : state.eq_rgb;
+    source_term = fp16_mul(s, blend_factor_fp16((channel == 3) ? state.src_alpha : state.src_rgb,
+                                                channel, src, dst, state.constant));
+    dest_term = fp16_mul(d, blend_factor_fp16((channel == 3) ? state.dst_alpha : state.dst_rgb,
+                                              channel, src, dst, state.constant));
+    case (equation)
+      BEQ_ADD: return fp16_add(source_term, dest_term);
+      BEQ_SUB: return fp16_sub(source_term, dest_term);
+      BEQ_REV_SUB: return fp16_sub(dest_term, source_term);
+      BEQ_MIN: return fp16_select(s, d, 1'b0);
+      default: return fp16_select(s, d, 1'b1);
+    endcase
+  endfunction
+
+  // Result of one unorm channel at its precision B.
+  function automatic int blend_channel_unorm(input blend_t state, input format_e fmt,
+                                             input int channel, input color_t src,
+                                             input stored_t dst);
+    /* verilator no_inline_task */
+    int bits;
+    longint one;
+    longint s;
+    longint d;
+    longint source_term;
+    longint dest_term;
+    blend_eq_e equation;
+    bits = blend_precision(fmt, channel);
+    one = (longint'(1) << bits) - 1;
+    s = source_at(src, channel, bits);
+    if (!state.enable) return int'(s);
+    d = dest_at(fmt, dst, channel, bits);
+    equation = (channel == 3) ? state.eq_alpha : state.eq_rgb;
+    source_term = s * blend_factor((channel == 3) ? state.src_alpha : state.src_rgb, fmt, channel,
+                                   bits, src, dst, state.constant);
+    dest_term = d * blend_factor((channel == 3) ? state.dst_alpha : state.dst_rgb, fmt, channel,
+                                 bits, src, dst, state.constant);
+    case (equation)
+      BEQ_ADD: begin
+        longint value;
+        value = blend_div(source_term + dest_term, bits);
+        return int'((value > one) ? one : value);
+      end
+      BEQ_SUB: return int'(blend_div((source_term > dest_term) ? source_term - dest_term : 0, bits));
+      BEQ_REV_SUB: return int'(blend_div((dest_term > source_term) ? dest_term - source_term : 0,
+                                         bits));
+      BEQ_MIN: return int'((s < d) ? s : d);
+      default: return int'((s > d) ? s : d);
+    endcase
+  endfunction
+
+  // Blends the source of one sample into its stored value. (x, y) is the sample's pixel.
+  function automatic stored_t blend(input blend_t state, input format_e fmt, input color_t src,
+                                    input stored_t dst, input int x, input int y);
+    /* verilator no_inline_task */
+    stored_t result;
+    result = dst;
+    for (int channel = 0; channel < 4; channel++) begin
+      int position;
+      int width;
+      int value;
+      channel_field(fmt, channel, position, width);
+      if (width == 0 || !state.write_mask[channel]) continue;
+      if (fmt == FMT_RGBA16F) value = int'(blend_channel_fp16(state, channel, src, dst));
+      else begin
+        value = blend_channel_unorm(state, fmt, channel, src, dst);
+        if (is_srgb_channel(fmt, channel)) value = srgb_enc(value);
+        else value = narrow(value, blend_precision(fmt, channel), width, state.dither, x, y);
+      end
+      result = channel_put(result, position, width, value);
     end
     return result;
   endfunction
 
-  function automatic logic [31:0] resolve(input logic [31:0] samples[4]);
+  // RESOLVE
+  function automatic stored_t resolve(input format_e fmt, input stored_t samples[4]);
     /* verilator no_inline_task */
-    logic [31:0] result;
+    stored_t result;
+    result = '0;
     for (int channel = 0; channel < 4; channel++) begin
+      int position;
+      int width;
       int sum;
-      sum = 2;
-      for (int s = 0; s < 4; s++) sum += int'(samples[s][8*channel+:8]);
-      result[8*channel+:8] = 8'(sum >> 2);
+      channel_field(fmt, channel, position, width);
+      if (width == 0) continue;
+      if (fmt == FMT_RGBA16F) begin
+        logic [15:0] terms[4];
+        for (int s = 0; s < 4; s++) terms[s] = 16'(channel_get(samples[s], position, width));
+        result = channel_put(result, position, width, int'(fp16_sum(terms, 4, 2)));
+      end else if (is_srgb_channel(fmt, channel)) begin
+        sum = 2;
+        for (int s = 0; s < 4; s++) sum += srgb_dec(channel_get(samples[s], position, width));
+        result = channel_put(result, position, width, srgb_enc(sum >> 2));
+      end else begin
+        sum = 2;
+        for (int s = 0; s < 4; s++) sum += channel_get(samples[s], position, width);
+        result = channel_put(result, position, width, sum >> 2);
+      end
     end
     return result;
   endfunction
@@ -811,15 +1242,20 @@ package chr_ref_pkg;
     pass.color_pitch = words[6];
     pass.color_fmt = format_e'(words[7][3:0]);
     pass.depth_base = words[8];
-    pass.clear_color = words[9];
+    pass.clear_color = {words[11], words[9]};
     pass.clear_depth = words[10][23:0];
     pass.clear_stencil = words[10][31:24];
     if (words[0][9:8] == 2'd3 || words[0][11:10] == 2'd3) return 1'b0;
     if (pass.width < 1 || pass.width > 4096 || pass.height < 1 || pass.height > 4096) return 1'b0;
+    if (words[7][3:0] >= FMT_D24S8) return 1'b0;
+    if (pass.color_fmt != FMT_RGBA16F) pass.clear_color[63:32] = '0;
+    pass.clear_color &= stored_mask(pass.color_fmt);
     if (pass.tile_table[5:0] != 0 || pass.tex_desc_base[5:0] != 0 || pass.state_base[5:0] != 0 ||
-        pass.color_base[6:0] != 0 || pass.depth_base[5:0] != 0) return 1'b0;
-    if (pass.color_pitch == 0 || pass.color_pitch[6:0] != 0) return 1'b0;
-    if (words[7][3:0] != FMT_RGBA8) return 1'b0;
+        pass.depth_base[5:0] != 0) return 1'b0;
+    if (pass.color_base % (32 * format_bytes(pass.color_fmt)) != 0) return 1'b0;
+    if (pass.color_pitch == 0 || pass.color_pitch % (32 * format_bytes(pass.color_fmt)) != 0) begin
+      return 1'b0;
+    end
     pass.tiles_x = 8'((int'(pass.width) + 31) / 32);
     pass.tiles_y = 8'((int'(pass.height) + 31) / 32);
     return 1'b1;
@@ -907,11 +1343,13 @@ package chr_ref_pkg;
     bit     top_left;
   } ref_edge_t;
 
-  // Draws one triangle record into the tile buffer. Returns 0 on a fault.
-  function automatic bit draw_triangle(ref image_t image, ref logic [31:0] color[4096],
+  // Draws one triangle record into the tile buffer, covering tile rows row_first to row_last.
+  // Returns 0 on a fault.
+  function automatic bit draw_triangle(ref image_t image, ref stored_t color[4096],
                                        ref logic [31:0] ds[4096], ref bit late_seen[256],
                                        input pass_t pass, input rstate_t state,
                                        input logic [31:0] rec[16], input int tx, input int ty,
+                                       input int row_first, input int row_last,
                                        inout ref_result_t result);
     /* verilator no_inline_task */
     longint vx[3];
@@ -1010,9 +1448,9 @@ package chr_ref_pkg;
 
     // Pixel clip rectangle in the tile
     clip_x0 = 32 * tx;
-    clip_y0 = 32 * ty;
+    clip_y0 = 32 * ty + row_first;
     clip_x1 = 32 * tx + 31;
-    clip_y1 = 32 * ty + 31;
+    clip_y1 = 32 * ty + row_last;
     if (clip_x1 > int'(pass.width) - 1) clip_x1 = int'(pass.width) - 1;
     if (clip_y1 > int'(pass.height) - 1) clip_y1 = int'(pass.height) - 1;
     if (state.scissor_en) begin
@@ -1165,7 +1603,8 @@ package chr_ref_pkg;
           int index;
           if (!keep[i]) continue;
           index = 4 * (32 * (2 * qy + (i >> 3)) + 2 * qx + ((i >> 2) & 1)) + (i & 3);
-          color[index] = blend(state.blend, narrow_rgba8(ret.color[i]), color[index]);
+          color[index] = blend(state.blend, pass.color_fmt, ret.color[i], color[index],
+                               32 * tx + 2 * qx + ((i >> 2) & 1), 32 * ty + 2 * qy + (i >> 3));
           result.samples_blended++;
         end
       end
@@ -1183,11 +1622,39 @@ package chr_ref_pkg;
     return 64 * (16 * (y >> 1) + (x >> 1)) + 4 * (4 * (2 * (y & 1) + (x & 1)) + sample);
   endfunction
 
-  // Renders and stores one tile. Returns 0 on a fault.
+  function automatic addr_t color_addr(input pass_t pass, input int x, input int y);
+    return pass.color_base + addr_t'(y) * pass.color_pitch +
+           addr_t'(int'(format_bytes(pass.color_fmt)) * x);
+  endfunction
+
+  function automatic stored_t image_pixel(const ref image_t image, input pass_t pass, input int x,
+                                          input int y);
+    stored_t value;
+    addr_t addr;
+    value = '0;
+    addr = color_addr(pass, x, y);
+    for (int i = 0; i < int'(format_bytes(pass.color_fmt)); i++) begin
+      value[8*i+:8] = image_byte(image, addr + addr_t'(i));
+    end
+    return value;
+  endfunction
+
+  function automatic void image_write_pixel(ref image_t image, input pass_t pass, input int x,
+                                            input int y, input stored_t value);
+    addr_t addr;
+    addr = color_addr(pass, x, y);
+    for (int i = 0; i < int'(format_bytes(pass.color_fmt)); i++) begin
+      image[addr + addr_t'(i)] = value[8*i+:8];
+    end
+  endfunction
+
+  // Renders and stores one tile job, tile rows row_first to row_last (an RGBA16F half or the
+  // whole tile). Returns 0 on a fault.
   function automatic bit render_tile(ref image_t image, input pass_t pass, input int tx,
-                                     input int ty, inout ref_result_t result);
+                                     input int ty, input int row_first, input int row_last,
+                                     inout ref_result_t result);
     /* verilator no_inline_task */
-    logic [31:0] color[4096];
+    stored_t color[4096];
     logic [31:0] ds[4096];
     bit late_seen[256];
     int tile;
@@ -1203,12 +1670,9 @@ package chr_ref_pkg;
     // Prepare
     for (int y = 0; y < 32; y++) begin
       for (int x = 0; x < 32; x++) begin
-        logic [31:0] pixel;
+        stored_t pixel;
         pixel = pass.clear_color;
-        if (pass.color_load == LOAD_LOAD) begin
-          pixel = image_word(image, pass.color_base + addr_t'(32 * ty + y) * pass.color_pitch +
-                                    addr_t'(4 * (32 * tx + x)));
-        end
+        if (pass.color_load == LOAD_LOAD) pixel = image_pixel(image, pass, 32 * tx + x, 32 * ty + y);
         for (int s = 0; s < 4; s++) begin
           color[4*(32*y+x)+s] = pixel;
           if (pass.depth_load == LOAD_LOAD) begin
@@ -1249,7 +1713,8 @@ package chr_ref_pkg;
             raise_fault(result, FAULT_BAD_RECORD, record_addr);
             return 1'b0;
           end
-          if (!draw_triangle(image, color, ds, late_seen, pass, state, rec, tx, ty, result)) begin
+          if (!draw_triangle(image, color, ds, late_seen, pass, state, rec, tx, ty, row_first,
+                             row_last, result)) begin
             return 1'b0;
           end
         end
@@ -1282,18 +1747,18 @@ package chr_ref_pkg;
 
     // Store
     if (pass.color_store) begin
-      for (int y = 0; y < 32; y++) begin
+      for (int y = row_first; y <= row_last; y++) begin
         for (int x = 0; x < 32; x++) begin
-          logic [31:0] samples[4];
+          stored_t samples[4];
           if (32 * tx + x >= int'(pass.width) || 32 * ty + y >= int'(pass.height)) continue;
           for (int s = 0; s < 4; s++) samples[s] = color[4*(32*y+x)+s];
-          image_write_word(image, pass.color_base + addr_t'(32 * ty + y) * pass.color_pitch +
-                                  addr_t'(4 * (32 * tx + x)), resolve(samples));
+          image_write_pixel(image, pass, 32 * tx + x, 32 * ty + y,
+                            resolve(pass.color_fmt, samples));
         end
       end
     end
     if (pass.depth_store) begin
-      for (int y = 0; y < 32; y++) begin
+      for (int y = row_first; y <= row_last; y++) begin
         for (int x = 0; x < 32; x++) begin
           for (int s = 0; s < 4; s++) begin
             image_write_word(image, depth_tile_addr(pass, tile) + addr_t'(depth_offset(x, y, s)),
@@ -1307,11 +1772,16 @@ package chr_ref_pkg;
   endfunction
 
   // PASSES
+  // An RGBA16F tile is rendered as two jobs, rows 0 to 15 and then rows 16 to 31, each over
+  // the whole stream.
   function automatic bit render_pass(ref image_t image, input pass_t pass,
                                      inout ref_result_t result);
     for (int ty = 0; ty < int'(pass.tiles_y); ty++) begin
       for (int tx = 0; tx < int'(pass.tiles_x); tx++) begin
-        if (!render_tile(image, pass, tx, ty, result)) return 1'b0;
+        if (pass.color_fmt == FMT_RGBA16F) begin
+          if (!render_tile(image, pass, tx, ty, 0, 15, result)) return 1'b0;
+          if (!render_tile(image, pass, tx, ty, 16, 31, result)) return 1'b0;
+        end else if (!render_tile(image, pass, tx, ty, 0, 31, result)) return 1'b0;
       end
     end
     return 1'b1;

@@ -52,7 +52,9 @@ package chr_scene_pkg;
     load_op_e       depth_load;
     bit             color_store;
     bit             depth_store;
+    format_e        color_fmt;
     logic [31:0]    clear_color;
+    logic [31:0]    clear_color_hi;  // RGBA16F: bits 63:32 of the clear color
     logic [23:0]    clear_depth;
     logic [7:0]     clear_stencil;
     rstate_t        states[$];
@@ -61,7 +63,7 @@ package chr_scene_pkg;
     int unsigned    seed;          // target contents before the scene
     bit             reuse_targets; // render into the previous pass's color and depth
     bit             end_only_empty;  // empty tiles get a lone END record, not a zero count
-    int unsigned    pitch_pad;     // extra 128-byte units in the pitch
+    int unsigned    pitch_pad;     // extra 32-pixel units in the pitch
     int unsigned    nops_before;   // NOP entries ahead of the pass command
     // Layout, set by the builder
     addr_t          color_base;
@@ -156,7 +158,9 @@ package chr_scene_pkg;
     pass.depth_load = LOAD_CLEAR;
     pass.color_store = 1'b1;
     pass.depth_store = 1'b1;
+    pass.color_fmt = FMT_RGBA8;
     pass.clear_color = 32'hFF20_1008;
+    pass.clear_color_hi = 32'h0;
     pass.clear_depth = 24'hFF_FFFF;
     pass.clear_stencil = 8'h00;
     pass.states.delete();
@@ -247,7 +251,7 @@ package chr_scene_pkg;
   function automatic void state_encode(input rstate_t state, output logic [31:0] words[16]);
     /* verilator no_inline_task */
     for (int i = 0; i < 16; i++) words[i] = '0;
-    words[0] = {22'h0, state.scissor_en, state.front_ccw, 2'(state.cull), state.stencil_test,
+    words[0] = {21'h0, state.blend.dither, state.scissor_en, state.front_ccw, 2'(state.cull), state.stencil_test,
                 3'(state.z_func), state.z_write, state.z_test};
     face_encode(state.front, words[1], words[2]);
     face_encode(state.back, words[3], words[4]);
@@ -369,11 +373,13 @@ package chr_scene_pkg;
     int tiles_x;
     int tiles_y;
     int rows;
+    int tile_row_bytes;
     logic [31:0] words[16];
 
     tiles_x = (int'(pass.width) + 31) / 32;
     tiles_y = (int'(pass.height) + 31) / 32;
     rows = 32 * tiles_y;
+    tile_row_bytes = 32 * int'(format_bytes(pass.color_fmt));
 
     // Targets
     if (pass.reuse_targets && has_previous) begin
@@ -381,8 +387,8 @@ package chr_scene_pkg;
       pass.color_pitch = previous.color_pitch;
       pass.depth_base = previous.depth_base;
     end else begin
-      pass.color_pitch = addr_t'(128 * ((4 * pass.width + 127) / 128 + pass.pitch_pad));
-      pass.color_base = heap_alloc(scene, longint'(pass.color_pitch) * rows, 128);
+      pass.color_pitch = addr_t'(tile_row_bytes * (tiles_x + int'(pass.pitch_pad)));
+      pass.color_base = heap_alloc(scene, longint'(pass.color_pitch) * rows, tile_row_bytes);
       pass.depth_base = heap_alloc(scene, longint'(TileBytesDepth) * tiles_x * tiles_y, 64);
       for (int unsigned offset = 0; offset < pass.color_pitch * rows; offset += 4) begin
         image_write_word(image, pass.color_base + offset, mix32(pass.seed, offset));
@@ -465,10 +471,11 @@ package chr_scene_pkg;
     command[4] = pass.state_base;
     command[5] = pass.color_base;
     command[6] = pass.color_pitch;
-    command[7] = 32'(FMT_RGBA8);
+    command[7] = 32'(pass.color_fmt);
     command[8] = pass.depth_base;
     command[9] = pass.clear_color;
     command[10] = {pass.clear_stencil, pass.clear_depth};
+    command[11] = pass.clear_color_hi;
   endfunction
 
   function automatic scene_t scene_new(input addr_t heap_base, input int unsigned ring_log2size);
@@ -823,6 +830,7 @@ package chr_scene_pkg;
       "src_alpha": state.blend.src_alpha = blend_factor_e'(value);
       "dst_alpha": state.blend.dst_alpha = blend_factor_e'(value);
       "color_mask": state.blend.write_mask = 4'(value);
+      "dither": state.blend.dither = value[0];
       "blend_constant": state.blend.constant = 32'(value);
       "program": state.shader.program_id = 8'(value);
       "constant": state.shader.constant = 32'(value);
@@ -842,7 +850,9 @@ package chr_scene_pkg;
       "depth_load": pass.depth_load = load_op_e'(value);
       "color_store": pass.color_store = value[0];
       "depth_store": pass.depth_store = value[0];
+      "format": pass.color_fmt = format_e'(value);
       "clear_color": pass.clear_color = 32'(value);
+      "clear_color_hi": pass.clear_color_hi = 32'(value);
       "clear_depth": pass.clear_depth = 24'(value);
       "clear_stencil": pass.clear_stencil = 8'(value);
       "seed": pass.seed = 32'(value);

@@ -89,30 +89,35 @@ module tb_chr_ref;
   endtask
 
   // BLENDING, DEPTH AND STENCIL
+  function automatic logic [31:0] blend8(input blend_t state, input logic [31:0] src,
+                                         input logic [31:0] dst);
+    return 32'(blend(state, FMT_RGBA8, widen_rgba8(src), stored_t'(dst), 0, 0));
+  endfunction
+
   task automatic test_blend_units();
     blend_t state;
     logic [31:0] stored;
     zs_state_t zs;
     state = state_default(0).blend;
-    check(blend(state, 32'h11223344, 32'h55667788) == 32'h11223344, "blend off");
+    check(blend8(state, 32'h11223344, 32'h55667788) == 32'h11223344, "blend off");
     state.write_mask = 4'b0101;
-    check(blend(state, 32'h11223344, 32'h55667788) == 32'h55227744, "color mask");
+    check(blend8(state, 32'h11223344, 32'h55667788) == 32'h55227744, "color mask");
     state = state_default(0).blend;
     state.enable = 1'b1;
     state.src_rgb = BF_SRC_ALPHA;
     state.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
     state.src_alpha = BF_ONE;
     state.dst_alpha = BF_ZERO;
-    check(blend(state, 32'h8000_00C8, 32'h0000_0064) == 32'h8000_0096, "alpha blend 150");
+    check(blend8(state, 32'h8000_00C8, 32'h0000_0064) == 32'h8000_0096, "alpha blend 150");
     state.eq_rgb = BEQ_SUB;
     state.src_rgb = BF_ONE;
     state.dst_rgb = BF_ONE;
-    check(blend(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8000_1064, "subtract");
+    check(blend8(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8000_1064, "subtract");
     state.eq_rgb = BEQ_REV_SUB;
-    check(blend(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8010_0000, "reverse subtract");
+    check(blend8(state, 32'h8010_20C8, 32'h0020_1064) == 32'h8010_0000, "reverse subtract");
     state.eq_rgb = BEQ_MIN;
     state.eq_alpha = BEQ_MAX;
-    check(blend(state, 32'h8010_20C8, 32'h9020_1064) == 32'h9010_1064, "min and max");
+    check(blend8(state, 32'h8010_20C8, 32'h9020_1064) == 32'h9010_1064, "min and max");
     state.eq_rgb = BEQ_ADD;
     state.eq_alpha = BEQ_ADD;
     state.src_rgb = BF_SRC_ALPHA_SATURATE;
@@ -120,12 +125,12 @@ module tb_chr_ref;
     state.dst_rgb = BF_ZERO;
     state.dst_alpha = BF_ZERO;
     // f = min(0xC0, 255 - 0x80) = 0x7F for RGB, 255 for A
-    check(blend(state, 32'hC0FF_FFFF, 32'h8000_0000) == {8'hC0, {3{8'(div255(255 * 127))}}},
+    check(blend8(state, 32'hC0FF_FFFF, 32'h8000_0000) == {8'hC0, {3{8'(div255(255 * 127))}}},
           "alpha saturate");
     state.src_rgb = BF_CONSTANT_COLOR;
     state.src_alpha = BF_ONE_MINUS_CONSTANT_ALPHA;
     state.constant = 32'h4000_FF80;
-    check(blend(state, 32'hFF10_FFFF, 32'h0) == {8'(div255(255 * 191)), 8'h00, 8'hFF, 8'h80},
+    check(blend8(state, 32'hFF10_FFFF, 32'h0) == {8'(div255(255 * 191)), 8'h00, 8'hFF, 8'h80},
           "constant factors");
 
     zs.z_test = 1'b1;
@@ -498,6 +503,257 @@ module tb_chr_ref;
     check(texel[0] == widen_rgba8(fetch_texel(image, desc, 4, 0, 0)), "1x1 level texel");
   endtask
 
+  // COLOR FORMATS
+  task automatic test_format_units();
+    blend_t state;
+    int errors;
+    stored_t value;
+
+    // sRGB tables
+    errors = 0;
+    for (int c = 0; c < 256; c++) begin
+      if (srgb_enc(srgb_dec(c)) != c) errors++;
+      if (c > 0 && srgb_dec(c) <= srgb_dec(c - 1)) errors++;
+    end
+    check(errors == 0, $sformatf("ENC[DEC[c]] = c and DEC rising: %0d codes wrong", errors));
+    check(srgb_dec(0) == 0 && srgb_dec(1) == 1 && srgb_dec(10) == 12 && srgb_dec(11) == 14 &&
+          srgb_dec(128) == 884 && srgb_dec(254) == 4059 && srgb_dec(255) == 4095, "DEC entries");
+    check(srgb_enc(0) == 0 && srgb_enc(1) == 1 && srgb_enc(884) == 128 && srgb_enc(2055) == 188 &&
+          srgb_enc(4095) == 255, "ENC entries");
+
+    // Width changes
+    check(widen(22, 5, 8) == 181 && widen(1, 2, 10) == 341 && widen(8'hAB, 8, 12) == 12'hABA &&
+          widen(8'hAB, 8, 10) == 10'h2AE && widen(9, 4, 8) == 8'h99, "widening");
+    check(unorm16_to(32896, 8) == 128 && unorm16_to(32896, 10) == 513 &&
+          unorm16_to(32896, 12) == 2055 && unorm16_to(65535, 12) == 4095, "unorm16 conversion");
+    check(narrow(128, 8, 5, 1'b0, 0, 0) == 16 && narrow(128, 8, 5, 1'b1, 0, 0) == 15 &&
+          narrow(128, 8, 5, 1'b1, 3, 0) == 16 && narrow(255, 8, 4, 1'b1, 1, 3) == 15 &&
+          narrow(1023, 10, 2, 1'b0, 0, 0) == 3 && narrow(0, 10, 2, 1'b1, 2, 1) == 0,
+          "narrowing");
+
+    // Blending off, every format
+    state = state_default(0).blend;
+    value = blend(state, FMT_RGB565, widen_rgba8(32'hFF80_4020), '0, 0, 0);
+    check(value == 64'h2210, $sformatf("RGB565 source %h", value));
+    value = blend(state, FMT_RGBA4, widen_rgba8(32'hFF80_4020), '0, 0, 0);
+    check(value == 64'h248F, $sformatf("RGBA4 source %h", value));
+    value = blend(state, FMT_RGB10A2, widen_rgba8(32'hFF80_4020), '0, 0, 0);
+    check(value == {32'h0, 2'd3, 10'd513, 10'd257, 10'd128},
+          $sformatf("RGB10A2 source %h", value));
+    value = blend(state, FMT_SRGB8_A8, widen_rgba8(32'h7F80_8080), '0, 0, 0);
+    check(value == 64'h7FBC_BCBC, $sformatf("SRGB8_A8 source %h", value));
+    value = blend(state, FMT_R8, widen_rgba8(32'hFF80_4020), 64'hAB, 0, 0);
+    check(value == 64'h20, $sformatf("R8 source %h", value));
+    value = blend(state, FMT_RG8, widen_rgba8(32'hFF80_4020), 64'hABCD, 0, 0);
+    check(value == 64'h4020, $sformatf("RG8 source %h", value));
+    value = blend(state, FMT_RGBA16F, 64'h0001_7E01_FC00_3C00, '0, 0, 0);
+    check(value == 64'h0001_7E01_FC00_3C00, "RGBA16F source bit for bit");
+    state.write_mask = 4'b1010;
+    value = blend(state, FMT_RG8, widen_rgba8(32'hFF80_4020), 64'hABCD, 0, 0);
+    check(value == 64'h40CD, $sformatf("RG8 color mask %h", value));
+    value = blend(state, FMT_RGBA4, widen_rgba8(32'hFF80_4020), 64'h1234, 0, 0);
+    check(value == 64'h143F, $sformatf("RGBA4 color mask %h", value));
+
+    // sRGB alpha blend: s = 2055 and s.a = 2055 at 12 bits, d = DEC[0x40] = 210
+    state = state_default(0).blend;
+    state.enable = 1'b1;
+    state.src_rgb = BF_SRC_ALPHA;
+    state.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+    value = blend(state, FMT_SRGB8_A8, widen_rgba8(32'h8080_8080), 64'h0040_4040, 0, 0);
+    check(value[23:0] == 24'h90_9090 && value[31:24] == 8'h80,
+          $sformatf("SRGB8_A8 alpha blend %h", value));
+
+    // A missing alpha reads as 1.0: ONE_MINUS_DST_ALPHA keeps none of the source
+    state.src_rgb = BF_ONE_MINUS_DST_ALPHA;
+    state.dst_rgb = BF_DST_ALPHA;
+    value = blend(state, FMT_RGB565, widen_rgba8(32'hFFFF_FFFF), 64'h1234, 0, 0);
+    check(value == 64'h1234, $sformatf("RGB565 missing alpha %h", value));
+
+    // RGB10A2 additive at 10 bits saturates
+    state.src_rgb = BF_ONE;
+    state.dst_rgb = BF_ONE;
+    state.src_alpha = BF_ONE;
+    state.dst_alpha = BF_ONE;
+    value = blend(state, FMT_RGB10A2, widen_rgba8(32'h4080_4020), {2'd2, 10'd1000, 10'd10, 10'd1},
+                  0, 0);
+    check(value == {32'h0, 2'd3, 10'd1023, 10'd267, 10'd129},
+          $sformatf("RGB10A2 additive %h", value));
+
+    // Dither changes the RGB565 result by position
+    state = state_default(0).blend;
+    state.dither = 1'b1;
+    check(blend(state, FMT_RGB565, widen_rgba8(32'hFF80_8080), '0, 0, 0) == {5'd15, 6'd31, 5'd15} &&
+          blend(state, FMT_RGB565, widen_rgba8(32'hFF80_8080), '0, 3, 0) == {5'd16, 6'd32, 5'd16},
+          "RGB565 dither");
+  endtask
+
+  task automatic test_fp16();
+    logic [15:0] terms[4];
+    blend_t state;
+    stored_t value;
+    check(fp16_round(1'b0, 2049, -11) == 16'h3C00, "tie to even, down");
+    check(fp16_round(1'b0, 2051, -11) == 16'h3C02, "tie to even, up");
+    check(fp16_add(16'h7BFF, 16'h4C00) == 16'h7C00, "65504 + 16 rounds to infinity");
+    check(fp16_add(16'h7BFF, 16'h4000) == 16'h7BFF, "65504 + 2 stays");
+    check(fp16_mul(16'h0400, 16'h3800) == 16'h0000, "2^-15 becomes zero");
+    check(fp16_mul(16'h8400, 16'h3800) == 16'h8000, "-2^-15 becomes -0");
+    check(fp16_mul(16'h0400, 16'h3C01) == 16'h0401, "smallest normal kept");
+    check(fp16_add(16'h0001, 16'h3C00) == 16'h3C00, "denormal operand as zero");
+    check(fp16_mul(16'h7C00, 16'h0000) == 16'h7E00 && fp16_mul(16'h7C00, 16'h0200) == 16'h7E00,
+          "infinity times zero");
+    check(fp16_mul(16'hFC00, 16'h3800) == 16'hFC00, "infinity times a half");
+    check(fp16_add(16'h7C00, 16'hFC00) == 16'h7E00, "opposite infinities");
+    check(fp16_add(16'h7D00, 16'h3C00) == 16'h7E00, "NaN operand");
+    check(fp16_sub(16'h3C00, 16'h3C00) == 16'h0000 && fp16_add(16'h8000, 16'h8000) == 16'h8000,
+          "signs of zero sums");
+    check(fp16_from_unorm8(255) == 16'h3C00 && fp16_from_unorm8(128) == 16'h3804 &&
+          fp16_from_unorm8(1) == 16'h1C04 && fp16_from_unorm8(0) == 16'h0000, "k / 255");
+    check(fp16_select(16'h8000, 16'h0000, 1'b0) == 16'h8000 &&
+          fp16_select(16'h0000, 16'h8000, 1'b1) == 16'h0000, "MIN and MAX of equal zeros");
+    check(fp16_select(16'h3C00, 16'h7E55, 1'b1) == 16'h7E00 &&
+          fp16_select(16'hFC00, 16'hBC00, 1'b0) == 16'hFC00, "MIN and MAX specials");
+
+    // Resolve
+    terms = '{16'h3C00, 16'h3C00, 16'h3C00, 16'h3C01};
+    check(fp16_sum(terms, 4, 2) == 16'h3C00, "mean below half an ulp");
+    terms = '{16'h3C00, 16'h3C00, 16'h3C01, 16'h3C01};
+    check(fp16_sum(terms, 4, 2) == 16'h3C00, "mean on a tie");
+    terms = '{16'h3C00, 16'h3C01, 16'h3C01, 16'h3C01};
+    check(fp16_sum(terms, 4, 2) == 16'h3C01, "mean above half an ulp");
+    terms = '{16'h7BFF, 16'h7BFF, 16'h7BFF, 16'h7BFF};
+    check(fp16_sum(terms, 4, 2) == 16'h7BFF, "mean of the largest value");
+    terms = '{16'h7C00, 16'h3C00, 16'hC000, 16'h0000};
+    check(fp16_sum(terms, 4, 2) == 16'h7C00, "mean with an infinity");
+    terms = '{16'h7C00, 16'hFC00, 16'h0000, 16'h0000};
+    check(fp16_sum(terms, 4, 2) == 16'h7E00, "mean with both infinities");
+    terms = '{16'h0001, 16'h0001, 16'h0001, 16'h0001};
+    check(fp16_sum(terms, 4, 2) == 16'h0000, "mean of denormals");
+    terms = '{16'h0400, 16'h0000, 16'h0000, 16'h0000};
+    check(fp16_sum(terms, 4, 2) == 16'h0000, "mean below the normal range");
+
+    // Blending: s.a = 0.5 over d = 0.25 gives 0.5 + 0.125, the alpha 0.5 + 1.0 * 0.5
+    state = state_default(0).blend;
+    state.enable = 1'b1;
+    state.src_rgb = BF_SRC_ALPHA;
+    state.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+    state.src_alpha = BF_ONE;
+    state.dst_alpha = BF_ONE_MINUS_SRC_ALPHA;
+    value = blend(state, FMT_RGBA16F, 64'h3800_0000_3C00_3C00, 64'h3C00_3400_3400_3400, 0, 0);
+    check(value == 64'h3C00_3000_3900_3900, $sformatf("FP16 alpha blend %h", value));
+    state.eq_rgb = BEQ_REV_SUB;
+    state.dst_rgb = BF_CONSTANT_COLOR;
+    state.constant = 32'h00FF_FF80;
+    value = blend(state, FMT_RGBA16F, 64'h3800_0000_7BFF_3C00, 64'h3C00_7BFF_FBFF_4000, 0, 0);
+    check(value[15:0] == 16'h3808 && value[31:16] == 16'hFC00 && value[47:32] == 16'h7BFF,
+          $sformatf("FP16 reverse subtract with constants %h", value));
+    state.eq_rgb = BEQ_MIN;
+    state.eq_alpha = BEQ_MAX;
+    value = blend(state, FMT_RGBA16F, 64'h7E00_8000_0001_3C00, 64'h3C00_0000_8000_4000, 0, 0);
+    check(value == 64'h7E00_8000_0000_3C00, $sformatf("FP16 MIN and MAX %h", value));
+    state.eq_rgb = BEQ_ADD;
+    state.eq_alpha = BEQ_ADD;
+    state.src_rgb = BF_SRC_ALPHA_SATURATE;
+    state.dst_rgb = BF_ZERO;
+    state.src_alpha = BF_SRC_ALPHA_SATURATE;
+    state.dst_alpha = BF_ZERO;
+    state.write_mask = 4'b0111;
+    value = blend(state, FMT_RGBA16F, 64'h3A00_4000_4000_4000, 64'h3800_1111_2222_3333, 0, 0);
+    check(value == 64'h3800_3C00_3C00_3C00, $sformatf("FP16 alpha saturate %h", value));
+  endtask
+
+  // FORMATS THROUGH A PASS
+  function automatic stored_t target_pixel(const ref image_t image, input scene_pass_t pass,
+                                           input int x, input int y);
+    stored_t value;
+    int bytes;
+    bytes = int'(format_bytes(pass.color_fmt));
+    value = '0;
+    for (int i = 0; i < bytes; i++) begin
+      value[8*i+:8] = image_byte(image, pass.color_base + addr_t'(y) * pass.color_pitch +
+                                        addr_t'(bytes * x + i));
+    end
+    return value;
+  endfunction
+
+  task automatic test_format_passes();
+    image_t image;
+    scene_t scene;
+    scene_pass_t pass;
+    ref_ctx_t ring;
+    ref_result_t result;
+    rstate_t state;
+    logic [31:0] words[16];
+    pass_t decoded;
+    logic [7:0] beyond;
+
+    // R8: one byte a pixel, the pitch padding left alone
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(40, 20);
+    pass.color_fmt = FMT_R8;
+    pass.clear_color = 32'h1234_5677;
+    pass.states.push_back(state_default(32'h1122_3344));
+    add_rect(pass, 0, 0, 36, 20, 1, 0);
+    scene.passes.push_back(pass);
+    ring = build_scene(image, scene, 0);
+    beyond = image_byte(image, scene.passes[0].color_base + 40);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_NONE && result.tile_count == 2 &&
+          scene.passes[0].color_pitch == 64, "R8 pass");
+    check(target_pixel(image, scene.passes[0], 35, 19) == 64'h44 &&
+          target_pixel(image, scene.passes[0], 36, 0) == 64'h77 &&
+          image_byte(image, scene.passes[0].color_base + 40) == beyond, "R8 image");
+
+    // RGBA16F: two jobs a tile, the clear color from both words, denormals resolved as zero
+    image.delete();
+    scene = scene_new(32'h1000_0000, 2);
+    pass = pass_default(40, 40);
+    pass.color_fmt = FMT_RGBA16F;
+    pass.clear_color = 32'h3C00_4000;
+    pass.clear_color_hi = 32'hBC00_0001;
+    state = state_default(32'h3C00_4000);
+    state.shader.program_id = ProgWide;
+    pass.states.push_back(state);
+    add_rect(pass, 0, 0, 36, 36, 1, 0);
+    pass.tris[0].prim_id = 24'h3800;
+    pass.tris[1].prim_id = 24'hB800;
+    scene.passes.push_back(pass);
+    ring = build_scene(image, scene, 0);
+    result = run_context(image, ring);
+    check(result.fault_cause == FAULT_NONE && result.tile_count == 8 &&
+          scene.passes[0].color_pitch == 512, $sformatf("RGBA16F pass: %0d jobs",
+                                                        result.tile_count));
+    check(target_pixel(image, scene.passes[0], 33, 20) == 64'h3C00_3800_3C00_4000 &&
+          target_pixel(image, scene.passes[0], 20, 33) == 64'h3C00_B800_3C00_4000 &&
+          target_pixel(image, scene.passes[0], 37, 1) == 64'hBC00_0000_3C00_4000,
+          $sformatf("RGBA16F image %h", target_pixel(image, scene.passes[0], 33, 20)));
+
+    // Command checks per format
+    image_read_record(image, ring.ring_base, words);
+    check(pass_decode(words, 0, decoded) && decoded.clear_color == 64'hBC00_0001_3C00_4000,
+          "RGBA16F command");
+    words[5] = scene.passes[0].color_base + 128;
+    check(!pass_decode(words, 0, decoded), "RGBA16F base aligned to 128 only");
+    words[5] = scene.passes[0].color_base;
+    words[6] = 32'd128;
+    check(!pass_decode(words, 0, decoded), "RGBA16F pitch of 128");
+    words[7] = 32'(FMT_R8);
+    words[5] = scene.passes[0].color_base + 32;
+    words[6] = 32'd32;
+    check(pass_decode(words, 0, decoded) && decoded.clear_color == 64'h0,
+          "R8 base and pitch of 32, clear color of one byte");
+    words[6] = 32'd16;
+    check(!pass_decode(words, 0, decoded), "R8 pitch of 16");
+    words[6] = 32'd64;
+    words[7] = 32'(FMT_RGB565);
+    check(!pass_decode(words, 0, decoded), "RGB565 base aligned to 32");
+    words[5] = scene.passes[0].color_base;
+    check(pass_decode(words, 0, decoded), "RGB565 base and pitch of 64");
+    words[7] = 32'(FMT_D24S8);
+    check(!pass_decode(words, 0, decoded), "D24S8 target");
+    words[7] = 32'h9;
+    check(!pass_decode(words, 0, decoded), "format 9");
+  endtask
+
   // FAULTS
   task automatic test_faults();
     image_t image;
@@ -638,6 +894,9 @@ module tb_chr_ref;
     test_textures();
     test_planes();
     test_faults();
+    test_format_units();
+    test_fp16();
+    test_format_passes();
     test_random();
     $display("%0d passed, %0d failed", passed_count, failed_count);
     if (failed_count != 0) $fatal(1, "reference model checks failed");

@@ -13,6 +13,7 @@ package chr_shader_pkg;
   localparam logic [7:0] ProgTexture = 8'd2;
   localparam logic [7:0] ProgDiscard = 8'd3;
   localparam logic [7:0] ProgDepth = 8'd4;
+  localparam logic [7:0] ProgWide = 8'd5;
 
   typedef color_t [3:0] texels_t;
 
@@ -107,6 +108,7 @@ package chr_shader_pkg;
       ProgTexture: return texel[pixel];
       ProgDiscard: return widen_rgba8({8'hFF, constant[23:0]});
       ProgDepth: return widen_rgba8({8'hFF, 8'h80, quad.prim_id[15:8], quad.prim_id[7:0]});
+      ProgWide: return {constant[31:16], quad.prim_id[15:0], constant[31:16], constant[15:0]};
       default: return widen_rgba8(constant);
     endcase
   endfunction
