@@ -65,6 +65,7 @@ package chr_scene_pkg;
     bit             end_only_empty;  // empty tiles get a lone END record, not a zero count
     int unsigned    pitch_pad;     // extra 32-pixel units in the pitch
     int unsigned    nops_before;   // NOP entries ahead of the pass command
+    logic [63:0]    color_preset[int];  // stored pixels by y * width + x, over the random fill
     // Layout, set by the builder
     addr_t          color_base;
     addr_t          color_pitch;
@@ -171,6 +172,7 @@ package chr_scene_pkg;
     pass.end_only_empty = 1'b0;
     pass.pitch_pad = 0;
     pass.nops_before = 0;
+    pass.color_preset.delete();
     pass.color_base = '0;
     pass.color_pitch = '0;
     pass.depth_base = '0;
@@ -395,6 +397,14 @@ package chr_scene_pkg;
       end
       for (int unsigned offset = 0; offset < TileBytesDepth * tiles_x * tiles_y; offset += 4) begin
         image_write_word(image, pass.depth_base + offset, mix32(pass.seed ^ 32'h5A5A_0000, offset));
+      end
+    end
+    foreach (pass.color_preset[i]) begin
+      addr_t addr;
+      addr = pass.color_base + addr_t'(i / int'(pass.width)) * pass.color_pitch +
+             addr_t'(int'(format_bytes(pass.color_fmt)) * (i % int'(pass.width)));
+      for (int b = 0; b < int'(format_bytes(pass.color_fmt)); b++) begin
+        image[addr + addr_t'(b)] = pass.color_preset[i][8*b+:8];
       end
     end
 
@@ -958,6 +968,264 @@ package chr_scene_pkg;
     $fclose(file);
     if (open_pass) scene.passes.push_back(pass);
     return errors;
+  endfunction
+
+  // FORMAT SCENES
+  localparam logic [15:0] Fp16Specials[12] = '{16'h7C00, 16'hFC00, 16'h7E00, 16'hFD55, 16'h0000,
+                                               16'h8000, 16'h0001, 16'h83FF, 16'h7BFF, 16'hFBFF,
+                                               16'h0400, 16'h7A00};
+
+  // Mostly moderate FP16 values (2^-6 to 4) of either sign, with a share of specials,
+  // denormals and values near overflow.
+  function automatic logic [15:0] random_fp16(inout rng_t rng, input int unsigned special_percent);
+    logic [15:0] value;
+    value = 16'(rng_next(rng));
+    if (rng_percent(rng, special_percent)) begin
+      if (rng_percent(rng, 50)) return Fp16Specials[rng_range(rng, 0, 11)];
+      value[14:10] = rng_percent(rng, 50) ? 5'h00 : 5'h1E;
+      return value;
+    end
+    value[14:10] = 5'(rng_range(rng, 9, 17));
+    return value;
+  endfunction
+
+  function automatic logic [31:0] random_fp16_pair(inout rng_t rng,
+                                                   input int unsigned special_percent);
+    return {random_fp16(rng, special_percent), random_fp16(rng, special_percent)};
+  endfunction
+
+  // Fits a pass's states and triangles to its format. Unorm states dither at random. In an
+  // RGBA16F pass FLAT states become WIDE with FP16 constants, and every triangle gets an FP16
+  // value as the low half of its prim_id.
+  function automatic void format_fit(inout scene_pass_t pass, inout rng_t rng,
+                                     input int unsigned special_percent);
+    /* verilator no_inline_task */
+    foreach (pass.states[i]) begin
+      if (pass.color_fmt != FMT_RGBA16F) begin
+        pass.states[i].blend.dither = rng_percent(rng, 50);
+      end else if (pass.states[i].shader.program_id == ProgFlat) begin
+        pass.states[i].shader.program_id = ProgWide;
+        pass.states[i].shader.constant = random_fp16_pair(rng, special_percent);
+      end
+    end
+    if (pass.color_fmt == FMT_RGBA16F) begin
+      foreach (pass.tris[i]) pass.tris[i].prim_id[15:0] = random_fp16(rng, special_percent);
+      pass.clear_color = random_fp16_pair(rng, special_percent);
+      pass.clear_color_hi = random_fp16_pair(rng, special_percent);
+    end
+  endfunction
+
+  function automatic scene_pass_t format_random_pass(input int unsigned seed, input format_e fmt,
+                                                     input int unsigned width,
+                                                     input int unsigned height,
+                                                     input random_options_t options);
+    /* verilator no_inline_task */
+    scene_pass_t pass;
+    rng_t rng;
+    rng = rng_seed(seed, 32'hF0F0);
+    pass = random_pass(seed, width, height, options);
+    pass.color_fmt = fmt;
+    format_fit(pass, rng, 5);
+    return pass;
+  endfunction
+
+  // A 64x64 pass of 225 cells of 3x3 pixels, each with a state of its own, over a loaded target.
+  // Variant 0 runs every pair of RGB source and destination factors under ADD, SUB and REV_SUB,
+  // variant 1 random equations, factors, color masks and blending off.
+  function automatic scene_pass_t format_blend_pass(input int unsigned seed, input format_e fmt,
+                                                    input int unsigned variant,
+                                                    input int unsigned special_percent);
+    /* verilator no_inline_task */
+    scene_pass_t pass;
+    rng_t rng;
+    rng = rng_seed(seed, 32'hB1E0 + variant);
+    pass = pass_default(64, 64);
+    pass.color_fmt = fmt;
+    pass.seed = seed;
+    pass.color_load = LOAD_LOAD;
+    for (int k = 0; k < 225; k++) begin
+      rstate_t state;
+      int x0;
+      int y0;
+      state = state_default(rng_next(rng));
+      state.blend.enable = 1'b1;
+      if (variant == 0) begin
+        state.blend.src_rgb = blend_factor_e'(k % 15);
+        state.blend.dst_rgb = blend_factor_e'(k / 15);
+        state.blend.src_alpha = blend_factor_e'((k / 15 + k) % 15);
+        state.blend.dst_alpha = blend_factor_e'((2 * k + 3) % 15);
+        state.blend.eq_rgb = blend_eq_e'((k / 15) % 3);
+        state.blend.eq_alpha = blend_eq_e'(k % 3);
+      end else begin
+        state.blend.src_rgb = blend_factor_e'(rng_range(rng, 0, 14));
+        state.blend.dst_rgb = blend_factor_e'(rng_range(rng, 0, 14));
+        state.blend.src_alpha = blend_factor_e'(rng_range(rng, 0, 14));
+        state.blend.dst_alpha = blend_factor_e'(rng_range(rng, 0, 14));
+        state.blend.eq_rgb = blend_eq_e'(rng_range(rng, 0, 4));
+        state.blend.eq_alpha = blend_eq_e'(rng_range(rng, 0, 4));
+        state.blend.write_mask = 4'(k % 16);
+        if (k % 3 == 0) state.blend.enable = 1'b0;
+      end
+      state.blend.constant = rng_next(rng);
+      state.blend.dither = (k % 2) == 1;
+      if (k % 4 == 1) state.shader.program_id = ProgBary;
+      if (fmt == FMT_RGBA16F) begin
+        state.shader.program_id = ProgWide;
+        state.shader.constant = random_fp16_pair(rng, special_percent);
+      end
+      pass.states.push_back(state);
+      x0 = 4 * (k % 15) + 1;
+      y0 = 4 * (k / 15) + 1;
+      add_rect(pass, x0, y0, x0 + 3, y0 + 3, 1, k);
+    end
+    foreach (pass.tris[i]) begin
+      pass.tris[i].prim_id = 24'(i + 1);
+      if (fmt == FMT_RGBA16F) pass.tris[i].prim_id[15:0] = random_fp16(rng, special_percent);
+    end
+    if (fmt == FMT_RGBA16F) begin
+      for (int i = 0; i < 64 * 64; i++) begin
+        pass.color_preset[i] = {random_fp16(rng, special_percent), random_fp16(rng, special_percent),
+                                random_fp16(rng, special_percent), random_fp16(rng, special_percent)};
+      end
+    end
+    return pass;
+  endfunction
+
+  // BARY gradients under four states per format: dither off and on, blending off and on.
+  function automatic scene_pass_t format_dither_pass(input int unsigned seed, input format_e fmt);
+    /* verilator no_inline_task */
+    scene_pass_t pass;
+    pass = pass_default(64, 40);
+    pass.color_fmt = fmt;
+    pass.seed = seed;
+    pass.color_load = LOAD_LOAD;
+    for (int k = 0; k < 4; k++) begin
+      rstate_t state;
+      state = state_default(32'h0);
+      state.shader.program_id = ProgBary;
+      state.shader.constant = 32'h9C00_0000;
+      state.blend.dither = k[0];
+      if (k >= 2) begin
+        state.blend.enable = 1'b1;
+        state.blend.src_rgb = BF_SRC_ALPHA;
+        state.blend.dst_rgb = BF_ONE_MINUS_SRC_ALPHA;
+        state.blend.src_alpha = BF_ONE;
+        state.blend.dst_alpha = BF_ONE_MINUS_SRC_ALPHA;
+      end
+      pass.states.push_back(state);
+      add_triangle(pass, triangle(256 * (32 * (k & 1)) - 128, 256 * (20 * (k >> 1)) - 128,
+                                  256 * (32 * (k & 1) + 33), 256 * (20 * (k >> 1)),
+                                  256 * (32 * (k & 1) + 5), 256 * (20 * (k >> 1) + 21), 1, k));
+      add_rect(pass, 32 * (k & 1) + 2, 20 * (k >> 1) + 12, 32 * (k & 1) + 30, 20 * (k >> 1) + 19,
+               1, k);
+    end
+    return pass;
+  endfunction
+
+  // SRGB8_A8 over every code. Row v is drawn with source v, ONE and CONSTANT_COLOR (0x11 for R,
+  // 0x80 for G), over loaded pixels whose R codes are chosen so that, over all rows, the linear
+  // R results take every 12-bit value. The G codes run through every code in every row.
+  function automatic scene_pass_t format_srgb_pass(input int unsigned seed);
+    /* verilator no_inline_task */
+    scene_pass_t pass;
+    rstate_t state;
+    rng_t rng;
+    int owner_v[4096];
+    int owner_code[4096];
+    int used[256];
+    rng = rng_seed(seed, 32'h5267);
+    pass = pass_default(32, 256);
+    pass.color_fmt = FMT_SRGB8_A8;
+    pass.seed = seed;
+    pass.color_load = LOAD_LOAD;
+    state = state_default(32'h0);
+    state.blend.enable = 1'b1;
+    state.blend.src_rgb = BF_ONE;
+    state.blend.dst_rgb = BF_CONSTANT_COLOR;
+    state.blend.constant = 32'hC0FF_8011;
+
+    // The last row that reaches each linear value, so that every row owns at most 32 values
+    for (int l = 0; l < 4096; l++) owner_v[l] = -1;
+    for (int v = 0; v < 256; v++) begin
+      state.shader.constant = {8'(v), 8'(v), 8'(v), 8'(v)};
+      for (int code = 0; code < 256; code++) begin
+        int linear;
+        linear = blend_channel_unorm(state.blend, FMT_SRGB8_A8, 0, widen_rgba8(state.shader.constant),
+                                     64'(code));
+        owner_v[linear] = v;
+        owner_code[linear] = code;
+      end
+    end
+    for (int v = 0; v < 256; v++) used[v] = 0;
+    for (int i = 0; i < 32 * 256; i++) pass.color_preset[i] = 64'(rng_next(rng));
+    for (int l = 0; l < 4096; l++) begin
+      int v;
+      v = owner_v[l];
+      if (v < 0 || used[v] >= 32) begin
+        $fatal(1, "sRGB sweep: linear value %0d has no place", l);
+      end
+      pass.color_preset[32 * v + used[v]][7:0] = 8'(owner_code[l]);
+      used[v]++;
+    end
+    for (int v = 0; v < 256; v++) begin
+      for (int x = 0; x < 32; x++) pass.color_preset[32 * v + x][15:8] = 8'(32 * v + x);
+      state.shader.constant = {8'(255 - v), 8'(v), 8'(v), 8'(v)};
+      pass.states.push_back(state);
+      add_rect(pass, 0, v, 32, v + 1, 1, v);
+    end
+    return pass;
+  endfunction
+
+  // An RGBA16F pass whose quads are partly covered: one-pixel rows that fill only the upper or
+  // only the lower word of a quad, single columns, and small triangles, some blended.
+  function automatic scene_pass_t format_half_word_pass(input int unsigned seed,
+                                                        input int unsigned width,
+                                                        input int unsigned height);
+    /* verilator no_inline_task */
+    scene_pass_t pass;
+    rng_t rng;
+    rstate_t state;
+    rng = rng_seed(seed, 32'h4A1F);
+    pass = pass_default(width, height);
+    pass.color_fmt = FMT_RGBA16F;
+    pass.seed = seed;
+    pass.clear_color = random_fp16_pair(rng, 0);
+    pass.clear_color_hi = random_fp16_pair(rng, 0);
+    state = state_default(random_fp16_pair(rng, 0));
+    state.shader.program_id = ProgWide;
+    pass.states.push_back(state);
+    state.shader.constant = random_fp16_pair(rng, 0);
+    state.blend.enable = 1'b1;
+    state.blend.dst_rgb = BF_ONE;
+    state.blend.dst_alpha = BF_ONE;
+    pass.states.push_back(state);
+    state = state_depth(32'h0, CMP_LESS, 1'b1);
+    state.shader.program_id = ProgDiscard;
+    state.shader.constant = 32'h5A00_3C3C;
+    state.shader.discards = 1'b1;
+    pass.states.push_back(state);
+    for (int y = 0; y < int'(height); y += 4) begin
+      int offset;
+      offset = int'(rng_range(rng, 0, 3));
+      add_rect(pass, offset, y + ((y / 4) % 2), int'(width) - offset, y + ((y / 4) % 2) + 1,
+               24'h40_0000, rng_range(rng, 0, 1));
+    end
+    for (int x = 1; x < int'(width); x += 6) begin
+      add_rect(pass, x, 0, x + 1, int'(height), 24'h30_0000, rng_range(rng, 0, 2));
+    end
+    for (int n = 0; n < 20; n++) begin
+      int cx;
+      int cy;
+      cx = 256 * int'(rng_range(rng, 0, width)) + int'(rng_range(rng, 0, 255));
+      cy = 256 * int'(rng_range(rng, 0, height)) + int'(rng_range(rng, 0, 255));
+      add_triangle(pass, triangle(cx, cy, cx + int'(rng_range(rng, 64, 700)),
+                                  cy + int'(rng_range(rng, 0, 300)),
+                                  cx + int'(rng_range(rng, 0, 300)),
+                                  cy + int'(rng_range(rng, 64, 700)), 24'h20_0000,
+                                  rng_range(rng, 0, 2)));
+    end
+    foreach (pass.tris[i]) pass.tris[i].prim_id = {8'h00, random_fp16(rng, 0)};
+    return pass;
   endfunction
 
   /* verilator lint_on UNUSEDSIGNAL */

@@ -6,6 +6,7 @@
 `include "test_sched.sv"
 `include "test_mutants.sv"
 `include "test_texture.sv"
+`include "test_formats.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -66,6 +67,7 @@ initial begin
     run_review_test(review_request, review_found, review_passed);
     if (!review_found) run_sched_test(review_request, review_found, review_passed);
     if (!review_found) run_texture_test(review_request, review_found, review_passed);
+    if (!review_found) run_format_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -104,6 +106,8 @@ task automatic all_test_names(output string names[$]);
   sched_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   texture_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  format_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
