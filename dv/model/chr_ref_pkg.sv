@@ -464,12 +464,9 @@ package chr_ref_pkg;
   endfunction
 
   // SRGB TABLES
-  // Built once from the formulas in real arithmetic. An entry whose scaled value lies too close
+  // Entries are computed from the formulas in real arithmetic at each use, since Verilator
+  // allows no package variables in these functions. An entry whose scaled value lies too close
   // to a rounding boundary to be decided in double precision stops the simulation.
-  int  srgb_dec_table[256];
-  int  srgb_enc_table[4096];
-  bit  srgb_ready = 1'b0;
-
   function automatic int round_half_up(input real value, input string what);
     real floor_value;
     floor_value = $floor(value + 0.5);
@@ -477,36 +474,24 @@ package chr_ref_pkg;
     return int'(floor_value);
   endfunction
 
-  function automatic void srgb_init();
-    /* verilator no_inline_task */
-    if (srgb_ready) return;
-    for (int c = 0; c < 256; c++) begin
-      real x;
-      real linear;
-      x = real'(c) / 255.0;
-      if (x <= 0.04045) linear = x / 12.92;
-      else linear = ((x + 0.055) / 1.055) ** 2.4;
-      srgb_dec_table[c] = round_half_up(4095.0 * linear, $sformatf("DEC[%0d]", c));
-    end
-    for (int l = 0; l < 4096; l++) begin
-      real y;
-      real code;
-      y = real'(l) / 4095.0;
-      if (y <= 0.0031308) code = 12.92 * y;
-      else code = 1.055 * (y ** (1.0 / 2.4)) - 0.055;
-      srgb_enc_table[l] = round_half_up(255.0 * code, $sformatf("ENC[%0d]", l));
-    end
-    srgb_ready = 1'b1;
-  endfunction
-
   function automatic int srgb_dec(input int code);
-    srgb_init();
-    return srgb_dec_table[code & 255];
+    /* verilator no_inline_task */
+    real x;
+    real linear;
+    x = real'(code & 255) / 255.0;
+    if (x <= 0.04045) linear = x / 12.92;
+    else linear = ((x + 0.055) / 1.055) ** 2.4;
+    return round_half_up(4095.0 * linear, "DEC entry");
   endfunction
 
   function automatic int srgb_enc(input int linear);
-    srgb_init();
-    return srgb_enc_table[linear & 4095];
+    /* verilator no_inline_task */
+    real y;
+    real code;
+    y = real'(linear & 4095) / 4095.0;
+    if (y <= 0.0031308) code = 12.92 * y;
+    else code = 1.055 * (y ** (1.0 / 2.4)) - 0.055;
+    return round_half_up(255.0 * code, "ENC entry");
   endfunction
 
   // FP16
