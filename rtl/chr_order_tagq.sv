@@ -77,8 +77,20 @@ module chr_order_tagq #(
     end
   end
 
+  // Pops above NumPop are excluded by assertion, so the count is clamped for the index.
+  logic [PopBits-1:0] pop_clamped;
+
+  assign pop_clamped = (32'(pop_num_i) > NumPop) ? PopBits'(NumPop) : pop_num_i;
+
   for (genvar k = 0; k < NumPop; k++) begin : g_head
-    assign head_d[k] = near[32'(pop_num_i)+k];
+    always_comb begin
+      head_d[k] = near[k];
+      for (int unsigned n = 1; n <= NumPop; n++) begin
+        if (32'(pop_clamped) == n) begin
+          head_d[k] = near[n+k];
+        end
+      end
+    end
     assign head_tag_o[k] = head_q[k];
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
