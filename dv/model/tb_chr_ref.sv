@@ -752,7 +752,39 @@ module tb_chr_ref;
     check(!pass_decode(words, 0, decoded), "D24S8 target");
     words[7] = 32'h9;
     check(!pass_decode(words, 0, decoded), "format 9");
+
+    // Two half jobs give the image of one whole-tile job
+    for (int seed = 1; seed <= 2; seed++) begin
+      image_t whole;
+      random_options_t options;
+      int differ;
+      pass_t full;
+      ref_result_t unused;
+      image.delete();
+      options = random_options_default();
+      scene = scene_new(32'h1000_0000, 2);
+      pass = format_random_pass(seed, FMT_RGBA16F, 70, 45, options);
+      pass.color_load = (seed == 2) ? LOAD_LOAD : LOAD_CLEAR;
+      pass.depth_load = (seed == 2) ? LOAD_LOAD : LOAD_CLEAR;
+      scene.passes.push_back(pass);
+      ring = build_scene(image, scene, 0);
+      whole = image;
+      result = run_context(image, ring);
+      image_read_record(whole, ring.ring_base, words);
+      unused = result_init();
+      check(pass_decode(words, 0, full), "RGBA16F random pass command");
+      for (int ty = 0; ty < 2; ty++) begin
+        for (int tx = 0; tx < 3; tx++) void'(render_tile(whole, full, tx, ty, 0, 31, unused));
+      end
+      differ = 0;
+      foreach (image[addr]) if (!whole.exists(addr) || whole[addr] !== image[addr]) differ++;
+      check(result.tile_count == 12 && unused.tile_count == 6 && differ == 0 &&
+            result.samples_blended == unused.samples_blended,
+            $sformatf("RGBA16F halves against whole tiles, seed %0d: %0d bytes differ", seed,
+                      differ));
+    end
   endtask
+
 
   // FAULTS
   task automatic test_faults();
