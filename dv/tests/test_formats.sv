@@ -378,6 +378,22 @@ task automatic format_test_names(output string names[$]);
   };
 endtask
 
+// The RGBA16F context must have had quads that cover only the upper or only the lower word.
+task automatic format_check_half_words(input int unsigned ctx);
+  int unsigned upper;
+  int unsigned lower;
+  upper = 0;
+  lower = 0;
+  foreach (u_shader.log_q[i]) begin
+    if (int'(u_shader.log_q[i].quad.ctx) != ctx) continue;
+    if (u_shader.log_q[i].quad.coverage[15:8] == 0) upper++;
+    if (u_shader.log_q[i].quad.coverage[7:0] == 0) lower++;
+  end
+  note($sformatf("ctx %0d: %0d quads cover the upper word only, %0d the lower only", ctx, upper,
+                 lower));
+  check(upper != 0 && lower != 0, "the RGBA16F quads did not cover single words");
+endtask
+
 task automatic run_format_test(input string name, output bit found, output bit passed);
   render_setup_t setup;
   found = 1'b1;
@@ -387,7 +403,13 @@ task automatic run_format_test(input string name, output bit found, output bit p
     found = 1'b0;
     return;
   end
+  u_shader.log_enable = 1'b1;
   format_execute(setup, passed);
+  u_shader.log_enable = 1'b0;
+  if (name == "format_review_r5" && !$test$plusargs("format_loopback")) begin
+    format_check_half_words(1);
+    passed = passed && (test_failures == 0);
+  end
 endtask
 
 /* verilator lint_on UNUSEDSIGNAL */
