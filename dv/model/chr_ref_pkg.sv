@@ -498,7 +498,7 @@ package chr_ref_pkg;
   localparam logic [15:0] Fp16Nan = 16'h7E00;
   localparam logic [15:0] Fp16One = 16'h3C00;
 
-  // An operand with its denormal taken as zero: value = mant * 2^exp, mant 0 for zero.
+  // An operand with a denormal taken as zero, of value mant * 2^exp (mant 0 for zero).
   typedef struct {
     bit     nan;
     bit     inf;
@@ -580,7 +580,7 @@ package chr_ref_pkg;
     return fp16_round(sign, wide_t'(a.mant * b.mant), a.exp + b.exp);
   endfunction
 
-  // Exact sum of FP16 operands, rounded once; the sum of four is divided by scale_log2.
+  // Exact sum of count FP16 operands divided by 2^scale_log2, rounded once.
   function automatic logic [15:0] fp16_sum(input logic [15:0] terms[4], input int count,
                                            input int scale_log2);
     /* verilator no_inline_task */
