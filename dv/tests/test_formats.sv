@@ -268,6 +268,32 @@ function automatic void format_scene_targets(inout render_setup_t setup, input i
   end
 endfunction
 
+// Per format, passes without triangles: a clear, a load of random contents over an odd render
+// area with a padded pitch, and a load of what that pass stored.
+function automatic void format_scene_clear_load(inout render_setup_t setup,
+                                                input int unsigned seed);
+  /* verilator no_inline_task */
+  rng_t rng;
+  rng = rng_seed(seed, 32'hC1EA);
+  setup.scenes[0].ring_log2size = 5;
+  for (int f = 0; f < 8; f++) begin
+    chr_scene_pkg::scene_pass_t pass;
+    pass = chr_scene_pkg::pass_default(33 + 7 * f, 47 - 3 * f);
+    pass.color_fmt = FormatOrder[f];
+    pass.clear_color = rng_next(rng);
+    pass.clear_color_hi = rng_next(rng);
+    pass.end_only_empty = f[0];
+    render_add_pass(setup, pass);
+    pass.seed = seed + f;
+    pass.color_load = LOAD_LOAD;
+    pass.pitch_pad = 1 + f % 2;
+    render_add_pass(setup, pass);
+    pass.reuse_targets = 1'b1;
+    pass.depth_load = LOAD_LOAD;
+    render_add_pass(setup, pass);
+  end
+endfunction
+
 // R5 of the design review: context 0 fills every word of its tiles in RGBA8 while context 1
 // renders RGBA16F quads that cover one word of two, in the same slots.
 function automatic void format_scene_review_r5(inout render_setup_t setup, input int unsigned seed);
@@ -310,6 +336,7 @@ function automatic bit format_scene_for(input string name, inout render_setup_t 
   chr_scene_pkg::random_options_t options;
   chr_scene_pkg::scene_pass_t pass;
   case (name)
+    "format_clear_load": format_scene_clear_load(setup, 90);
     "format_targets_a": format_scene_targets(setup, 0, 100);
     "format_targets_b": format_scene_targets(setup, 4, 200);
     "format_blend_unorm_a": begin
@@ -363,6 +390,7 @@ endfunction
 // TEST LIST
 task automatic format_test_names(output string names[$]);
   names = '{
+    "format_clear_load",
     "format_targets_a",
     "format_targets_b",
     "format_blend_unorm_a",
