@@ -77,16 +77,13 @@ module chr_order_tagq #(
     end
   end
 
-  // Pops above NumPop are excluded by assertion, so the count is clamped for the index.
-  logic [PopBits-1:0] pop_clamped;
-
-  assign pop_clamped = (32'(pop_num_i) > NumPop) ? PopBits'(NumPop) : pop_num_i;
-
   for (genvar k = 0; k < NumPop; k++) begin : g_head
+    // Each pop count selects with a constant index. Counts above NumPop are excluded by
+    // assertion and select no pop.
     always_comb begin
       head_d[k] = near[k];
       for (int unsigned n = 1; n <= NumPop; n++) begin
-        if (32'(pop_clamped) == n) begin
+        if (32'(pop_num_i) == n) begin
           head_d[k] = near[n+k];
         end
       end
