@@ -348,10 +348,14 @@ function automatic bit format_scene_for(input string name, inout render_setup_t 
       for (int f = 4; f < 7; f++) begin
         render_add_pass(setup, chr_scene_pkg::format_blend_pass(300 + f, FormatOrder[f], 0, 0));
       end
-      for (int f = 0; f < 7; f++) begin
+      for (int f = 0; f < 2; f++) begin
         render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 0));
       end
-      setup.scenes[0].ring_log2size = 5;
+    end
+    "format_blend_unorm_c": begin
+      for (int f = 2; f < 7; f++) begin
+        render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 0));
+      end
     end
     "format_blend_fp16": begin
       render_add_pass(setup, chr_scene_pkg::format_blend_pass(320, FMT_RGBA16F, 0, 5));
@@ -395,6 +399,7 @@ task automatic format_test_names(output string names[$]);
     "format_targets_b",
     "format_blend_unorm_a",
     "format_blend_unorm_b",
+    "format_blend_unorm_c",
     "format_blend_fp16",
     "format_fp16_specials",
     "format_srgb",
