@@ -9,6 +9,7 @@
 `include "test_tex_formats.sv"
 `include "test_regulators.sv"
 `include "test_isolation.sv"
+`include "test_formats.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -72,6 +73,7 @@ initial begin
     if (!review_found) run_tex_format_test(review_request, review_found, review_passed);
     if (!review_found) run_regulator_test(review_request, review_found, review_passed);
     if (!review_found) run_isolation_test(review_request, review_found, review_passed);
+    if (!review_found) run_format_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -116,6 +118,7 @@ task automatic all_test_names(output string names[$]);
   regulator_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   isolation_test_names(render_names);
+  format_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
