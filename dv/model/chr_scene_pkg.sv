@@ -1046,6 +1046,8 @@ package chr_scene_pkg;
     texture.format = format;
     texture.seed = seed;
     return texture;
+  endfunction
+
   // FORMAT SCENES
   localparam logic [15:0] Fp16Specials[12] = '{16'h7C00, 16'hFC00, 16'h7E00, 16'hFD55, 16'h0000,
                                                16'h8000, 16'h0001, 16'h83FF, 16'h7BFF, 16'hFBFF,

@@ -118,6 +118,7 @@ task automatic all_test_names(output string names[$]);
   regulator_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   isolation_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
   format_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
