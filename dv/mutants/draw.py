@@ -575,8 +575,9 @@ def main():
 
     order = shuffle(pool, Path(args.work))
     if args.add:
-        # Units left without a row come first
-        half = args.add // 2
+        # Units left without a row come first, and the kinds are topped up to their shares
+        control = sum(1 for r in existing if r["kind"] == "control")
+        half = min(args.add, max(0, NUM_CONTROL - control))
         bare = [u for u in UNITS if all(r["unit"] != u for r in existing)]
         chosen = draw(order, half, args.add - half, bare)
     else:
