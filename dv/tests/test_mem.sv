@@ -253,7 +253,7 @@ task automatic test_mem_bad_command(output bit passed);
       8: words[5] = words[5] + 32'd64;
       9: words[6] = 32'd0;
       10: words[6] = 32'd192;
-      11: words[7] = 32'(tb_random(1, 15));
+      11: words[7] = 32'(tb_random(8, 15));
       12: words[8] = words[8] + 32'd16;
       default: words[1][31:16] = 16'd0;
     endcase
