@@ -254,19 +254,6 @@ module chr_rbe
   );
 
   // MEMORY PORT
-  // Ring and tile fetches never belong to a drain or a save, so their exempt
-  // bit is cleared here. The texture units do not drive theirs yet, and it is
-  // cleared as well until the drain of a preempted context is built.
-  mem_rd_req_t [NumRdClients-1:0] port_rd_req;
-
-  always_comb begin
-    port_rd_req = rd_req;
-    port_rd_req[RdCmd].exempt = 1'b0;
-    port_rd_req[RdFetch].exempt = 1'b0;
-    for (int unsigned unit = 0; unit < 2 * NumTexUnits; unit++) begin
-      port_rd_req[RdTexBase+unit].exempt = 1'b0;
-    end
-  end
 
   chr_mem_port u_mem_port (
     .clk_i          (clk_i),
@@ -275,7 +262,7 @@ module chr_rbe
     .ctx_reset_i    (ctx_reset),
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
-    .rd_req_i       (port_rd_req),
+    .rd_req_i       (rd_req),
     .rd_rsp_valid_o (rd_rsp_valid),
     .rd_rsp_ready_i (rd_rsp_ready),
     .rd_rsp_o       (rd_rsp),

@@ -141,6 +141,7 @@ module chr_tex_cache_miss
       req_d.addr  = {line_q[arb_idx][cand_idx[arb_idx]], 6'd0};
       req_d.len   = MemLenWidth'(BeatsPerLine - 1);
       req_d.tag   = MemTagWidth'({arb_idx, cand_idx[arb_idx]});
+      req_d.exempt = 1'b0;
     end
   end
 
