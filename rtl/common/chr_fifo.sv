@@ -98,8 +98,12 @@ module chr_fifo #(
       storage_q <= storage_d;
     end
 
+    // Padded to a power of two, so that the read index stays inside the array
+    logic [(1 << PtrWidth)-1:0][Width-1:0] storage_read;
+
+    assign storage_read = $bits(storage_read)'(storage_q);
     assign pop_valid_o = (count_q != '0);
-    assign pop_data_o  = storage_q[rptr_q];
+    assign pop_data_o  = storage_read[rptr_q];
 
   end else begin : g_ram
     // The RAM feeds a two-entry output queue, so pop data comes from a flop
