@@ -63,7 +63,9 @@ First review
      - isolation breach, data corruption
      - One clear flag per word and plane. Resolve, store and save read a flagged word as the
        clear value.
-     - Not yet written: RGBA16F targets are not built.
+     - ``format_review_r5`` (context A renders RGBA8 in a slot, then context B renders RGBA16F
+       with quads that cover only one word of their pair, in the same slot; the test fails if
+       no such quad occurs) and ``tb_chr_tile_buf`` (reads of flagged words per word).
    * - R6
      - The texture unit is in order across contexts, so one context's throttled misses sit
        ahead of another context's hits for thousands of clocks.
@@ -71,14 +73,16 @@ First review
      - Per-context queues between tag and data stages. Returns are in order within a context and
        free across contexts.
      - ``texture_multi_context`` (a one-way context with a miss share of one beside a context
-       that hits) and ``tb_chr_tex_cache``. The isolation run is not yet written.
+       that hits) and ``tb_chr_tex_cache``. The isolation run (``isolation``) is written and
+       fails, listed in doc/known_issues.rst.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
        save 32 KiB.
      - target missed
      - Drain and save traffic of a preempted context are not throttled and are charged
        afterwards, with debt allowed.
-     - Not yet written: preemption and regulators are not built.
+     - Not yet written: preemption is not built. The regulators take the ``exempt`` bit that
+       drain and save requests will carry, and no client sets it yet.
    * - R8
      - A non-priority tile in PREPARE enters RASTER as soon as the preempted tile leaves it and
        holds it for thousands of clocks.
@@ -111,7 +115,7 @@ First review
      - target missed
      - Credit is a time bucket, filled by the weight share each clock and charged per clock in
        RASTER.
-     - Not yet written: the isolation run needs the texture path and regulators.
+     - ``isolation``, which is written and fails (doc/known_issues.rst).
    * - R13
      - After a pass's last tile the context has nothing ready for about 1,500 clocks while the
        next pass is fetched, so it loses a turn every 128 grants.
@@ -185,5 +189,6 @@ Second review
      - Texture requests are queued per context ahead of the tag stage, memory requests per
        context at each client, and only contexts with entries, ways and tokens to proceed take
        part in arbitration.
-     - Texture part: ``texture_multi_context``. Memory-port part not yet written, because
-       regulators are not built. Entered in the test plan.
+     - Texture part: ``texture_multi_context`` and ``isolation_tex_desc`` (a descriptor miss
+       of one context at 400 clocks of latency beside another context's hits). Memory-port
+       part: ``isolation_mem_port``, which fails and is listed in doc/known_issues.rst.

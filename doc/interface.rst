@@ -562,7 +562,8 @@ FP16 arithmetic in blending and resolve takes a denormal operand as zero of its 
 is the exact value rounded to FP16 to nearest, ties to even, with an unbounded exponent. A
 rounded magnitude of 2^16 or more becomes infinity and one below 2^-14 becomes zero with the
 result's sign. Every NaN result is 0x7E00. An operation on a NaN, ``inf * 0`` and the sum of
-opposite infinities give NaN.
+opposite infinities give NaN. An exact zero result is -0 only when every term is -0 (or a
+denormal taken as -0), and +0 otherwise.
 
 Blending
 --------
@@ -583,7 +584,7 @@ the channel being computed.
   ``div(max(0, d*fd - s*fs))``, MIN ``min(s, d)`` and MAX ``max(s, d)``, where
   ``div(x) = (x + 2^(B-1) + ((x + 2^(B-1)) >> B)) >> B``. For B = 8 this is ``div255``.
 - The result is stored as Color formats says, and for sRGB8_A8 R, G and B are stored as
-  ``ENC[r]``.
+  ``ENC[r]``, without dither.
 - A channel whose COLOR_MASK bit is 0 keeps its stored bits, and so does a channel that the
   format lacks.
 
@@ -662,14 +663,15 @@ take their defaults. Per channel, bilinear filtering gives
 ``(top*(256-fv) + bottom*fv + 32768) >> 16`` with ``top = c00*(256-fu) + c10*fu`` and
 ``bottom = c01*(256-fu) + c11*fu``, where c00 is (x0, y0), c10 (x1, y0), c01 (x0, y1) and c11
 (x1, y1). Nearest filtering returns the texel. MIP_LINEAR combines the two levels as
-``(c_l0*(256-w) + c_l1*w + 128) >> 8``. N probes are combined as
+``(c_l0*(256-w) + c_l1*w + 128) >> 8``, per probe, and the N probes are then combined as
 ``(sum + N/2) >> log2(N)``. Each result of F bits is returned widened to unorm16.
 
 RGBA16F texels are filtered with the same weights but without rounding. The result is the
 exact weighted mean of the texels' values (denormals included), rounded once to FP16 to
-nearest, ties to even, keeping denormal results. It is NaN (0x7E00) when a texel that the filter
-reads for the pixel is NaN or the texels read hold both infinities, else an infinity when one
-is read. A zero result is +0.
+nearest, ties to even, keeping denormal results, for nearest filtering too. It is NaN
+(0x7E00) when a texel that the filter reads for the pixel (one of weight zero included) is NaN
+or the texels read hold both infinities, else an infinity when one is read. A zero result is
++0.
 
 D24S8 filters its depth as a 24-bit channel with the formulas above. Its stencil is that of the
 texel that nearest filtering would read at the first probe and the first level: with linear
@@ -782,12 +784,14 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
 ``REG_RATE/256`` bytes every clock up to REG_BURST. Reads and writes share the bucket.
 
 - An AXI burst of L beats costs ``L * AxiBeatBytes`` bytes, charged in the clock in which the
-  burst is issued on AR or AW (after the 4 KiB split).
+  burst is issued on AR or AW (after the 4 KiB split). The refill of a clock is capped at
+  REG_BURST before that clock's charge is taken.
 - A burst is issued only while the bucket holds at least its cost, or while the bucket is full
   and REG_BURST is below the cost, so that a burst larger than the bucket still goes out and
   leaves the bucket in debt.
 - A request with the ``exempt`` bit is issued without waiting and still charged. A charge
-  below -65,536 bytes stops there.
+  below -65,536 bytes stops there. The requests still queued for a context when it faults or
+  is reset are issued the same way, so that the context's halt ends in bounded time.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
@@ -909,7 +913,8 @@ chr_mem_port
 ================== === ====================================== ==============================
 port               dir type                                   meaning
 ================== === ====================================== ==============================
-cfg_i              in  ctx_cfg_t [NumContexts]                windows
+cfg_i              in  ctx_cfg_t [NumContexts]                windows, REG_RATE, REG_BURST
+ctx_reset_i        in  [NumContexts]                          context reset, fills the bucket
 rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
 rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
 wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses

@@ -8,47 +8,77 @@ of, with its reason. Figures name the make target that measured them.
 Not built
 =========
 
-- Preemption by a priority doorbell, the save area and restore. The rules are specified in
-  ``doc/interface.rst`` (Preemption), and the tests are planned in ``doc/test_plan.rst``.
-  The priority time bucket of the grant order is built.
-- Regulators (token buckets). REG_RATE and REG_BURST are stored and have no effect. Requests are
-  not yet queued per context at each memory-port client.
-- Anisotropic filtering. A descriptor with MAX_ANISO above 1 is filtered with one probe at the
-  isotropic LOD. ``texel_cnt`` is 8 bits wide, which is too narrow for 16 probes.
-- Render-target formats other than RGBA8 (a pass naming another format faults with
-  BAD_COMMAND), texture formats other than RGBA8 (BAD_DESC), sRGB encode, dither and FP16
-  blending.
+- Preemption by a priority doorbell, the save area and restore. The rules, the save area
+  (SAVE_BASE, SAVE_SIZE and the record) and the error outcomes are specified in
+  ``doc/interface.rst`` (Preemption, Save area), and the tests are planned in
+  ``doc/test_plan.rst``. SAVE_SIZE is stored and has no effect. The memory port honours the
+  ``exempt`` bit of a request, but no client sets it yet, so the exemption is not exercised at
+  the top. The priority time bucket of the grant order is built.
 
 Missed targets
 ==============
 
-- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 289 ps after
-  two rounds of re-pipelining (``make synth``). The failing units and paths are in
-  ``doc/results.rst``. Placement and routing (``make pnr``) and the equivalence check of the
-  routed netlist are not set up yet.
-- Fill rate of the large build: 6.84 pixels per clock against 7.2 (``make test``, test
-  ``fill_rate``). The test stays in the suite, marked as a known failure. The small build
-  reaches 3.68 against 3.6. A probe outside the suite shows the rest of the loss in the cold
-  phase of the texture cache and in a hand-over bubble of about 45 to 60 clocks between tiles
-  inside RASTER, while setup and the rasterizer refill for the next tile.
-- Isolation and preemption targets are not measured, because preemption, regulators and the
-  isolation scene are not built.
+- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns (``make synth``).
+  The failing units and paths are in ``doc/results.rst``. Placement and routing (``make pnr``)
+  and the equivalence check of the routed netlist are not set up yet.
+- Fill rate of the large build: 6.75 pixels per clock against 7.2 (``make test``, test
+  ``fill_rate``), down from 6.84 before the new formats, the regulators and the per-context
+  memory queues went in. The cause of the drop has not been isolated. The test stays in the
+  suite, marked as a known failure. The small build reaches 3.68 against 3.6. The rest of the
+  loss is the cold phase of the texture cache and a hand-over bubble of about 45 to 60 clocks
+  between tiles inside RASTER.
+- Isolation: not measured with the regulators on. The test ``isolation`` (both builds) is a
+  known failure. Before the regulators were built it measured 0.62 on the large build and 0.63
+  on the small build against 0.90, with half the texture ways making context 0's solo fill
+  pass about 2.9 times slower than with all ways.
+- Preemption: not measured, because preemption is not built.
+
+Failing tests
+=============
+
+These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
+does not fail on them.
+
+- ``fill_rate`` on the large build (above).
+- ``isolation`` on both builds (above). A run takes far longer than the 5 minutes we aim for,
+  because the solo pass with half the ways is about 127,000 clocks.
+- ``isolation_mem_port`` on both builds. A throttled context still holds a memory-port client
+  for another context: a client hands its requests and write data to the port in order, so
+  once a context's two-burst queue or 4 KiB write buffer at that client is full, the client
+  waits for every context. Context 1 took 255,801 clocks beside a regulated context against
+  8,942 beside an idle one (small build). Review row S6 stays open for the memory port.
+- ``regulator_fault`` on the large build and ``regulator_reset`` on both builds. Both check
+  that no burst leaves a regulated context's bucket below zero while the context faults or is
+  reset. The specification (Regulators) now lets the requests still queued for a halted
+  context go without tokens, so that the halt ends in bounded time, and the design does so.
+  The checks of these two tests must be changed to that rule.
 
 Weaknesses
 ==========
 
-- A read client of the memory port that holds its ready low for more than two beats stalls the
-  read data channel for every client. A write client that is late with its data holds W for
-  later bursts.
+- A regulated context issues at most one burst every second clock, because a burst is charged
+  the clock after it is issued. Rates above half a bus beat per clock are therefore not reached
+  with one-beat bursts.
+- The memory port reserves a 4 KiB response buffer per read client and a 4 KiB write buffer
+  per write client and context, which is a large share of the block's RAM.
+- A texture line read that takes more than about 3,000 clocks, as it can for a context at a low
+  regulator rate, trips the age assertion ``waits_below_half_range`` of
+  ``chr_tex_cache_data``. AXI latency has no bound in the specification, so the age counter
+  must be made safe for any wait.
+- A context with more than 16 texture requests waiting for its descriptor still holds the
+  texture unit's request port for every context, and descriptor fills are served one at a time
+  across contexts.
+- The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
+  the other half are never queried by that job, so no result depends on it.
+- The probe positions of anisotropic filtering are not saturated to the signed 32-bit range
+  when a coordinate lies near its end. The specification does not state the rule.
 - ``chr_cmd`` has one ring read in flight per context, so a ring full of NOPs advances at one
   entry per memory round trip.
-- A texture descriptor miss stalls the address stage for every context until its fill and
-  level walk finish.
 - QUAD_COUNT depends on timing: an early-state quad behind a pending late quad becomes late, and
   HiZ may reject late quads. The reference model returns a range for it.
-- Coverage misses its target: branches at 77.5% against 90% (``make coverage``, over the list
-  before the review, texture and mutant tests were added). Because it misses, it is not yet
-  part of CI. The CHR_COVER points are reported and not enforced.
+- Coverage misses its target: branches at 77.5% against 90% (``make coverage``, measured before
+  the review, texture and mutant tests were added, and not measured since). Because it misses,
+  it is not yet part of CI. The CHR_COVER points are reported and not enforced.
 - Mutants: m07, m16, m29 and m33 survive their tests, each with the stimulus it needs in the
   note column of ``dv/mutants/mutants.tsv``. They run outside CI. The table was run once before
   it was first committed, which the requirements do not allow.

@@ -17,12 +17,12 @@ Performance
      - target
      - measured by
    * - fill, pixels per clock (four times quads retired)
-     - 6.84
+     - 6.75
      - 3.68
      - 7.2 and 3.6
      - ``make test`` (``fill_rate``)
    * - fill, covered pixels per clock
-     - 5.36
+     - 5.28
      - 2.88
      - reported only
      - ``make test`` (``fill_rate``)
@@ -31,6 +31,36 @@ Performance
      - 48, 16 in all 143 windows
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
+   * - isolation, context 0's pass time alone over its pass time beside context 1
+     - not measured (the test fails, ``doc/known_issues.rst``)
+     - not measured
+     - 0.90
+     - ``make test`` (``isolation``)
+
+Regulators
+==========
+
+Bytes per clock that a context received at its regulator rate over a long window with
+requests always waiting, both builds (``make test``, ``regulator_rates``). The first row
+includes the initial 1,024-byte bucket.
+
+.. list-table::
+   :header-rows: 1
+
+   * - REG_RATE, bytes per clock
+     - measured
+   * - 0.0625
+     - 0.0760
+   * - 0.25
+     - 0.2501
+   * - 0.75
+     - 0.7483
+   * - 1.5
+     - 1.4893
+
+With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
+of context 1 was 200 clocks against 128 alone on the large build and 120 against 118 on the
+small build (``make test``, ``isolation_tex_desc``).
 
 Verification
 ============

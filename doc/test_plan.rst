@@ -10,9 +10,10 @@ shader-core model returns quads out of order and sends the texture requests of t
 programs to the block, and every texel return is checked against the model's filter. Register,
 reset and memory-port tests use the register model and the AXI memory model's protocol checks.
 
-Only the scoreboard (``chr_order``) and the texture cache have unit testbenches of their own,
-together with the common library and the register block, which are checked against the C
-header. Every test runs in the simulator with assertions on, both builds where the test applies.
+The scoreboard (``chr_order``), the texture cache and filter, the ROP's blend arithmetic and
+the tile buffer with its resolve have unit testbenches of their own, each against a model of
+the specification written inside the testbench, together with the common library and the
+register block, which are checked against the C header. Every test runs in the simulator with assertions on, both builds where the test applies.
 ``dv/tests/tests.list`` lists every run and its seed.
 
 Test groups
@@ -83,6 +84,25 @@ Test groups
      - tile share of saturated contexts in every 64-grant window (4:2:1:1, and 3:1 on the small
        build), passes of a few tiles
      - ``sched_fairness``, ``sched_weights_small``
+   * - target formats
+     - clear, load, resolve and store of every target format on odd render areas and padded
+       pitches, every blend equation and factor in every format with color masks, every sRGB
+       code, dither on and off, FP16 specials, denormals and overflow, RGBA16F with late Z,
+       discards and blending, the first write to one word of a cleared RGBA16F quad after
+       another context's RGBA8 tile, formats back to back and in several contexts at once
+     - ``format_*``, ``tb_chr_rop``, ``tb_chr_tile_buf``, ``tb_chr_tile_buf_resolve``
+   * - texture formats and anisotropy
+     - every texture format under nearest, bilinear and trilinear filtering, every sRGB code,
+       FP16 specials, RGB10A2 extremes, D24S8 depth and stencil, two contexts with different
+       formats and way masks, anisotropy at 1 to 16 probes (4 on the small build) along both
+       axes and diagonals with MAX_ANISO limiting, TEXEL_COUNT with probes
+     - ``texture_fmt_*``, ``texture_aniso_*``, ``texture_texel_count``, ``tb_chr_tex_filter``
+   * - regulators and isolation
+     - bytes per clock of a regulated context over a long window, a burst larger than the
+       bucket, rate changes in mid-pass, a regulator turned off, a regulated context faulting
+       or reset with requests queued, a throttled context beside one that renders, a
+       descriptor miss beside another context's hits, and the isolation benchmark
+     - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``
    * - fill rate
      - the benchmark of the architecture's budget table, both builds
      - ``fill_rate``
@@ -114,7 +134,5 @@ These are entered for parts that are not built yet. They are listed in ``doc/kno
 - Restore of a preempted tile whose save writes are still unanswered, with a memory model that
   delays write responses.
 - Priority doorbells every 1,000 clocks against a victim that must still make progress.
-- The isolation run: a cluster context with half the ways and bandwidth against a thrashing
-  context, measuring its pass time ratio (target 90%).
-- A context out of miss entries or tokens beside a context that hits.
-- Anisotropic filtering at 2x to 16x, RGBA16F render targets and the rarer texture formats.
+- Preemption with the victim regulated to its lowest rate and its bucket empty, so that the
+  drain and save must go as exempt requests.

@@ -49,11 +49,16 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   pattern, and hierarchical Z with direction-aware pending-write counts.
 - Early and late depth/stencil testing with every ES depth function and stencil operation.
 - A 256-entry scoreboard with per-position lists and retirement in submission order per pixel.
-- ES blending for RGBA8 targets, clear, load, 4x resolve and store of color and depth.
-- Texture units with a descriptor cache, LOD through the log2 table, wrap modes, a 32 KiB
-  set-associative cache with per-context way masks and miss shares, and bilinear and
-  trilinear filtering of RGBA8 textures.
-- AXI4 master with per-context IDs, window and permission checks and fault containment.
+- Render targets in RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8 and RGBA16F: every ES
+  blend equation and factor, color masks, sRGB decode and encode through tables, ordered
+  dither, FP16 blending in four stages, and clear, load, 4x resolve and store per format.
+  RGBA16F tiles are rendered as two 32x16 halves with a clear flag per plane word.
+- Texture units with per-context descriptor entries and request queues, LOD through the log2
+  table, anisotropic filtering up to 16 probes (4 in the small build), wrap modes, a 32 KiB
+  set-associative cache with per-context way masks and miss shares, and nearest, bilinear and
+  trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
+- AXI4 master with per-context IDs, window and permission checks, fault containment,
+  per-context token-bucket regulators and requests queued per client and context.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
