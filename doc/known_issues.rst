@@ -18,8 +18,11 @@ Not built
 Missed targets
 ==============
 
-- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns (``make synth``).
-  The failing units and paths are in ``doc/results.rst``. Placement and routing (``make pnr``)
+- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 591 ps
+  (``make synth``), in the scoreboard's coverage read, with the texture unit's probe offset and
+  FP16 filter, the ROP's FP16 sum, the rasterizer, the memory port, tile fetch, chr_zs, the
+  scheduler and the tile buffer's load also short. The units and paths are in
+  ``doc/results.rst``. The scoreboard met the clock within 4 ps in the run before this one. Placement and routing (``make pnr``)
   and the equivalence check of the routed netlist are not set up yet.
 - Fill rate of the large build: 6.75 pixels per clock against 7.2 (``make test``, test
   ``fill_rate``), down from 6.84 before the new formats, the regulators and the per-context
@@ -79,9 +82,10 @@ Weaknesses
 - Coverage misses its target: branches at 77.5% against 90% (``make coverage``, measured before
   the review, texture and mutant tests were added, and not measured since). Because it misses,
   it is not yet part of CI. The CHR_COVER points are reported and not enforced.
-- Mutants: m07, m16, m29 and m33 survive their tests, each with the stimulus it needs in the
-  note column of ``dv/mutants/mutants.tsv``. They run outside CI. The table was run once before
-  it was first committed, which the requirements do not allow.
+- Mutants: m07, m16, m29, m33 and m39 survive their tests, each with the stimulus it needs in
+  the note column of ``dv/mutants/mutants.tsv``. They run outside CI. The first four were not
+  run again on the present RTL. The table was run once before it was first committed, which the
+  requirements do not allow.
 - A quad quota or scheduler configuration written while the block runs takes effect a few
   clocks later, because those fields are registered at the units' inputs.
 - The ordering proof of ``chr_order`` is bounded at 16 steps on a scoreboard of 8 entries, which

@@ -85,8 +85,10 @@ Verification
        at 16 steps on 8 entries
      - ``make formal``
    * - mutants
-     - 25 of 30 killed, 1 proved equivalent by eqy, 4 survive (each with the stimulus it
-       needs in the table's note column)
+     - 24 of 30 killed, 1 proved equivalent by eqy, 5 survive (each with the stimulus it
+       needs in the table's note column). The 25 rows with ``ci`` set were run on the present
+       RTL. The survivors m07, m16, m29 and m33 were last run before the new formats and
+       regulators went in.
      - ``make mutants``, ``make mutants-equiv``
    * - line and branch coverage
      - lines 96.0%, branches 77.5% (target 90%), over the test list before the review,
@@ -97,8 +99,8 @@ Synthesis
 =========
 
 The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). The first run missed by 1,605 ps in the scoreboard. After re-pipelining the
-units named below, the last run misses by 289 ps. Worst slack per unit of that run:
+(``make synth``). The run of the present RTL misses by 591 ps. Worst slack per unit, as read
+from the endpoint report of that run:
 
 .. list-table::
    :header-rows: 1
@@ -106,32 +108,37 @@ units named below, the last run misses by 289 ps. Worst slack per unit of that r
    * - unit
      - worst slack (ps)
      - path
+   * - chr_order
+     - -591
+     - issue register into the coverage RAM read of lane 0
    * - texture unit
-     - -289
-     - LOD derivative squares (``u_addr.u_lod``), and -274 in the descriptor level walk
+     - -322
+     - probe offset multiply (``u_addr.u_texel``), and -258 in the FP16 filter accumulator
+   * - chr_rop
+     - -292
+     - FP16 product into the equation sum (``u_fp16``)
    * - chr_raster
-     - -283
+     - -282
      - remaining-block count into the coverage stage
    * - chr_mem_port
-     - -255
-     - read split address into the per-context busy count
-   * - chr_tile_buf
-     - -164
-     - 32-bit store address increment
+     - -134
+     - read queue head into the response credit
+   * - chr_tile_fetch
+     - -116
+     - table job pointer into the stream chunk count
+   * - chr_zs
+     - -113
+     - late result pointer into the late queue count
    * - chr_ctx_sched
-     - -149
+     - -98
      - priority time bucket
-   * - chr_cmd
-     - -74
-     - context reset into the ring request
-   * - chr_rop
-     - -35
-     - forwarding select into the blend channel stage
-   * - chr_zs, chr_order, chr_setup
-     - -10, -4, -2
-     - plane offset, ready queue, constant multiply
-   * - every other unit
+   * - chr_tile_buf
+     - -64
+     - HiZ bound fold of the load
+   * - chr_setup, chr_dispatch
      - met
      -
 
-Cell area of that run is 314,798 um2, RAM macros included.
+Units not named in the report's 20,000 worst endpoints met the clock. Cell area of the run is
+473,911 um2, RAM macros included, against 314,798 um2 before the new formats, the FP16 paths,
+the sRGB tables and the memory port's per-context buffers.
