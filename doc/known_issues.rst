@@ -50,6 +50,10 @@ does not fail on them.
   once a context's two-burst queue or 4 KiB write buffer at that client is full, the client
   waits for every context. Context 1 took 255,801 clocks beside a regulated context against
   8,942 beside an idle one (small build). Review row S6 stays open for the memory port.
+- ``texture_multi_context`` on the large build. Every texel return and image matches the
+  model, but the test's own check that the two contexts' texture requests overlap in time
+  fails, so the run no longer shows the case it was written for (review row R6). The scene
+  must be changed so that the contexts texture at once with the new memory-port timing.
 - ``regulator_fault`` on the large build and ``regulator_reset`` on both builds. Both check
   that no burst leaves a regulated context's bucket below zero while the context faults or is
   reset. The specification (Regulators) now lets the requests still queued for a halted
