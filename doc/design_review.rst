@@ -73,8 +73,9 @@ First review
      - Per-context queues between tag and data stages. Returns are in order within a context and
        free across contexts.
      - ``texture_multi_context`` (a one-way context with a miss share of one beside a context
-       that hits) and ``tb_chr_tex_cache``. The isolation run (``isolation``) is written and
-       fails, listed in doc/known_issues.rst.
+       that hits; its large-build run no longer overlaps the two contexts and is listed in
+       doc/known_issues.rst), ``isolation_tex_desc`` and ``tb_chr_tex_cache``. The isolation
+       run (``isolation``) is written and fails, listed in doc/known_issues.rst.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
        save 32 KiB.
