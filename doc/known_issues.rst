@@ -30,10 +30,11 @@ Missed targets
   suite, marked as a known failure. The small build reaches 3.68 against 3.6. The rest of the
   loss is the cold phase of the texture cache and a hand-over bubble of about 45 to 60 clocks
   between tiles inside RASTER.
-- Isolation: not measured with the regulators on. The test ``isolation`` (both builds) is a
-  known failure. Before the regulators were built it measured 0.62 on the large build and 0.63
-  on the small build against 0.90, with half the texture ways making context 0's solo fill
-  pass about 2.9 times slower than with all ways.
+- Isolation: 0.615 on the large build and 0.634 on the small build against 0.90 (``make
+  test``, test ``isolation``, a known failure on both builds). Context 0's fill pass takes
+  127,509 clocks alone and 207,278 beside context 1 on the large build. Half the texture ways
+  make context 0's solo fill pass about 2.9 times slower than with all ways, and context 1
+  still holds memory-port clients that context 0 needs (``isolation_mem_port`` below).
 - Preemption: not measured, because preemption is not built.
 
 Failing tests
@@ -43,8 +44,9 @@ These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite report
 does not fail on them.
 
 - ``fill_rate`` on the large build (above).
-- ``isolation`` on both builds (above). A run takes far longer than the 5 minutes we aim for,
-  because the solo pass with half the ways is about 127,000 clocks.
+- ``isolation`` on both builds (above). A run takes about 15 minutes of simulation, far longer
+  than the 5 minutes we aim for, because the solo pass with half the ways is about 127,000
+  clocks on the large build and 235,000 on the small.
 - ``isolation_mem_port`` on both builds. A throttled context still holds a memory-port client
   for another context: a client hands its requests and write data to the port in order, so
   once a context's two-burst queue or 4 KiB write buffer at that client is full, the client

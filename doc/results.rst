@@ -23,7 +23,7 @@ Performance
      - ``make test`` (``fill_rate``)
    * - fill, covered pixels per clock
      - 5.28
-     - 2.88
+     - 2.87
      - reported only
      - ``make test`` (``fill_rate``)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
@@ -31,9 +31,9 @@ Performance
      - 48, 16 in all 143 windows
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
-   * - isolation, context 0's pass time alone over its pass time beside context 1
-     - not measured (the test fails, ``doc/known_issues.rst``)
-     - not measured
+   * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
+     - 0.615 (127,509 and 207,278 clocks)
+     - 0.634 (234,710 and 370,098 clocks)
      - 0.90
      - ``make test`` (``isolation``)
 

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/chr_pkg.sv
 rtl/common/chr_fifo.sv
+rtl/common/chr_ram_pkg.sv
 rtl/common/chr_ram_1r1w.sv
 rtl/common/chr_srgb_dec_table.sv
 rtl/common/chr_srgb_enc_table.sv
