@@ -550,14 +550,18 @@ package chr_pkg;
         CMP_NOTEQUAL, CMP_ALWAYS});
   endfunction
 
-  // Bytes per pixel of a render-target format; RGBA16F is held as two 32-bit words.
-  function automatic logic [3:0] format_bytes(input format_e fmt);
+  // Log2 of the bytes per pixel or texel of a format
+  function automatic logic [1:0] format_bytes_log(input format_e fmt);
     case (fmt)
-      FMT_R8:                         return 4'd1;
-      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 4'd2;
-      FMT_RGBA16F:                    return 4'd8;
-      default:                        return 4'd4;
+      FMT_R8:                         return 2'd0;
+      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
+      FMT_RGBA16F:                    return 2'd3;
+      default:                        return 2'd2;
     endcase
+  endfunction
+
+  function automatic logic [3:0] format_bytes(input format_e fmt);
+    return 4'd1 << format_bytes_log(fmt);
   endfunction
 
   function automatic logic format_is_target(input format_e fmt);

@@ -299,8 +299,8 @@ module chr_tex_addr_desc
 
   assign walk_issue = (state_q == ST_WALK) && (walk_level_q != fill_desc_q.levels);
   assign walk_busy = walk_issue || (walk_valid_q != '0);
-  assign walk_width_log = block_width_log(texel_bytes_log(fill_desc_q.fmt));
-  assign walk_height_log = block_height_log(texel_bytes_log(fill_desc_q.fmt));
+  assign walk_width_log = block_width_log(format_bytes_log(fill_desc_q.fmt));
+  assign walk_height_log = block_height_log(format_bytes_log(fill_desc_q.fmt));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

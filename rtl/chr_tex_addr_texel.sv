@@ -296,7 +296,7 @@ module chr_tex_addr_texel
   logic [3:0][28:0] b2_v_q;
   logic [LevelOffWidth-1:0] b2_offset_q;
 
-  assign b1_width_log = block_width_log(texel_bytes_log(b1_info_q.fmt));
+  assign b1_width_log = block_width_log(format_bytes_log(b1_info_q.fmt));
 
   always_ff @(posedge clk_i) begin
     if (load[5]) begin
@@ -322,7 +322,7 @@ module chr_tex_addr_texel
   logic [1:0] b2_height_log;
   logic [3:0][31:0] b2_pair_y;
 
-  assign b2_height_log = block_height_log(texel_bytes_log(b2_info_q.fmt));
+  assign b2_height_log = block_height_log(format_bytes_log(b2_info_q.fmt));
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
@@ -383,7 +383,7 @@ module chr_tex_addr_texel
   tex_step_t b5_step_d;
   tex_step_t b5_step_q;
 
-  assign b4_bytes_log = texel_bytes_log(b4_info_q.fmt);
+  assign b4_bytes_log = format_bytes_log(b4_info_q.fmt);
   assign b4_width_log = block_width_log(b4_bytes_log);
   assign b4_height_log = block_height_log(b4_bytes_log);
 
@@ -448,7 +448,7 @@ module chr_tex_addr_texel
   `CHR_ASSERT(step_stable, step_valid_o && !step_ready_i |=> step_valid_o && $stable(step_o))
   `CHR_ASSERT(pop_after_last_step, head_pop_o |-> head_valid_i)
   `CHR_ASSERT(probe_in_count, head_valid_i |-> (probe_q <= last_probe))
-  `CHR_ASSERT(eight_byte_texels_aligned, step_valid_o && (texel_bytes_log(step_o.meta.fmt) == 2'd3)
+  `CHR_ASSERT(eight_byte_texels_aligned, step_valid_o && (format_bytes_log(step_o.meta.fmt) == 2'd3)
                                          |-> (step_o.texel[0].offset[0] == 1'b0))
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
   `CHR_ASSERT_KNOWN(step_ready_known, step_ready_i)

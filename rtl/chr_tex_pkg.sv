@@ -162,16 +162,7 @@ package chr_tex_pkg;
   } tex_data_t;
 
   // BLOCK SHAPE
-  // log2 of the bytes per texel and of the block's width and height in texels
-  function automatic logic [1:0] texel_bytes_log(input format_e fmt);
-    unique case (fmt)
-      FMT_R8:                         return 2'd0;
-      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
-      FMT_RGBA16F:                    return 2'd3;
-      default:                        return 2'd2;
-    endcase
-  endfunction
-
+  // log2 of the block's width and height in texels, from format_bytes_log
   function automatic logic [1:0] block_width_log(input logic [1:0] bytes_log);
     unique case (bytes_log)
       2'd0, 2'd1: return 2'd3;

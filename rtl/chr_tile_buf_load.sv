@@ -83,16 +83,6 @@ module chr_tile_buf_load
     word_t      data;
   } entry_t;
 
-  // Log2 of the bytes per pixel
-  function automatic logic [1:0] size_of(input format_e fmt);
-    case (fmt)
-      FMT_R8:                         return 2'd0;
-      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
-      FMT_RGBA16F:                    return 2'd3;
-      default:                        return 2'd2;
-    endcase
-  endfunction
-
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_SETUP,
@@ -154,7 +144,7 @@ module chr_tile_buf_load
   logic         bottom_half;
 
   assign wide = (job_q.pass.color_fmt == FMT_RGBA16F);
-  assign size = size_of(job_q.pass.color_fmt);
+  assign size = format_bytes_log(job_q.pass.color_fmt);
   assign bottom_half = wide && job_q.half;
 
   assign pitch_low_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[15:0]);

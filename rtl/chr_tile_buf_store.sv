@@ -75,16 +75,6 @@ module chr_tile_buf_store
   typedef logic [AxiDataWidth-1:0] beat_t;
   typedef logic [BufferBits-1:0] buffer_t;
 
-  // Log2 of the bytes per pixel
-  function automatic logic [1:0] size_of(input format_e fmt);
-    case (fmt)
-      FMT_R8:                         return 2'd0;
-      FMT_RGB565, FMT_RGBA4, FMT_RG8: return 2'd1;
-      FMT_RGBA16F:                    return 2'd3;
-      default:                        return 2'd2;
-    endcase
-  endfunction
-
   // COMMAND
   typedef enum logic [1:0] {
     ST_IDLE,
@@ -115,7 +105,7 @@ module chr_tile_buf_store
   logic  [            4:0] take_shift;
 
   assign take_fmt = info_fmt_i[store_slot_i];
-  assign take_size = size_of(take_fmt);
+  assign take_size = format_bytes_log(take_fmt);
   assign take_rows = info_rows_i[store_slot_i];
   assign take_shift = 5'(take_size) + 5'(RowShift);
   assign take_color = info_color_store_i[store_slot_i] && (take_rows != '0);
