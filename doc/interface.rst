@@ -747,24 +747,54 @@ bucket is positive it is granted ahead of the round-robin order.
 Preemption
 ----------
 
-Preemption by a priority doorbell is specified here and not built in this release
-(``doc/known_issues.rst``). A priority context's doorbell preempts every non-priority tile
-that holds a slot it could use:
+A doorbell of a priority context (CTRL.PRIORITY) that leaves one of its tiles ready while no
+slot is free preempts every non-priority tile that holds a slot, except tiles that are
+protected and tiles whose primitives have all been sent to setup:
 
 - A tile in PREPARE is dropped and its slot goes to the priority context at once. No further
-  load reads are issued for it. Every load read carries the slot's generation, which a drop
-  advances, and the tile buffer discards returning beats of an older generation without
-  writing the bank or its clear flags.
-- A tile in RASTER stops at the end of its current 8x8 block. Its quads in flight drain
-  normally, and the bank is saved to SAVE_BASE with its record.
-- A tile in DRAIN or STORE completes normally.
+  load reads are issued for it. The tile buffer keeps a generation per slot, which a drop
+  advances, and discards returning load beats of an older generation without writing the
+  bank or its clear flags. The dropped tile is granted again later, before any other tile of
+  its context.
+- A tile in RASTER stops. Tile fetch sends no further records of it and ends its job with a
+  PRIM_END marked ``cut``. The rasterizer finishes the 8x8 block it is working on, drops the
+  tile's triangles not yet started, and reports the resume point with ``raster_done``. The
+  quads in flight drain normally, texture misses included. The bank is then saved with its
+  record (Save area), and the slot is freed when the save's last write beat is accepted.
+- A tile in DRAIN or STORE completes normally. So does a tile in RASTER whose PRIM_END has
+  already been sent, and a stopped tile whose rasterizer reports that nothing was left.
 
-A saved tile is restored before any other tile of its context, and only after every write
-response of its save has returned. A tile that has been dropped or preempted cannot be
-preempted again at its next grant until it has rasterized one block, and the priority context
-takes the other slot meanwhile. The memory requests of a preempted context's drain and save
-carry the ``exempt`` bit to chr_mem_port, so its regulator does not hold them, and their bytes
-are charged to its bucket, which may go into debt (Regulators).
+A context whose SAVE_SIZE is below 33,024 is never stopped in RASTER. Its PREPARE tiles can
+still be dropped.
+
+The resume point is the stream record of the first triangle not finished, the first 8x8 block
+of that triangle not yet rasterized, and the state index in force at that record. The
+rasterizer visits the blocks of a triangle in increasing block index (``quad_block``), so
+every block below the resume block is complete and none above it has started.
+
+A context holds at most one saved tile. It is restored at the context's next grant, before
+any other tile of the context, and only after every write response of its save has
+returned. The restore reads the two planes and the record from the save area, sets the clear
+flags and HiZ bounds from the record, and tile fetch resumes the stream at the resume record
+with a PRIM_STATE of the saved state index. The triangle at the resume record is rasterized
+from the resume block on. A restore can itself be dropped in PREPARE, and stays a restore.
+
+A tile that has been dropped or preempted is protected at its next grant until it has
+rasterized one 8x8 block. The priority context takes the other slot meanwhile. Each
+preemption of a tile is therefore preceded by at least one block of its progress, and a
+victim pass whose triangles cover B blocks in all is preempted at most B times. With
+one-tile priority passes rung every 1,000 clocks or more, each preemption costs the victim
+at most 4,000 clocks of drain, save, restore and waiting at the usual memory latency (below
+400 clocks), so the victim pass ends within its time alone plus ``4,000 * B`` clocks.
+
+From the preemption until the save's last write beat is accepted, the victim context's
+drain and save requests carry the ``exempt`` bit to chr_mem_port (``ctx_exempt`` to the
+texture units, and the save writes of the tile buffer), so its regulator does not hold them,
+and their bytes are charged to its bucket, which may go into debt (Regulators).
+
+The preemption latency is counted from the clock in which the priority doorbell's register
+write is answered to the clock in which the priority context's first tile of the pass enters
+RASTER.
 
 Errors during a preemption end as follows.
 
@@ -983,16 +1013,32 @@ slot_idle_i        in  [NumSlots]                             no quad or plane w
 ctx_busy_i         in  [NumContexts]                          chr_mem_port's ctx_busy_o
 slot_state_o       out slot_state_e [NumSlots]
 slot_job_o         out tile_job_t [NumSlots]                  job held by each slot
+preempt_valid_o    out pulse, with preempt_slot_o             stop or drop this slot's job
+fetch_done_i       in  pulse, with fetch_done_slot_i          PRIM_END of the slot sent
+raster_done_cut_i  in  1, with raster_done_i                  stopped with work left ...
+raster_done_resume_i in resume_t                              ... resuming here
+raster_block_i     in  pulse, with raster_block_slot_i        an 8x8 block finished
+prep_drop_o        out pulse, with prep_drop_slot_o           drop the slot's preparation
+store_save_o       out 1, with store_valid_o                  save instead of store ...
+store_resume_o     out resume_t                               ... with this resume point
+ctx_exempt_o       out [NumContexts]                          drain or save under way
 tex_pass_valid_o   out pulse                                  a pass starts for ...
 tex_pass_ctx_o     out ctx_t                                  ... this context ...
 tex_pass_desc_o    out addr_t                                 ... with this TEX_DESC_BASE
 ================== === ====================================== ==============================
 
-A slot moves FREE, PREPARE, RASTER, DRAIN, STORE and back to FREE. Exactly one slot is in
-RASTER at a time. A slot enters RASTER when its preparation is done and no slot is in
-RASTER. It enters DRAIN at ``raster_done_i`` and STORE when ``slot_idle_i`` is high in DRAIN.
-``raster_done_i`` is sent only after every quad of the slot has been accepted by chr_order,
-so ``slot_idle_i`` cannot be high early.
+A slot moves FREE, PREPARE, RASTER, DRAIN, STORE and back to FREE. At most one slot is fed,
+which is the slot named by ``raster_slot_o`` while ``raster_go_o`` is high. A slot enters
+RASTER, and is fed, when its preparation is done and no slot is fed. Feeding ends at
+``fetch_done_i`` for the slot, when tile fetch has sent its PRIM_END, so the next slot can
+enter RASTER while the rasterizer still works on the previous one, and two slots can be in
+RASTER at once. A slot enters DRAIN at ``raster_done_i`` and STORE when ``slot_idle_i`` is
+high in DRAIN. ``raster_done_i`` is sent only after every quad of the slot has been accepted
+by chr_order, so ``slot_idle_i`` cannot be high early. ``raster_done_cut_i`` with it means the
+tile was stopped with work left, and the slot's store is then a save (``store_save_o``) with
+the resume point ``store_resume_o``. ``prep_drop_o`` drops a PREPARE slot (Preemption), and
+the slot is FREE in the next clock. A ``prep_done_i`` for that slot in the clock of the drop
+is ignored, and none follows it.
 
 chr_tile_fetch
 --------------
@@ -1006,8 +1052,18 @@ raster_go_i        in  1
 raster_slot_i      in  slot_t
 rd_req_*, rd_rsp_*     RdFetch client                         table, stream and state reads
 prim_*_o/i             prim_t                                 to chr_setup
+preempt_valid_i    in  pulse, with preempt_slot_i             stop or drop the slot's job
+fetch_done_o       out pulse, with fetch_done_slot_o          the job's PRIM_END was sent
 fault_o            out fault_evt_t pulse                      BAD_RECORD
 ================== === ====================================== ==============================
+
+Every PRIM_TRI and PRIM_STATE carries its record index ``rec`` and the state index in force
+``state_idx``. A PRIM_END carries in ``rec`` the index of the first record not sent, and
+``cut`` when the job was stopped before its END record. A preempt pulse for a job that has
+not started sending drops the job without any PRIM_END or ``fetch_done_o``, and a pulse for a
+job whose PRIM_END has been sent is ignored. A restore job (``tile_job_t.restore``) starts
+with a PRIM_STATE of ``resume.state`` and then sends records from ``resume.rec`` on, the first
+triangle with ``first_block = resume.block`` and every later one with zero.
 
 For each job it sends a PRIM_STATE with state index 0, then the tile's records in stream
 order (a STATE record as PRIM_STATE with the decoded state), then PRIM_END. An empty tile
@@ -1020,7 +1076,9 @@ chr_setup
 ---------
 
 ``prim_*_i/o`` in, ``tri_*_o/i`` out (``tri_t``, kinds PRIM_TRI and PRIM_END). One triangle
-per clock. Culled and fully clipped triangles produce nothing.
+per clock. Culled and fully clipped triangles produce nothing. ``rec``, ``first_block``,
+``state_idx`` and ``cut`` pass through with the triangle or PRIM_END, and triangles of the next
+slot may follow a PRIM_END at once.
 
 chr_raster and chr_hiz
 ----------------------
@@ -1029,7 +1087,19 @@ chr_raster takes ``tri_*`` and sends ``quad_valid_o[l]``, ``quad_ready_i[l]``,
 ``quad_o[l]`` (``quad_t``) per lane, with lane = qx mod NumLanes, and pulses
 ``raster_done_o`` with ``raster_done_slot_o`` at each PRIM_END once every quad of the tile has
 been accepted. It reads ``gcfg_i.hiz_disable``. Quads of one triangle precede those of the
-next on every lane.
+next on every lane. Triangles of the next slot may enter while the previous slot's are still
+rasterized, so the lanes see no gap at a tile boundary when the next stream is ready.
+
+At ``preempt_valid_i`` for a slot the rasterizer finishes its current 8x8 block of that
+slot's triangle, skips the rest of it, drops the slot's triangles up to its PRIM_END, and
+pulses ``raster_done_o`` once every quad of the slot has been accepted. ``raster_done_cut_o``
+is high with it when a triangle was cut or dropped or the PRIM_END was ``cut``, and
+``raster_done_resume_o`` gives the first of these: the cut triangle's record and next block,
+else the first dropped triangle's record with block 0, else the PRIM_END's ``rec`` with block
+0, each with its ``state_idx``. A pulse for a slot with no triangle in the rasterizer and no
+PRIM_END pending is ignored. ``raster_block_o`` pulses with the slot when the rasterizer
+finishes an 8x8 block of a triangle, covered or not. Blocks below ``first_block`` of a
+triangle are skipped.
 
 chr_hiz takes ``hiz_upd_valid_i`` / ``hiz_upd_i`` (``hiz_upd_t``, two per lane: early then
 late, index ``2l + path``) from chr_zs, and ``hiz_clr_valid_i``, ``hiz_clr_slot_i``,
@@ -1044,6 +1114,7 @@ or lower depth (``hiz_qry_raise``, ``hiz_qry_lower``, 0 to 16). chr_hiz answers 
 ``hiz_reject`` in the same clock. In the clock of ``hiz_qry_valid`` the rasterizer commits to
 the answer, and chr_hiz adds both counts to the block's pending counters unless it rejects.
 Bounds start at the full range after reset, so nothing is rejected before a clear or load.
+``bounds_o`` shows every block's bounds (``hiz_bound_t``) for the save record.
 
 chr_order
 ---------
@@ -1121,8 +1192,12 @@ chr_tile_buf
 
 ``prep_*`` and ``store_*`` from chr_ctx_sched with ``prep_done_o``, ``store_sent_o`` and
 ``store_acked_o`` back; per lane ``zrd_*``, ``zwr_*``, ``crd_*`` and ``cwr_*``; the
-``RdTileBuf`` and ``WrTileBuf`` clients; and ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz. A
-store, discarding or not, gets exactly one ``store_acked`` pulse. A read of a plane word
+``RdTileBuf`` and ``WrTileBuf`` clients; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
+``hiz_bounds_i`` from it; ``prep_drop_*``; and ``store_save_i`` with ``store_resume_i``. A
+store, discarding, saving or not, gets exactly one ``store_acked`` pulse. A save writes both
+planes and the record to ``tile_job_t.save_base`` with ``exempt`` set, whatever the pass's
+store flags. A restore job reads them back instead of clearing or loading. After a drop the
+slot can be prepared again in the next clock. A read of a plane word
 returns its data ``PlaneRdLatency`` clocks after the request, the clear
 value while the word's clear flag is set. A write clears the flag. A read in the clock of a write to the same word returns the old
 data, so the writers forward their own writes. A lane's plane ports serve
@@ -1132,7 +1207,8 @@ Texture units
 -------------
 
 chr_tex_addr, chr_tex_cache and chr_tex_filter are instanced once per texture unit. They
-take ``cfg_i``, ``ctx_halt_i`` and the ``tex_pass_*`` pulse from chr_ctx_sched, the unit's
+take ``cfg_i``, ``ctx_halt_i``, ``ctx_exempt_i`` and the ``tex_pass_*`` pulse from
+chr_ctx_sched, whose ``ctx_exempt`` sets ``exempt`` on the context's reads, the unit's
 ``tex_req_*`` and ``tex_rsp_*`` top ports, the unit's two read clients, a fault source, and
 ``texel_cnt_*`` to chr_regs. Their internal interfaces are private to the texture path.
 

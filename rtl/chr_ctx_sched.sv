@@ -33,6 +33,26 @@ module chr_ctx_sched
     output slot_t     raster_slot_o,
     input  logic      raster_done_i,
     input  slot_t     raster_done_slot_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      raster_done_cut_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  resume_t   raster_done_resume_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      raster_block_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t     raster_block_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic      preempt_valid_o,
+    output slot_t     preempt_slot_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      fetch_done_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t     fetch_done_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // TILE BUFFER
     output logic                       prep_valid_o,
@@ -40,10 +60,14 @@ module chr_ctx_sched
     output tile_job_t                  prep_o,
     input  logic                       prep_done_i,
     input  slot_t                      prep_done_slot_i,
+    output logic                       prep_drop_o,
+    output slot_t                      prep_drop_slot_o,
     output logic                       store_valid_o,
     input  logic                       store_ready_i,
     output slot_t                      store_o,
     output logic                       store_discard_o,
+    output logic                       store_save_o,
+    output resume_t                    store_resume_o,
     input  logic                       store_sent_i,
     input  slot_t                      store_sent_slot_i,
     input  logic                       store_acked_i,
@@ -55,7 +79,8 @@ module chr_ctx_sched
     // TEXTURE UNITS
     output logic  tex_pass_valid_o,
     output ctx_t  tex_pass_ctx_o,
-    output addr_t tex_pass_desc_o
+    output addr_t tex_pass_desc_o,
+    output logic  [NumContexts-1:0] ctx_exempt_o
 );
 
   `include "chr_assert.svh"
@@ -208,6 +233,7 @@ module chr_ctx_sched
       (ty_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_y - 1'b1);
 
   always_comb begin
+    grant_job = '0;
     grant_job.slot = free_slot;
     grant_job.tx = tx_q[grant_ctx];
     grant_job.ty = ty_q[grant_ctx];
@@ -668,5 +694,14 @@ module chr_ctx_sched
   `CHR_ASSERT_KNOWN(store_sent_known, store_sent_i)
   `CHR_COVER(both_slots_busy, (state_q[0] != SLOT_FREE) && (state_q[NumSlots-1] != SLOT_FREE))
   `CHR_COVER(next_pass_waits, |(in_prepare & ~prep_sent_q))
+
+  // PREEMPTION
+  assign preempt_valid_o = 1'b0;
+  assign preempt_slot_o = '0;
+  assign prep_drop_o = 1'b0;
+  assign prep_drop_slot_o = '0;
+  assign store_save_o = 1'b0;
+  assign store_resume_o = '0;
+  assign ctx_exempt_o = '0;
 
 endmodule

@@ -31,7 +31,10 @@ module chr_hiz
     input slot_t    hiz_clr_slot_i,
     input depth_t   hiz_clr_z_i,
     input logic     hiz_set_valid_i,
-    input hiz_set_t hiz_set_i
+    input hiz_set_t hiz_set_i,
+
+    // SAVE
+    output hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] bounds_o
 );
 
   `include "chr_assert.svh"
@@ -371,5 +374,7 @@ module chr_hiz
   `CHR_COVER(
       skipped_for_pending,
       hiz_qry_valid_i && hiz_qry_allow_i && !hiz_reject_o && ((cur.raise != '0) || (cur.lower != '0)))
+
+  assign bounds_o = '0;
 
 endmodule

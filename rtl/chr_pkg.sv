@@ -259,13 +259,24 @@ package chr_pkg;
     logic [7:0]  clear_stencil;
   } pass_t;
 
+  // Resume point of a preempted tile
+  typedef struct packed {
+    logic [15:0] rec;    // first stream record not finished
+    block_t      block;  // first 8x8 block of that record not rasterized
+    logic [7:0]  state;  // state index in force at rec
+  } resume_t;
+
   typedef struct packed {
     slot_t       slot;
     logic [7:0]  tx;
     logic [7:0]  ty;
-    logic        half;  // RGBA16F: lower 32x16 half of the tile
+    logic [15:0] index;  // tile index k of the pass
+    logic        half;   // RGBA16F: lower 32x16 half of the tile
     logic        first_of_pass;
     logic        last_of_pass;
+    logic        restore;  // prepare from the save area and resume
+    resume_t     resume;
+    addr_t       save_base;
     pass_t       pass;
   } tile_job_t;
 
@@ -353,6 +364,10 @@ package chr_pkg;
     logic [15:0]    width;
     logic [15:0]    height;
     logic [23:0]    prim_id;
+    logic [15:0]    rec;          // stream record index, first record not sent for PRIM_END
+    block_t         first_block;  // first 8x8 block to rasterize
+    logic [7:0]     state_idx;    // state index in force
+    logic           cut;          // PRIM_END of a stopped job
     vertex_t [2:0]  v;
     rstate_t        state;  // for PRIM_STATE
   } prim_t;
@@ -377,6 +392,10 @@ package chr_pkg;
     logic [7:0]    tx;
     logic [7:0]    ty;
     logic [23:0]   prim_id;
+    logic [15:0]   rec;
+    block_t        first_block;
+    logic [7:0]    state_idx;
+    logic          cut;
     edge_t [2:0]   edges;
     plane_t        z;
     plane_t        iw;
@@ -487,6 +506,11 @@ package chr_pkg;
     depth_t zmin;
     depth_t zmax;
   } hiz_set_t;
+
+  typedef struct packed {
+    depth_t zmin;
+    depth_t zmax;
+  } hiz_bound_t;
 
   typedef struct packed {
     slot_t  slot;

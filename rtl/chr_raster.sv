@@ -20,6 +20,16 @@ module chr_raster
     output quad_t [NumLanes-1:0] quad_o,
     output logic                 raster_done_o,
     output slot_t                raster_done_slot_o,
+    output logic                 raster_done_cut_o,
+    output resume_t              raster_done_resume_o,
+    output logic                 raster_block_o,
+    output slot_t                raster_block_slot_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic                 preempt_valid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t                preempt_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // HIZ
     output logic                           hiz_qry_valid_o,
@@ -482,5 +492,11 @@ module chr_raster
     `CHR_ASSERT(refs_no_overflow, 32'(refs_q[e]) + 32'(ref_inc[e]) < (1 << TriRefWidth))
     `CHR_ASSERT(refs_only_busy, !busy_q[e] |-> (refs_q[e] == '0) && (ref_inc[e] == '0))
   end
+
+  // PREEMPTION
+  assign raster_done_cut_o = 1'b0;
+  assign raster_done_resume_o = '0;
+  assign raster_block_o = 1'b0;
+  assign raster_block_slot_o = '0;
 
 endmodule

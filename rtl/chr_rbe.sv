@@ -138,6 +138,20 @@ module chr_rbe
   slot_t                             raster_slot;
   logic                              raster_done;
   slot_t                             raster_done_slot;
+  logic                              raster_done_cut;
+  resume_t                           raster_done_resume;
+  logic                              raster_block;
+  slot_t                             raster_block_slot;
+  logic                              preempt_valid;
+  slot_t                             preempt_slot;
+  logic                              fetch_done;
+  slot_t                             fetch_done_slot;
+  logic                              prep_drop;
+  slot_t                             prep_drop_slot;
+  logic                              store_save;
+  resume_t                           store_resume;
+  logic        [NumContexts-1:0]     ctx_exempt;
+  hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds;
   logic                              prep_valid;
   logic                              prep_ready;
   tile_job_t                         prep_job;
@@ -356,15 +370,27 @@ module chr_rbe
     .raster_slot_o     (raster_slot),
     .raster_done_i     (raster_done),
     .raster_done_slot_i(raster_done_slot),
+    .raster_done_cut_i (raster_done_cut),
+    .raster_done_resume_i(raster_done_resume),
+    .raster_block_i    (raster_block),
+    .raster_block_slot_i(raster_block_slot),
+    .preempt_valid_o   (preempt_valid),
+    .preempt_slot_o    (preempt_slot),
+    .fetch_done_i      (fetch_done),
+    .fetch_done_slot_i (fetch_done_slot),
     .prep_valid_o      (prep_valid),
     .prep_ready_i      (prep_ready),
     .prep_o            (prep_job),
     .prep_done_i       (prep_done),
     .prep_done_slot_i  (prep_done_slot),
+    .prep_drop_o       (prep_drop),
+    .prep_drop_slot_o  (prep_drop_slot),
     .store_valid_o     (store_valid),
     .store_ready_i     (store_ready),
     .store_o           (store_slot),
     .store_discard_o   (store_discard),
+    .store_save_o      (store_save),
+    .store_resume_o    (store_resume),
     .store_sent_i      (store_sent),
     .store_sent_slot_i (store_sent_slot),
     .store_acked_i     (store_acked),
@@ -374,7 +400,8 @@ module chr_rbe
     .slot_job_o        (slot_job),
     .tex_pass_valid_o  (tex_pass_valid),
     .tex_pass_ctx_o    (tex_pass_ctx),
-    .tex_pass_desc_o   (tex_pass_desc)
+    .tex_pass_desc_o   (tex_pass_desc),
+    .ctx_exempt_o      (ctx_exempt)
   );
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_fmt
@@ -391,6 +418,10 @@ module chr_rbe
     .job_i         (fetch_job),
     .raster_go_i   (raster_go),
     .raster_slot_i (raster_slot),
+    .preempt_valid_i(preempt_valid),
+    .preempt_slot_i(preempt_slot),
+    .fetch_done_o  (fetch_done),
+    .fetch_done_slot_o(fetch_done_slot),
     .rd_req_valid_o(rd_req_valid[RdFetch]),
     .rd_req_ready_i(rd_req_ready[RdFetch]),
     .rd_req_o      (rd_req[RdFetch]),
@@ -439,6 +470,12 @@ module chr_rbe
     .quad_o            (quad),
     .raster_done_o     (raster_done),
     .raster_done_slot_o(raster_done_slot),
+    .raster_done_cut_o (raster_done_cut),
+    .raster_done_resume_o(raster_done_resume),
+    .raster_block_o    (raster_block),
+    .raster_block_slot_o(raster_block_slot),
+    .preempt_valid_i   (preempt_valid),
+    .preempt_slot_i    (preempt_slot),
     .hiz_qry_valid_o   (hiz_qry_valid),
     .hiz_qry_slot_o    (hiz_qry_slot),
     .hiz_qry_block_o   (hiz_qry_block),
@@ -470,7 +507,8 @@ module chr_rbe
     .hiz_clr_slot_i (hiz_clr_slot),
     .hiz_clr_z_i    (hiz_clr_z),
     .hiz_set_valid_i(hiz_set_valid),
-    .hiz_set_i      (hiz_set)
+    .hiz_set_i      (hiz_set),
+    .bounds_o       (hiz_bounds)
   );
 
   // ORDERING
@@ -575,10 +613,14 @@ module chr_rbe
     .prep_i           (prep_job),
     .prep_done_o      (prep_done),
     .prep_done_slot_o (prep_done_slot),
+    .prep_drop_i      (prep_drop),
+    .prep_drop_slot_i (prep_drop_slot),
     .store_valid_i    (store_valid),
     .store_ready_o    (store_ready),
     .store_slot_i     (store_slot),
     .store_discard_i  (store_discard),
+    .store_save_i     (store_save),
+    .store_resume_i   (store_resume),
     .store_sent_o     (store_sent),
     .store_sent_slot_o(store_sent_slot),
     .store_acked_o    (store_acked),
@@ -612,7 +654,8 @@ module chr_rbe
     .hiz_clr_slot_o   (hiz_clr_slot),
     .hiz_clr_z_o      (hiz_clr_z),
     .hiz_set_valid_o  (hiz_set_valid),
-    .hiz_set_o        (hiz_set)
+    .hiz_set_o        (hiz_set),
+    .hiz_bounds_i     (hiz_bounds)
   );
 
   // TEXTURE UNITS
@@ -625,6 +668,7 @@ module chr_rbe
       .tex_pass_valid_i    (tex_pass_valid),
       .tex_pass_ctx_i      (tex_pass_ctx),
       .tex_pass_desc_i     (tex_pass_desc),
+      .ctx_exempt_i        (ctx_exempt),
       .req_valid_i         (tex_req_valid_i[u]),
       .req_ready_o         (tex_req_ready_o[u]),
       .req_i               (tex_req_i[u]),

@@ -11,6 +11,9 @@ module chr_tex_unit
     input logic                       tex_pass_valid_i,
     input ctx_t                       tex_pass_ctx_i,
     input addr_t                      tex_pass_desc_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [NumContexts-1:0] ctx_exempt_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // REQUEST AND RETURN
     input  logic     req_valid_i,

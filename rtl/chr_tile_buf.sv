@@ -13,12 +13,24 @@ module chr_tile_buf
     input  tile_job_t prep_i,
     output logic      prep_done_o,
     output slot_t     prep_done_slot_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      prep_drop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t     prep_drop_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // STORE
     input  logic  store_valid_i,
     output logic  store_ready_o,
     input  slot_t store_slot_i,
     input  logic  store_discard_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  store_save_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  resume_t store_resume_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output logic  store_sent_o,
     output slot_t store_sent_slot_o,
     output logic  store_acked_o,
@@ -62,7 +74,10 @@ module chr_tile_buf
     output slot_t    hiz_clr_slot_o,
     output depth_t   hiz_clr_z_o,
     output logic     hiz_set_valid_o,
-    output hiz_set_t hiz_set_o
+    output hiz_set_t hiz_set_o,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "chr_assert.svh"

@@ -16,6 +16,14 @@ module chr_tile_fetch
     // Slot in RASTER
     input logic  raster_go_i,
     input slot_t raster_slot_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic  preempt_valid_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  slot_t preempt_slot_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  fetch_done_o,
+    output slot_t fetch_done_slot_o,
 
     // RdFetch client
     output logic        rd_req_valid_o,
@@ -811,5 +819,9 @@ module chr_tile_fetch
     `CHR_ASSERT(arrived_in_count, open_q[s] && known_q[s] |-> arrived_q[s] <= step_t'(count_q[s]))
     `CHR_ASSERT(committed_arrived, committed_q[s] <= arrived_q[s])
   end
+
+  // PREEMPTION
+  assign fetch_done_o = 1'b0;
+  assign fetch_done_slot_o = '0;
 
 endmodule
