@@ -152,6 +152,10 @@ module chr_rbe
   resume_t                           store_resume;
   logic        [NumContexts-1:0]     ctx_exempt;
   hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds;
+  logic        [NumContexts-1:0]     wr_room;
+
+  // Write room per context at the tile buffer's client, from the memory port
+  assign wr_room = '1;
   logic                              prep_valid;
   logic                              prep_ready;
   tile_job_t                         prep_job;
@@ -655,7 +659,8 @@ module chr_rbe
     .hiz_clr_z_o      (hiz_clr_z),
     .hiz_set_valid_o  (hiz_set_valid),
     .hiz_set_o        (hiz_set),
-    .hiz_bounds_i     (hiz_bounds)
+    .hiz_bounds_i     (hiz_bounds),
+    .wr_room_i        (wr_room)
   );
 
   // TEXTURE UNITS
