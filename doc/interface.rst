@@ -953,7 +953,16 @@ wr_rsp_*_o/i           mem_wr_rsp_t [NumWrClients]            one response per w
 m_axi_*                as the top                             memory master
 fault_o            out fault_evt_t pulse                      window or response fault
 ctx_busy_o         out [NumContexts]                          requests of the context in flight
+wr_room_o          out [NumWrClients][NumContexts]            write room for the context
 ================== === ====================================== ==============================
+
+While ``wr_room_o[w][c]`` is high, a write request of context c at client w of at most 4 KiB is
+accepted with all its data without waiting for tokens or for any other context. It falls only
+when the port accepts a request of that context. A client that serves several contexts
+presents a context's request only while its room is high and can serve another context
+meanwhile, so a context that waits for tokens never holds the client. The tile buffer keeps
+its store progress per slot and switches slots at request boundaries, after the request's
+data.
 
 A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
 cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``

@@ -76,7 +76,8 @@ module chr_tile_buf
     output logic     hiz_set_valid_o,
     output hiz_set_t hiz_set_o,
     /* verilator lint_off UNUSEDSIGNAL */
-    input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i
+    input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i,
+    input  logic [NumContexts-1:0] wr_room_i
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
