@@ -820,8 +820,9 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
   and REG_BURST is below the cost, so that a burst larger than the bucket still goes out and
   leaves the bucket in debt.
 - A request with the ``exempt`` bit is issued without waiting and still charged. A charge
-  below -65,536 bytes stops there. The requests still queued for a context when it faults or
-  is reset are issued the same way, so that the context's halt ends in bounded time.
+  below -65,536 bytes stops there. While a context is halted (``ctx_halt_i``, faulted or in
+  reset), its requests, queued or new, are issued the same way, so that the halt ends in
+  bounded time.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
@@ -945,6 +946,7 @@ port               dir type                                   meaning
 ================== === ====================================== ==============================
 cfg_i              in  ctx_cfg_t [NumContexts]                windows, REG_RATE, REG_BURST
 ctx_reset_i        in  [NumContexts]                          context reset, fills the bucket
+ctx_halt_i         in  [NumContexts]                          context faulted or in reset
 rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
 rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
 wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses
