@@ -751,8 +751,9 @@ A doorbell of a priority context (CTRL.PRIORITY) that leaves one of its tiles re
 slot is free preempts every non-priority tile that holds a slot, except tiles that are
 protected and tiles whose primitives have all been sent to setup:
 
-- A tile in PREPARE is dropped and its slot goes to the priority context at once. No further
-  load reads are issued for it. The tile buffer keeps a generation per slot, which a drop
+- A tile in PREPARE is dropped and its slot goes to the priority context at once. The tile
+  buffer hands no further load reads of it to the memory port. Reads the port has already
+  accepted are completed. The tile buffer keeps a generation per slot, which a drop
   advances, and discards returning load beats of an older generation without writing the
   bank or its clear flags. The dropped tile is granted again later, before any other tile of
   its context.
