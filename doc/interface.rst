@@ -1107,7 +1107,7 @@ slot's triangle, skips the rest of it, drops the slot's triangles up to its PRIM
 pulses ``raster_done_o`` once every quad of the slot has been accepted. ``raster_done_cut_o``
 is high with it when a triangle was cut or dropped or the PRIM_END was ``cut``, and
 ``raster_done_resume_o`` gives the first of these: the cut triangle's record and next block,
-else the first dropped triangle's record with block 0, else the PRIM_END's ``rec`` with block
+else the first dropped triangle's record with its ``first_block``, else the PRIM_END's ``rec`` with block
 0, each with its ``state_idx``. A pulse for a slot with no triangle in the rasterizer and no
 PRIM_END pending is ignored. ``raster_block_o`` pulses with the slot when the rasterizer
 finishes an 8x8 block of a triangle, covered or not. Blocks below ``first_block`` of a
