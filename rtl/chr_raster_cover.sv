@@ -2,6 +2,7 @@
 module chr_raster_cover
   import chr_pkg::*;
   import chr_raster_pkg::*;
+  import chr_prefix_pkg::*;
 (
     input  logic       clk_i,
     input  logic       b1_load_i,
@@ -211,9 +212,9 @@ module chr_raster_cover
     end
     for (genvar y = 0; y < BlockSize; y++) begin : g_row
       for (genvar s = 0; s < 4; s++) begin : g_sample
-        assign row[e][y][s] = TestWidth'(add_fast(
-            add_t'(b2_q.neg_sample[e][s]),
-            ~add_t'(TestWidth'($signed(
+        assign row[e][y][s] = TestWidth'(prefix_add(
+            prefix_t'(b2_q.neg_sample[e][s]),
+            ~prefix_t'(TestWidth'($signed(
                 times_small(b2_q.b[e], 3'(y))
             ))),
             1'b1

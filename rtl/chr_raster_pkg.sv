@@ -120,37 +120,4 @@ package chr_raster_pkg;
     quad_state_t st;
   } tri_attr_t;
 
-  // WIDE ADDS
-  // Wide adds are written as parallel-prefix adders, because the adders that
-  // synthesis infers come out as ripple chains. Callers truncate the sum.
-  localparam int unsigned AddWidth = 64;
-
-  typedef logic [AddWidth-1:0] add_t;
-
-  function automatic add_t add_fast(input add_t a, input add_t b, input logic carry_in);
-    add_t generate_bits;
-    add_t propagate_bits;
-    add_t group_generate;
-    add_t group_propagate;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < AddWidth; span *= 2) begin
-      add_t next_generate;
-      add_t next_propagate;
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < AddWidth; index++) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return propagate_bits ^ {group_generate[AddWidth-2:0], carry_in};
-  endfunction
-
 endpackage

@@ -2,6 +2,7 @@
 module chr_raster_prep
   import chr_pkg::*;
   import chr_raster_pkg::*;
+  import chr_prefix_pkg::*;
 (
     input  logic      clk_i,
     input  logic      hiz_disable_i,
@@ -104,7 +105,7 @@ module chr_raster_prep
     logic [WalkWidth-1:0] total;
     sum   = a ^ b ^ c;
     carry = ((a & b) | (a & c) | (b & c)) << 1;
-    total = WalkWidth'(add_fast(add_t'(sum), add_t'(carry), 1'b0));
+    total = WalkWidth'(prefix_add(prefix_t'(sum), prefix_t'(carry), 1'b0));
     return !total[WalkWidth-1] && (total != '0);
   endfunction
 
@@ -143,11 +144,11 @@ module chr_raster_prep
     zx_twice = zx <<< 1;
     zy_twice = zy <<< 1;
     zx_step = ZSumWidth'(zx) <<< 7;
-    p1_d.zx3 = ZCoefWidth'(add_fast(add_t'(zx_twice), add_t'(zx), 1'b0));
+    p1_d.zx3 = ZCoefWidth'(prefix_add(prefix_t'(zx_twice), prefix_t'(zx), 1'b0));
     p1_d.zy1 = zy;
-    p1_d.zy3 = ZCoefWidth'(add_fast(add_t'(zy_twice), add_t'(zy), 1'b0));
-    p1_d.zlo = ZSumWidth'(add_fast(add_t'(zc), (zx < 0) ? add_t'(zx_step) : '0, 1'b0));
-    p1_d.zhi = ZSumWidth'(add_fast(add_t'(zc), (zx > 0) ? add_t'(zx_step) : '0, 1'b0));
+    p1_d.zy3 = ZCoefWidth'(prefix_add(prefix_t'(zy_twice), prefix_t'(zy), 1'b0));
+    p1_d.zlo = ZSumWidth'(prefix_add(prefix_t'(zc), (zx < 0) ? prefix_t'(zx_step) : '0, 1'b0));
+    p1_d.zhi = ZSumWidth'(prefix_add(prefix_t'(zc), (zx > 0) ? prefix_t'(zx_step) : '0, 1'b0));
 
     // Pixel masks
     for (int x = 0; x < TileSize; x++) begin
@@ -201,8 +202,8 @@ module chr_raster_prep
 
     zy = ZSumWidth'($signed(p1_q.zy1));
     zy_step = zy <<< 7;
-    p2_d.zlo = ZSumWidth'(add_fast(add_t'(p1_q.zlo), (zy < 0) ? add_t'(zy_step) : '0, 1'b0));
-    p2_d.zhi = ZSumWidth'(add_fast(add_t'(p1_q.zhi), (zy > 0) ? add_t'(zy_step) : '0, 1'b0));
+    p2_d.zlo = ZSumWidth'(prefix_add(prefix_t'(p1_q.zlo), (zy < 0) ? prefix_t'(zy_step) : '0, 1'b0));
+    p2_d.zhi = ZSumWidth'(prefix_add(prefix_t'(p1_q.zhi), (zy > 0) ? prefix_t'(zy_step) : '0, 1'b0));
     p2_d.zx1 = p1_q.zx1;
     p2_d.zx3 = p1_q.zx3;
     p2_d.zy1 = p1_q.zy1;

@@ -50,6 +50,10 @@ module chr_setup
     logic        split;  // RGBA16F: one half of the tile's rows ...
     logic        half;   // ... rows 16 to 31, else rows 0 to 15
     logic [23:0] prim_id;
+    logic [15:0] rec;
+    block_t      first_block;
+    logic [7:0]  state_idx;
+    logic        cut;
     gen_t        gen;
   } meta_t;
 
@@ -276,6 +280,10 @@ module chr_setup
     s0_d.meta.split = prim_i.split;
     s0_d.meta.half = prim_i.half;
     s0_d.meta.prim_id = (prim_i.kind == PRIM_TRI) ? prim_i.prim_id : '0;
+    s0_d.meta.rec = prim_i.rec;
+    s0_d.meta.first_block = prim_i.first_block;
+    s0_d.meta.state_idx = prim_i.state_idx;
+    s0_d.meta.cut = prim_i.cut;
     s0_d.meta.gen = gen_d;
     s0_d.width = prim_i.width;
     s0_d.height = prim_i.height;
@@ -757,6 +765,10 @@ module chr_setup
     fifo_push_data.kind = last.meta.kind;
     fifo_push_data.tx = last.meta.tx;
     fifo_push_data.ty = last.meta.ty;
+    fifo_push_data.rec = last.meta.rec;
+    fifo_push_data.first_block = last.meta.first_block;
+    fifo_push_data.state_idx = last.meta.state_idx;
+    fifo_push_data.cut = last.meta.cut;
     if (last.meta.kind == PRIM_TRI) begin
       fifo_push_data.prim_id = last.meta.prim_id;
       fifo_push_data.edges = last.edges;

@@ -1,5 +1,7 @@
 // Two-stage signed multiply-add for triangle setup, carry-save between the stages.
-module chr_setup_mul #(
+module chr_setup_mul
+  import chr_prefix_pkg::*;
+#(
     parameter  int unsigned AWidth = 25,
     parameter  int unsigned BWidth = 25,
     localparam int unsigned PWidth = AWidth + BWidth
@@ -84,32 +86,6 @@ module chr_setup_mul #(
     return {rows[1], rows[0]};
   endfunction
 
-  // Parallel-prefix sum of the two rows
-  function automatic product_t add_fast(input product_t a, input product_t b);
-    product_t generate_bits;
-    product_t propagate_bits;
-    product_t group_generate;
-    product_t group_propagate;
-    generate_bits   = a & b;
-    propagate_bits  = a ^ b;
-    group_generate  = generate_bits;
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < PWidth; span *= 2) begin
-      product_t next_generate;
-      product_t next_propagate;
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < PWidth; index++) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return propagate_bits ^ {group_generate[PWidth-2:0], 1'b0};
-  endfunction
-
   // STAGE 1: PARTIAL PRODUCTS IN CARRY-SAVE FORM
   product_t [1:0] saved_d;
   product_t [1:0] saved_q;
@@ -120,7 +96,7 @@ module chr_setup_mul #(
   logic signed [PWidth-1:0] p_d;
   logic signed [PWidth-1:0] p_q;
 
-  assign p_d = add_fast(saved_q[0], saved_q[1]);
+  assign p_d = PWidth'(prefix_add(prefix_t'(saved_q[0]), prefix_t'(saved_q[1]), 1'b0));
 
   // Data is not reset
   always_ff @(posedge clk_i) begin

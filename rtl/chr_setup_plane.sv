@@ -1,6 +1,7 @@
 // Plane slopes and constants of triangle setup, from the numerators and recip(|A|).
 module chr_setup_plane
   import chr_pkg::*;
+  import chr_prefix_pkg::*;
 #(
     parameter int unsigned NumPlanes = 4,
     parameter int unsigned NumWidth = 51,  // signed plane numerators
@@ -54,39 +55,6 @@ module chr_setup_plane
       end
     end
   end
-
-  // WIDE ADDS
-  // Wide adds are written as parallel-prefix adders, because the adders that
-  // synthesis infers come out as ripple chains.
-  localparam int unsigned WideWidth = 80;
-
-  typedef logic [WideWidth-1:0] wide_t;
-
-  function automatic wide_t add_wide(input wide_t a, input wide_t b, input logic carry_in);
-    wide_t generate_bits;
-    wide_t propagate_bits;
-    wide_t group_generate;
-    wide_t group_propagate;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < WideWidth; span *= 2) begin
-      wide_t next_generate;
-      wide_t next_propagate;
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < WideWidth; index++) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return propagate_bits ^ {group_generate[WideWidth-2:0], carry_in};
-  endfunction
 
   // SATURATION
   function automatic slope_t sat40(input logic signed [ProdWidth:0] value);
@@ -152,8 +120,8 @@ module chr_setup_plane
       shifted_d[i] = prod[i] >>> (side_q[2].n + 4);
       rounded_d[i] = shifted_q[i];
       slope_d[i] = sat40(
-        side_q[4].neg ? (ProdWidth + 1)'(add_wide(
-          ~wide_t'(rounded_q[i]), '0, 1'b1)) : (ProdWidth + 1)'(rounded_q[i])
+        side_q[4].neg ? (ProdWidth + 1)'(prefix_add(
+          ~prefix_t'(rounded_q[i]), '0, 1'b1)) : (ProdWidth + 1)'(rounded_q[i])
       );
     end
   end
@@ -195,7 +163,7 @@ module chr_setup_plane
 
   always_comb begin
     for (int p = 0; p < NumPlanes; p++) begin
-      csum_d[p] = csum_t'(add_wide(wide_t'(cprod[2*p]), wide_t'(cprod[2*p+1]), 1'b0));
+      csum_d[p] = csum_t'(prefix_add(prefix_t'(cprod[2*p]), prefix_t'(cprod[2*p+1]), 1'b0));
     end
   end
 
@@ -220,7 +188,7 @@ module chr_setup_plane
     for (int p = 0; p < NumPlanes; p++) begin
       a0_term[p] = $signed({(ConstWidth - 40)'(0), side_q[Latency-1].a0[p], 16'b0});
       sum_shifted[p] = csum_q[p] >>> 4;
-      const_d[p] = ConstWidth'(add_wide(wide_t'(a0_term[p]), ~wide_t'(sum_shifted[p]), 1'b1));
+      const_d[p] = ConstWidth'(prefix_add(prefix_t'(a0_term[p]), ~prefix_t'(sum_shifted[p]), 1'b1));
     end
   end
 

@@ -1,6 +1,7 @@
 +incdir+rtl
 +define+CHR_SMALL
 rtl/chr_pkg.sv
+rtl/chr_prefix_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
 rtl/chr_mem_port_pkg.sv

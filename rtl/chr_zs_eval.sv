@@ -1,6 +1,7 @@
 // Z plane evaluated at the sixteen sample positions of a quad, two clocks deep.
 module chr_zs_eval
   import chr_pkg::*;
+  import chr_prefix_pkg::*;
 (
     input  logic          clk_i,
     input  plane_t        plane_i,
@@ -19,32 +20,8 @@ module chr_zs_eval
 
   localparam depth_t DepthMax = '1;
 
-  // Wide adds are written as parallel-prefix adders, because the adders
-  // that synthesis infers come out as ripple chains.
   function automatic sum_t add_fast(input sum_t a, input sum_t b, input logic carry_in);
-    sum_t generate_bits;
-    sum_t propagate_bits;
-    sum_t group_generate;
-    sum_t group_propagate;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < SumWidth; span *= 2) begin
-      sum_t next_generate;
-      sum_t next_propagate;
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < SumWidth; index++) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return propagate_bits ^ {group_generate[SumWidth-2:0], carry_in};
+    return sum_t'(prefix_add(prefix_t'(a), prefix_t'(b), carry_in));
   endfunction
 
   // Sample sums are split in three sections and the upper two are formed for
