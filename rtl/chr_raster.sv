@@ -24,12 +24,8 @@ module chr_raster
     output resume_t              raster_done_resume_o,
     output logic                 raster_block_o,
     output slot_t                raster_block_slot_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic                 preempt_valid_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t                preempt_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // HIZ
     output logic                           hiz_qry_valid_o,
@@ -103,12 +99,17 @@ module chr_raster
   logic w_load;
   logic w_emit;
   logic w_done;
-  logic [NumBlocks-1:0] w_rem_d;
+  logic w_drop;  // triangle of a stopped slot, not walked
+  logic w_cut;  // stop the walked triangle before its current block
+  block_t w_cur_d;  // block the walk visits next
+  block_t w_cur_q;
+  logic w_has_d;  // current block not yet visited
+  logic w_has_q;
+  logic [NumBlocks-1:0] w_rem_d;  // blocks after the current one
   logic [NumBlocks-1:0] w_rem_q;
   walk_tri_t walk_next;
   walk_tri_t w_q;
   walk_item_t item;
-  logic [NumBlocks-1:0] pick;
   logic b1_valid_d;
   logic b1_valid_q;
   logic b2_valid_d;
@@ -145,16 +146,36 @@ module chr_raster
   logic all_end;
   logic done_d;
   logic done_q;
-  slot_t done_slot_q;
+  tile_end_t done_end_q;
   logic end_slot_push;
   logic end_slot_ready;
   logic end_slot_valid;
-  slot_t end_slot;
+  tile_end_t end_push_data;
+  tile_end_t end_head;
   logic [NumLanes-1:0][EndCountWidth-1:0] ends_d;  // end marks passed, per lane
   logic [NumLanes-1:0][EndCountWidth-1:0] ends_q;
   logic [QuadCountWidth-1:0] quad_count;
   logic [TriEntries-1:0][TriRefWidth-1:0] ref_inc;
   logic [TriEntries-1:0][TriRefWidth-1:0] ref_dec;
+
+  // PREEMPTION STATE
+  logic in_push;
+  logic [NumSlots-1:0] live;  // triangles of the slot held or still to come
+  logic [NumSlots-1:0] streaming_d;  // a triangle of the slot arrived, its PRIM_END not yet
+  logic [NumSlots-1:0] streaming_q;
+  logic [NumSlots-1:0][2:0] held_d;  // items of the slot from the intake to the walk
+  logic [NumSlots-1:0][2:0] held_q;
+  logic [NumSlots-1:0] stop_d;
+  logic [NumSlots-1:0] stop_q;
+  logic [NumSlots-1:0] event_d;  // a triangle of the stopped slot was cut or dropped
+  logic [NumSlots-1:0] event_q;
+  resume_t [NumSlots-1:0] resume_d;  // first cut or dropped triangle
+  resume_t [NumSlots-1:0] resume_q;
+  tile_end_t [NumSlots-1:0] final_d;  // set as the PRIM_END leaves the walk
+  tile_end_t [NumSlots-1:0] final_q;
+  logic block_d;
+  logic block_q;
+  slot_t block_slot_q;
 
   // INTAKE TO THE PREPARATION STAGES
   assign in_is_end = (in_tri.kind == PRIM_END);
@@ -182,47 +203,56 @@ module chr_raster
   );
 
   // BLOCK WALK
-  always_comb begin
-    pick = '0;
+  // The current block is held as an index, so the coverage stage reads it from a register
+  // and the search for the next block runs one clock ahead.
+  function automatic block_t lowest_block(input logic [NumBlocks-1:0] blocks);
+    block_t index;
+    index = '0;
     for (int k = NumBlocks - 1; k >= 0; k--) begin
-      if (w_rem_q[k]) begin
-        pick = '0;
-        pick[k] = 1'b1;
+      if (blocks[k]) begin
+        index = block_t'(k);
       end
     end
+    return index;
+  endfunction
 
+  assign w_cut = w_valid_q && !w_q.end_mark && w_has_q && stop_q[w_q.slot];
+
+  always_comb begin
     item.slot = w_q.slot;
     item.idx  = w_q.idx;
     item.hiz  = w_q.hiz;
-    item.bx   = '0;
-    item.by   = '0;
-    for (int k = 0; k < NumBlocks; k++) begin
-      if (pick[k]) begin
-        item.bx = 2'(k % BlocksPerSide);
-        item.by = 2'(k / BlocksPerSide);
-      end
-    end
+    item.bx   = w_cur_q[1:0];
+    item.by   = w_cur_q[3:2];
     if (w_q.end_mark) begin
       item.kind = ITEM_END;
-    end else if (w_rem_q != '0) begin
+    end else if (w_has_q && !w_cut) begin
       item.kind = ITEM_BLOCK;
     end else begin
       item.kind = ITEM_NULL;
     end
-    item.last = ((w_rem_q & ~pick) == '0);
+    item.last = w_cut || (w_rem_q == '0);
   end
 
   assign w_emit = w_valid_q && (!b1_valid_q || b2_load);
   assign w_done = w_emit && item.last;
   assign w_load = p3_valid_q && (!w_valid_q || w_done);
   assign w_valid_d = w_load || (w_valid_q && !w_done);
+  assign w_drop = !walk_next.end_mark && stop_q[walk_next.slot];
 
+  // Both candidates are searched before the select, which arrives late.
   always_comb begin
+    w_cur_d = w_cur_q;
+    w_has_d = w_has_q;
     w_rem_d = w_rem_q;
     if (w_load) begin
-      w_rem_d = walk_next.blocks;
+      w_cur_d = lowest_block(walk_next.blocks);
+      w_has_d = (walk_next.blocks != '0) && !w_drop;
+      w_rem_d = w_drop ? '0 : (walk_next.blocks & (walk_next.blocks - 1'b1));
     end else if (w_emit) begin
-      w_rem_d = w_rem_q & ~pick;
+      w_cur_d = lowest_block(w_rem_q);
+      w_has_d = (w_rem_q != '0);
+      w_rem_d = w_rem_q & (w_rem_q - 1'b1);
     end
   end
 
@@ -315,18 +345,20 @@ module chr_raster
     end
   end
 
+  assign end_push_data = final_q[blk.item.slot];
+
   chr_fifo #(
-      .Width($bits(slot_t)),
+      .Width($bits(tile_end_t)),
       .Depth(LaneDepth)
   ) u_end_slots (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .push_valid_i(end_slot_push),
       .push_ready_o(end_slot_ready),
-      .push_data_i (blk.item.slot),
+      .push_data_i (end_push_data),
       .pop_valid_o (end_slot_valid),
       .pop_ready_i (all_end),
-      .pop_data_o  (end_slot),
+      .pop_data_o  (end_head),
       /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
       .count_o     (),
       .full_o      ()
@@ -431,6 +463,8 @@ module chr_raster
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
       w_valid_q <= 1'b0;
+      w_cur_q <= '0;
+      w_has_q <= 1'b0;
       w_rem_q <= '0;
       b1_valid_q <= 1'b0;
       b2_valid_q <= 1'b0;
@@ -449,6 +483,8 @@ module chr_raster
       p2_valid_q <= p2_valid_d;
       p3_valid_q <= p3_valid_d;
       w_valid_q <= w_valid_d;
+      w_cur_q <= w_cur_d;
+      w_has_q <= w_has_d;
       w_rem_q <= w_rem_d;
       b1_valid_q <= b1_valid_d;
       b2_valid_q <= b2_valid_d;
@@ -464,12 +500,14 @@ module chr_raster
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     if (all_end) begin
-      done_slot_q <= end_slot;
+      done_end_q <= end_head;
     end
   end
 
   assign raster_done_o = done_q;
-  assign raster_done_slot_o = done_slot_q;
+  assign raster_done_slot_o = done_end_q.slot;
+  assign raster_done_cut_o = done_end_q.cut;
+  assign raster_done_resume_o = done_end_q.resume;
 
   // ASSERTIONS
   `CHR_ASSERT(tri_kind_legal, tri_valid_i |-> tri_i.kind inside {PRIM_TRI, PRIM_END})
@@ -494,9 +532,92 @@ module chr_raster
   end
 
   // PREEMPTION
-  assign raster_done_cut_o = 1'b0;
-  assign raster_done_resume_o = '0;
-  assign raster_block_o = 1'b0;
-  assign raster_block_slot_o = '0;
+  // A stopped slot lets its blocks already in the coverage stages finish, closes the walked
+  // triangle before its current block and walks none of its later triangles. A slot counts
+  // as live from its first triangle to its PRIM_END leaving the walk, so a pulse for a slot
+  // that has nothing here is ignored.
+  assign in_push = tri_valid_i && tri_ready_o;
+
+  always_comb begin
+    streaming_d = streaming_q;
+    held_d = held_q;
+    stop_d = stop_q;
+    event_d = event_q;
+    resume_d = resume_q;
+    final_d = final_q;
+
+    for (int s = 0; s < NumSlots; s++) begin
+      live[s] = streaming_q[s] || (held_q[s] != '0);
+      if (in_push && (tri_i.slot == slot_t'(s))) begin
+        streaming_d[s] = (tri_i.kind != PRIM_END);
+      end
+      held_d[s] = held_q[s] + 3'(in_push && (tri_i.slot == slot_t'(s))) -
+          3'(w_done && (w_q.slot == slot_t'(s)));
+      if (preempt_valid_i && (preempt_slot_i == slot_t'(s)) && live[s]) begin
+        stop_d[s] = 1'b1;
+      end
+    end
+
+    // The cut comes before any dropped triangle in stream order.
+    if (w_emit && w_cut && !event_q[w_q.slot]) begin
+      event_d[w_q.slot] = 1'b1;
+      resume_d[w_q.slot] = '{rec: w_q.rec, block: w_cur_q, state: w_q.state_idx};
+    end
+    if (w_load && w_drop && !event_d[walk_next.slot]) begin
+      event_d[walk_next.slot] = 1'b1;
+      resume_d[walk_next.slot] = '{
+          rec: walk_next.rec,
+          block: walk_next.first_block,
+          state: walk_next.state_idx
+      };
+    end
+
+    if (w_emit && w_q.end_mark) begin
+      final_d[w_q.slot].slot = w_q.slot;
+      final_d[w_q.slot].cut = event_q[w_q.slot] || w_q.cut;
+      final_d[w_q.slot].resume = event_q[w_q.slot] ? resume_q[w_q.slot] :
+          '{rec: w_q.rec, block: '0, state: w_q.state_idx};
+      stop_d[w_q.slot] = 1'b0;
+      event_d[w_q.slot] = 1'b0;
+    end
+  end
+
+  assign block_d = b3_adv && is_block;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      streaming_q <= '0;
+      held_q <= '0;
+      stop_q <= '0;
+      event_q <= '0;
+      block_q <= 1'b0;
+    end else begin
+      streaming_q <= streaming_d;
+      held_q <= held_d;
+      stop_q <= stop_d;
+      event_q <= event_d;
+      block_q <= block_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    resume_q <= resume_d;
+    final_q <= final_d;
+    if (block_d) begin
+      block_slot_q <= blk.item.slot;
+    end
+  end
+
+  assign raster_block_o = block_q;
+  assign raster_block_slot_o = block_slot_q;
+
+  `CHR_ASSERT(cut_closes, w_cut |-> (item.kind == ITEM_NULL) && item.last)
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
+    `CHR_ASSERT(held_no_overflow, held_q[s] != '1)
+    `CHR_ASSERT(stop_only_live,
+                $rose(stop_q[s]) |-> $past(preempt_valid_i && (preempt_slot_i == s) && live[s]))
+  end
 
 endmodule

@@ -57,7 +57,11 @@ package chr_raster_pkg;
     logic                 end_mark;  // PRIM_END of the tile
     slot_t                slot;
     tri_idx_t             idx;
-    logic [NumBlocks-1:0] blocks;    // blocks to visit
+    logic [15:0]          rec;
+    block_t               first_block;
+    logic [7:0]           state_idx;
+    logic                 cut;       // PRIM_END of a stopped job
+    logic [NumBlocks-1:0] blocks;    // blocks to visit, none below first_block
     edge_walk_t [2:0]     edges;
     zsum_t                zlo;       // z range terms at the tile origin
     zsum_t                zhi;
@@ -94,6 +98,13 @@ package chr_raster_pkg;
     depth_t                                       zmax;
     logic [QuadsPerBlock-1:0][SamplesPerQuad-1:0] coverage;  // quad 4*qy+qx of the block
   } block_cov_t;
+
+  // Tile end as it waits for the lanes
+  typedef struct packed {
+    slot_t   slot;
+    logic    cut;
+    resume_t resume;
+  } tile_end_t;
 
   // Work queued for one lane
   typedef struct packed {

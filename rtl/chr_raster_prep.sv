@@ -22,6 +22,10 @@ module chr_raster_prep
     logic                       end_mark;
     slot_t                      slot;
     tri_idx_t                   idx;
+    logic [15:0]                rec;
+    block_t                     first_block;
+    logic [7:0]                 state_idx;
+    logic                       cut;
     logic [2:0][ConstWidth-1:0] c;
     logic [2:0][ConstWidth-1:0] corner;     // largest a*x + b*y over a block
     coef_mul_t [2:0]            a;
@@ -43,6 +47,10 @@ module chr_raster_prep
     logic                      end_mark;
     slot_t                     slot;
     tri_idx_t                  idx;
+    logic [15:0]               rec;
+    block_t                    first_block;
+    logic [7:0]                state_idx;
+    logic                      cut;
     edge_walk_t [2:0]          edges;
     logic [2:0][WalkWidth-1:0] base;        // corner value at the tile origin block
     zsum_t                     zlo;
@@ -129,6 +137,10 @@ module chr_raster_prep
     p1_d.end_mark = (tri_i.kind == PRIM_END);
     p1_d.slot = tri_i.slot;
     p1_d.idx = idx_i;
+    p1_d.rec = tri_i.rec;
+    p1_d.first_block = tri_i.first_block;
+    p1_d.state_idx = tri_i.state_idx;
+    p1_d.cut = tri_i.cut;
 
     for (int e = 0; e < 3; e++) begin
       p1_d.c[e] = ConstWidth'($signed(tri_i.edges[e].c)) + ConstWidth'(tri_i.edges[e].top_left);
@@ -182,6 +194,10 @@ module chr_raster_prep
     p2_d.end_mark = p1_q.end_mark;
     p2_d.slot = p1_q.slot;
     p2_d.idx = p1_q.idx;
+    p2_d.rec = p1_q.rec;
+    p2_d.first_block = p1_q.first_block;
+    p2_d.state_idx = p1_q.state_idx;
+    p2_d.cut = p1_q.cut;
 
     for (int e = 0; e < 3; e++) begin
       coef_t ax[4];
@@ -230,6 +246,10 @@ module chr_raster_prep
     p3_d.end_mark = p2_q.end_mark;
     p3_d.slot = p2_q.slot;
     p3_d.idx = p2_q.idx;
+    p3_d.rec = p2_q.rec;
+    p3_d.first_block = p2_q.first_block;
+    p3_d.state_idx = p2_q.state_idx;
+    p3_d.cut = p2_q.cut;
     p3_d.edges = p2_q.edges;
     p3_d.zlo = p2_q.zlo;
     p3_d.zhi = p2_q.zhi;
@@ -254,7 +274,8 @@ module chr_raster_prep
               '($signed(coef_times(p2_q.edges[e].b.m1, p2_q.edges[e].b.m3, 2'(by)))) <<< 11;
           touched = touched && sum_positive(p2_q.base[e], step_x, step_y);
         end
-        p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark;
+        p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark &&
+            (block_t'(by * BlocksPerSide + bx) >= p2_q.first_block);
       end
     end
   end
