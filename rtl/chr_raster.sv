@@ -107,6 +107,10 @@ module chr_raster
   logic w_has_q;
   logic [NumBlocks-1:0] w_rem_d;  // blocks after the current one
   logic [NumBlocks-1:0] w_rem_q;
+  block_step_t w_step_d;  // coefficient multiples of the current block
+  block_step_t w_step_q;
+  block_t first_block;
+  block_t next_block;
   walk_tri_t walk_next;
   walk_tri_t w_q;
   walk_item_t item;
@@ -120,12 +124,14 @@ module chr_raster
   logic b2_load;
   logic b3_load;
   logic b3_adv;
+  logic b3_free;  // b3 empties this clock, judged without the HiZ answer
   block_cov_t blk;
 
   // LANES
   logic [QuadsPerBlock-1:0] quad_nonzero;
   logic [NumLanes-1:0] lane_need;
   logic [NumLanes-1:0] lane_want;
+  logic [NumLanes-1:0] lane_room_need;  // lane_want before a first-clock rejection
   logic [NumLanes-1:0] lane_push;
   logic [NumLanes-1:0] lane_push_ready;
   lane_entry_t [NumLanes-1:0] lane_push_data;
@@ -240,32 +246,53 @@ module chr_raster
   assign w_valid_d = w_load || (w_valid_q && !w_done);
   assign w_drop = !walk_next.end_mark && stop_q[walk_next.slot];
 
-  // Both candidates are searched before the select, which arrives late.
+  /* verilator lint_off UNUSEDSIGNAL */  // only the slopes are read
+  function automatic block_step_t block_steps(input walk_tri_t walk, input block_t block);
+  /* verilator lint_on UNUSEDSIGNAL */
+    block_step_t step;
+    for (int e = 0; e < 3; e++) begin
+      step.x[e] = coef_times(walk.edges[e].a.m1, walk.edges[e].a.m3, block[1:0]);
+      step.y[e] = coef_times(walk.edges[e].b.m1, walk.edges[e].b.m3, block[3:2]);
+    end
+    step.zx = zcoef_times(walk.zx1, walk.zx3, block[1:0]);
+    step.zy = zcoef_times(walk.zy1, walk.zy3, block[3:2]);
+    return step;
+  endfunction
+
+  // Both candidates are formed before the select, which arrives late.
+  assign first_block = lowest_block(walk_next.blocks);
+  assign next_block = lowest_block(w_rem_q);
+
   always_comb begin
-    w_cur_d = w_cur_q;
-    w_has_d = w_has_q;
-    w_rem_d = w_rem_q;
+    w_cur_d  = w_cur_q;
+    w_has_d  = w_has_q;
+    w_rem_d  = w_rem_q;
+    w_step_d = w_step_q;
     if (w_load) begin
-      w_cur_d = lowest_block(walk_next.blocks);
-      w_has_d = (walk_next.blocks != '0) && !w_drop;
-      w_rem_d = w_drop ? '0 : (walk_next.blocks & (walk_next.blocks - 1'b1));
+      w_cur_d  = first_block;
+      w_has_d  = (walk_next.blocks != '0) && !w_drop;
+      w_rem_d  = w_drop ? '0 : (walk_next.blocks & (walk_next.blocks - 1'b1));
+      w_step_d = block_steps(walk_next, first_block);
     end else if (w_emit) begin
-      w_cur_d = lowest_block(w_rem_q);
-      w_has_d = (w_rem_q != '0);
-      w_rem_d = w_rem_q & (w_rem_q - 1'b1);
+      w_cur_d  = next_block;
+      w_has_d  = (w_rem_q != '0);
+      w_rem_d  = w_rem_q & (w_rem_q - 1'b1);
+      w_step_d = block_steps(w_q, next_block);
     end
   end
 
+  // Payload is not reset
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       w_q <= walk_next;
     end
+    w_step_q <= w_step_d;
   end
 
   // COVERAGE
   assign b1_load = w_emit;
   assign b2_load = b1_valid_q && (!b2_valid_q || b3_load);
-  assign b3_load = b2_valid_q && (!b3_valid_q || b3_adv);
+  assign b3_load = b2_valid_q && b3_free;
   assign b1_valid_d = b1_load || (b1_valid_q && !b2_load);
   assign b2_valid_d = b2_load || (b2_valid_q && !b3_load);
   assign b3_valid_d = b3_load || (b3_valid_q && !b3_adv);
@@ -275,6 +302,7 @@ module chr_raster
       .b1_load_i(b1_load),
       .walk_i   (w_q),
       .item_i   (item),
+      .step_i   (w_step_q),
       .b2_load_i(b2_load),
       .b3_load_i(b3_load),
       .block_o  (blk)
@@ -321,6 +349,14 @@ module chr_raster
   assign pushed_d = b3_adv ? '0 : (pushed_q | lane_push);
   assign asked_d = b3_valid_q && !b3_adv;
   assign rejected_d = reject;
+
+  // The stages behind b3 advance on b3_free, so the HiZ answer does not ripple through
+  // their enables. A block rejected in its first clock while a lane queue it would have
+  // needed is full leaves one empty clock behind it.
+  assign lane_room_need = (is_end ? '1 : ((is_block && !(asked_q && rejected_q)) ? lane_need :
+      '0)) & ~pushed_q;
+  assign b3_free = !b3_valid_q || (((lane_room_need & ~lane_push_ready) == '0) &&
+      (!is_end || end_slot_ready));
 
   assign hiz_qry_valid_o = b3_valid_q && is_block && !asked_q;
   assign hiz_qry_slot_o = blk.item.slot;
@@ -515,6 +551,7 @@ module chr_raster
   `CHR_ASSERT(alloc_free_entry, alloc |-> !busy_q[wptr_q])
   `CHR_ASSERT(end_slot_known, all_end |-> end_slot_valid)
   `CHR_ASSERT(hiz_asked_once, hiz_qry_valid_o |-> !asked_q)
+  `CHR_ASSERT(free_implies_advance, b3_valid_q && b3_free |-> b3_adv)
   `CHR_ASSERT(push_once, (lane_push & pushed_q) == '0)
   `CHR_ASSERT(block_pushes_counted, (lane_push != '0) && is_block |-> open_q[blk.item.idx])
   `CHR_ASSERT_KNOWN(tri_valid_known, tri_valid_i)

@@ -10,6 +10,7 @@ module chr_raster_cover
     input  walk_tri_t  walk_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  walk_item_t item_i,
+    input  block_step_t step_i,
     input  logic       b2_load_i,
     input  logic       b3_load_i,
     output block_cov_t block_o
@@ -56,15 +57,6 @@ module chr_raster_cover
       3'd5: return m.m5;
       3'd6: return m.m3 << 1;
       default: return m.m7;
-    endcase
-  endfunction
-
-  function automatic zcoef_t ztimes(input zcoef_t one, input zcoef_t three, input logic [1:0] k);
-    case (k)
-      2'd0: return '0;
-      2'd1: return one;
-      2'd2: return one << 1;
-      default: return three;
     endcase
   endfunction
 
@@ -138,28 +130,35 @@ module chr_raster_cover
   block_cov_t b3_q;
 
   // STAGE 1: EDGES AT THE BLOCK ORIGIN
+  function automatic zsum_t z_origin(input zsum_t corner, input zsum_t x_step,
+                                     input zsum_t y_step);
+    zsum_t sum;
+    zsum_t carry;
+    sum   = corner ^ x_step ^ y_step;
+    carry = ((corner & x_step) | (corner & y_step) | (x_step & y_step)) << 1;
+    return ZSumWidth'(prefix_add(prefix_t'(sum), prefix_t'(carry), 1'b0));
+  endfunction
+
   always_comb begin
-    logic signed [ZSumWidth-1:0] zstep;
+    zsum_t zx_step;
+    zsum_t zy_step;
 
     b1_d.item = item_i;
     for (int e = 0; e < 3; e++) begin
       b1_d.edge_val[e] = edge_origin(
         walk_i.edges[e].c,
-        WalkWidth'($signed(
-            times_small(walk_i.edges[e].a, {1'b0, item_i.bx})
-        )) << 11,
-        WalkWidth'($signed(
-            times_small(walk_i.edges[e].b, {1'b0, item_i.by}))) << 11
+        WalkWidth'($signed(step_i.x[e])) << 11,
+        WalkWidth'($signed(step_i.y[e])) << 11
       );
       b1_d.a[e] = walk_i.edges[e].a;
       b1_d.b[e] = walk_i.edges[e].b;
       b1_d.offset[e] = walk_i.edges[e].offset;
     end
 
-    zstep = (ZSumWidth'($signed(ztimes(walk_i.zx1, walk_i.zx3, item_i.bx))) <<< 7) +
-        (ZSumWidth'($signed(ztimes(walk_i.zy1, walk_i.zy3, item_i.by))) <<< 7);
-    b1_d.zlo = walk_i.zlo + zstep;
-    b1_d.zhi = walk_i.zhi + zstep;
+    zx_step = ZSumWidth'($signed(step_i.zx)) << 7;
+    zy_step = ZSumWidth'($signed(step_i.zy)) << 7;
+    b1_d.zlo = z_origin(walk_i.zlo, zx_step, zy_step);
+    b1_d.zhi = z_origin(walk_i.zhi, zx_step, zy_step);
     b1_d.cols = walk_i.cols[item_i.bx*BlockSize+:BlockSize];
     b1_d.rows = walk_i.rows[item_i.by*BlockSize+:BlockSize];
   end

@@ -74,6 +74,14 @@ package chr_raster_pkg;
     hiz_state_t           hiz;
   } walk_tri_t;
 
+  // Coefficients times the coordinates of the walked block
+  typedef struct packed {
+    coef_t [2:0] x;   // a of each edge times bx
+    coef_t [2:0] y;   // b of each edge times by
+    zcoef_t      zx;  // z slope in x times bx
+    zcoef_t      zy;
+  } block_step_t;
+
   typedef enum logic [1:0] {
     ITEM_BLOCK = 2'd0,
     ITEM_NULL  = 2'd1,  // closes a triangle that visits no block
@@ -130,5 +138,25 @@ package chr_raster_pkg;
     logic [7:0]  iw_exp;
     quad_state_t st;
   } tri_attr_t;
+
+  // BLOCK COORDINATE MULTIPLES
+  function automatic coef_t coef_times(input coef_t one, input coef_t three, input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
+  endfunction
+
+  function automatic zcoef_t zcoef_times(input zcoef_t one, input zcoef_t three,
+                                         input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
+  endfunction
 
 endpackage

@@ -96,15 +96,6 @@ module chr_raster_prep
     return WalkWidth'(value);
   endfunction
 
-  function automatic coef_t coef_times(input coef_t one, input coef_t three, input logic [1:0] k);
-    case (k)
-      2'd0: return '0;
-      2'd1: return one;
-      2'd2: return one << 1;
-      default: return three;
-    endcase
-  endfunction
-
   // Sign test of a three-term walk sum, reduced to two rows for a fast add
   function automatic logic sum_positive(
       input logic [WalkWidth-1:0] a, input logic [WalkWidth-1:0] b, input logic [WalkWidth-1:0] c);
