@@ -43,7 +43,6 @@ module chr_raster
   `include "chr_assert.svh"
 
   localparam int unsigned IntakeDepth = 2;
-  localparam int unsigned EndCountWidth = $clog2(LaneDepth + 1);
 
   // INTAKE
   logic in_valid;
@@ -139,7 +138,7 @@ module chr_raster
   lane_entry_t [NumLanes-1:0] lane_head;
   logic [NumLanes-1:0] lane_pop;
   logic [NumLanes-1:0] lane_head_done;
-  logic [NumLanes-1:0] lane_at_end;
+  logic [NumLanes-1:0] lane_passed;  // every entry before the oldest end is sent and taken
   logic [NumLanes-1:0] pushed_d;  // parts of the push-stage block already queued
   logic [NumLanes-1:0] pushed_q;
   logic asked_d;  // HiZ answered for the push-stage block
@@ -152,14 +151,16 @@ module chr_raster
   logic all_end;
   logic done_d;
   logic done_q;
-  tile_end_t done_end_q;
+  slot_t done_slot_q;
+  logic done_cut_q;
+  resume_t done_resume_q;
   logic end_slot_push;
   logic end_slot_ready;
   logic end_slot_valid;
   tile_end_t end_push_data;
   tile_end_t end_head;
-  logic [NumLanes-1:0][EndCountWidth-1:0] ends_d;  // end marks passed, per lane
-  logic [NumLanes-1:0][EndCountWidth-1:0] ends_q;
+  lane_count_t [NumLanes-1:0] pushed_total_q;  // entries pushed, per lane
+  lane_count_t [NumLanes-1:0] sent_total_q;  // entries whose last quad was loaded
   logic [QuadCountWidth-1:0] quad_count;
   logic [TriEntries-1:0][TriRefWidth-1:0] ref_inc;
   logic [TriEntries-1:0][TriRefWidth-1:0] ref_dec;
@@ -319,7 +320,6 @@ module chr_raster
 
     for (int l = 0; l < NumLanes; l++) begin
       lane_need[l] = 1'b0;
-      lane_push_data[l].end_mark = is_end;
       lane_push_data[l].slot = blk.item.slot;
       lane_push_data[l].idx = blk.item.idx;
       lane_push_data[l].bx = blk.item.bx;
@@ -341,7 +341,7 @@ module chr_raster
   // The block is asked once, in its first clock here. Its lane parts then leave
   // independently, so one full lane queue does not starve the other.
   assign reject = is_block && (asked_q ? rejected_q : hiz_reject_i);
-  assign lane_want = (is_end ? '1 : ((is_block && !reject) ? lane_need : '0)) & ~pushed_q;
+  assign lane_want = ((is_block && !reject) ? lane_need : '0) & ~pushed_q;
   assign lane_push = b3_valid_q ? (lane_want & lane_push_ready) : '0;
   assign end_slot_push = b3_adv && is_end;
   assign b3_adv = b3_valid_q && ((lane_want & ~lane_push_ready) == '0) &&
@@ -353,8 +353,7 @@ module chr_raster
   // The stages behind b3 advance on b3_free, so the HiZ answer does not ripple through
   // their enables. A block rejected in its first clock while a lane queue it would have
   // needed is full leaves one empty clock behind it.
-  assign lane_room_need = (is_end ? '1 : ((is_block && !(asked_q && rejected_q)) ? lane_need :
-      '0)) & ~pushed_q;
+  assign lane_room_need = ((is_block && !(asked_q && rejected_q)) ? lane_need : '0) & ~pushed_q;
   assign b3_free = !b3_valid_q || (((lane_room_need & ~lane_push_ready) == '0) &&
       (!is_end || end_slot_ready));
 
@@ -369,19 +368,25 @@ module chr_raster
   assign hiz_qry_lower_o = blk.item.hiz.may_lower ? quad_count : '0;
 
   // LANE QUEUES AND OUTPUTS
-  // A lane passes an end mark once its quads ahead of it are accepted. The tile is
-  // done when every lane has passed it.
+  // The tile end takes no lane entry, so no lane loses a clock at a tile boundary. The end
+  // records how many entries each lane had been given, and a lane has passed it once that
+  // many entries are sent and its output holds none of their quads. An output that holds
+  // the next tile's quad delays the end until that quad is taken, which is only late.
   always_comb begin
-    all_end = 1'b1;
+    all_end = end_slot_valid;
     for (int l = 0; l < NumLanes; l++) begin
-      all_end = all_end && (ends_q[l] != '0);
-    end
-    for (int l = 0; l < NumLanes; l++) begin
-      ends_d[l] = ends_q[l] + EndCountWidth'(lane_at_end[l]) - EndCountWidth'(all_end);
+      lane_count_t ahead;
+      ahead = sent_total_q[l] - end_head.entries[l];
+      lane_passed[l] = ((ahead != '0) && !ahead[LaneCountWidth-1]) ||
+          ((ahead == '0) && (!quad_valid_o[l] || quad_ready_i[l]));
+      all_end = all_end && lane_passed[l];
     end
   end
 
-  assign end_push_data = final_q[blk.item.slot];
+  always_comb begin
+    end_push_data = final_q[blk.item.slot];
+    end_push_data.entries = pushed_total_q;
+  end
 
   chr_fifo #(
       .Width($bits(tile_end_t)),
@@ -430,13 +435,12 @@ module chr_raster
         .head_i      (lane_head[l]),
         .attr_i      (attr_q[lane_head[l].idx]),
         .head_done_o (lane_head_done[l]),
-        .at_end_o    (lane_at_end[l]),
         .quad_valid_o(quad_valid_o[l]),
         .quad_ready_i(quad_ready_i[l]),
         .quad_o      (quad_o[l])
     );
 
-    assign lane_pop[l] = lane_head_done[l] || lane_at_end[l];
+    assign lane_pop[l] = lane_head_done[l];
   end
 
   // TABLE BOOKKEEPING
@@ -509,7 +513,8 @@ module chr_raster
       pushed_q <= '0;
       asked_q <= 1'b0;
       rejected_q <= 1'b0;
-      ends_q <= '0;
+      pushed_total_q <= '0;
+      sent_total_q <= '0;
     end else begin
       busy_q <= busy_d;
       open_q <= open_d;
@@ -529,21 +534,26 @@ module chr_raster
       pushed_q <= pushed_d;
       asked_q <= asked_d;
       rejected_q <= rejected_d;
-      ends_q <= ends_d;
+      for (int l = 0; l < NumLanes; l++) begin
+        pushed_total_q[l] <= pushed_total_q[l] + lane_count_t'(lane_push[l]);
+        sent_total_q[l] <= sent_total_q[l] + lane_count_t'(lane_head_done[l]);
+      end
     end
   end
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     if (all_end) begin
-      done_end_q <= end_head;
+      done_slot_q <= end_head.slot;
+      done_cut_q <= end_head.cut;
+      done_resume_q <= end_head.resume;
     end
   end
 
   assign raster_done_o = done_q;
-  assign raster_done_slot_o = done_end_q.slot;
-  assign raster_done_cut_o = done_end_q.cut;
-  assign raster_done_resume_o = done_end_q.resume;
+  assign raster_done_slot_o = done_slot_q;
+  assign raster_done_cut_o = done_cut_q;
+  assign raster_done_resume_o = done_resume_q;
 
   // ASSERTIONS
   `CHR_ASSERT(tri_kind_legal, tri_valid_i |-> tri_i.kind inside {PRIM_TRI, PRIM_END})
@@ -559,7 +569,8 @@ module chr_raster
   `CHR_ASSERT_KNOWN(done_known, raster_done_o)
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_end_check
-    `CHR_ASSERT(ends_bounded, 32'(ends_q[l]) + 32'(lane_at_end[l]) <= LaneDepth)
+    `CHR_ASSERT(entries_bounded, lane_count_t'(pushed_total_q[l] - sent_total_q[l]) <=
+                lane_count_t'(LaneDepth + 1))
   end
 
   for (genvar e = 0; e < TriEntries; e++) begin : g_table_check

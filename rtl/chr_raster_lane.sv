@@ -15,7 +15,6 @@ module chr_raster_lane
     /* verilator lint_on UNUSEDSIGNAL */
     input  tri_attr_t   attr_i,        // attributes of the head's triangle
     output logic        head_done_o,   // last quad of the head taken
-    output logic        at_end_o,      // head is the end mark and every quad was accepted
     output logic        quad_valid_o,
     input  logic        quad_ready_i,
     output quad_t       quad_o
@@ -57,9 +56,8 @@ module chr_raster_lane
   end
 
   assign out_free = !out_valid_q || quad_ready_i;
-  assign load = head_valid_i && !head_i.end_mark && out_free && (remaining != '0);
+  assign load = head_valid_i && out_free && (remaining != '0);
   assign head_done_o = load && last;
-  assign at_end_o = head_valid_i && head_i.end_mark && out_free;
 
   always_comb begin
     done_d = done_q;
@@ -116,8 +114,7 @@ module chr_raster_lane
   assign quad_o = out_q;
 
   // ASSERTIONS
-  `CHR_ASSERT(entry_not_empty, head_valid_i && !head_i.end_mark |-> remaining != '0)
-  `CHR_ASSERT(end_mark_clean, head_valid_i && head_i.end_mark |-> done_q == '0)
+  `CHR_ASSERT(entry_not_empty, head_valid_i |-> remaining != '0)
   `CHR_ASSERT(quad_covered, quad_valid_o |-> quad_o.coverage != '0)
   `CHR_ASSERT(quad_on_lane, quad_valid_o |-> (32'(quad_o.qx) % NumLanes) == Lane)
   `CHR_ASSERT(quad_stable, quad_valid_o && !quad_ready_i |=> quad_valid_o && $stable(quad_o))

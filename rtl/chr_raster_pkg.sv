@@ -13,6 +13,7 @@ package chr_raster_pkg;
   localparam int unsigned ColsPerLane = 4 / NumLanes;
   localparam int unsigned CandIdxWidth = $clog2(CandPerLane);
   localparam int unsigned QuadCountWidth = 5;  // 0 to 16 quads of a block
+  localparam int unsigned LaneCountWidth = $clog2(LaneDepth) + 2;  // lane entries, wrapping
 
   // ARITHMETIC WIDTHS
   localparam int unsigned CoefWidth = 29;  // a or b times 1, 3, 5 or 7
@@ -24,6 +25,7 @@ package chr_raster_pkg;
   localparam int unsigned ZSumWidth = 52;  // z plane at a block corner
 
   typedef logic [TriIdxWidth-1:0] tri_idx_t;
+  typedef logic [LaneCountWidth-1:0] lane_count_t;
   typedef logic [CoefWidth-1:0] coef_t;
   typedef logic [ZCoefWidth-1:0] zcoef_t;
   typedef logic [ZSumWidth-1:0] zsum_t;
@@ -109,14 +111,14 @@ package chr_raster_pkg;
 
   // Tile end as it waits for the lanes
   typedef struct packed {
-    slot_t   slot;
-    logic    cut;
-    resume_t resume;
+    slot_t                        slot;
+    logic                         cut;
+    resume_t                      resume;
+    lane_count_t [NumLanes-1:0]   entries;  // lane entries pushed before the end
   } tile_end_t;
 
   // Work queued for one lane
   typedef struct packed {
-    logic                                       end_mark;
     slot_t                                      slot;
     tri_idx_t                                   idx;
     logic [1:0]                                 bx;
