@@ -375,6 +375,10 @@ module chr_hiz
       skipped_for_pending,
       hiz_qry_valid_i && hiz_qry_allow_i && !hiz_reject_o && ((cur.raise != '0) || (cur.lower != '0)))
 
-  assign bounds_o = '0;
+  // BOUNDS FOR THE SAVE RECORD
+  for (genvar n = 0; n < NumEntries; n++) begin : g_bounds
+    assign bounds_o[n/NumBlocks][n%NumBlocks].zmin = entry_q[n].zmin;
+    assign bounds_o[n/NumBlocks][n%NumBlocks].zmax = entry_q[n].zmax;
+  end
 
 endmodule
