@@ -1,4 +1,4 @@
-// Tile buffer: two banks of color and depth planes with clear flags, load and store.
+// Tile buffer: two banks of color and depth planes with clear flags, load, store, save and restore.
 module chr_tile_buf
   import chr_pkg::*;
 (
@@ -13,24 +13,16 @@ module chr_tile_buf
     input  tile_job_t prep_i,
     output logic      prep_done_o,
     output slot_t     prep_done_slot_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      prep_drop_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t     prep_drop_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // STORE
     input  logic  store_valid_i,
     output logic  store_ready_o,
     input  slot_t store_slot_i,
     input  logic  store_discard_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  store_save_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  resume_t store_resume_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic  store_sent_o,
     output slot_t store_sent_slot_o,
     output logic  store_acked_o,
@@ -75,9 +67,7 @@ module chr_tile_buf
     output depth_t   hiz_clr_z_o,
     output logic     hiz_set_valid_o,
     output hiz_set_t hiz_set_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "chr_assert.svh"
@@ -121,7 +111,11 @@ module chr_tile_buf
   logic       [         5:0] info_cols;
   logic                      info_color_store;
   logic                      info_depth_store;
+  logic       [        15:0] info_index;
+  addr_t                     info_save_base;
   logic                      flag_set;
+  logic                      flag_load;
+  flags_t     [NumPlanes-1:0][NumLanes-1:0] flag_value;
   logic       [NumLanes-1:0] load_wr_valid;
   logic       [NumLanes-1:0] load_wr_depth;
   word_addr_t [NumLanes-1:0] load_wr_word;
@@ -136,6 +130,8 @@ module chr_tile_buf
       .done_o            (load_done),
       .busy_o            (load_busy),
       .slot_o            (load_slot),
+      .drop_i            (prep_drop_i),
+      .drop_slot_i       (prep_drop_slot_i),
       .info_valid_o      (info_valid),
       .info_ctx_o        (info_ctx),
       .info_fmt_o        (info_fmt),
@@ -147,7 +143,11 @@ module chr_tile_buf
       .info_cols_o       (info_cols),
       .info_color_store_o(info_color_store),
       .info_depth_store_o(info_depth_store),
+      .info_index_o      (info_index),
+      .info_save_base_o  (info_save_base),
       .flag_set_o        (flag_set),
+      .flag_load_o       (flag_load),
+      .flag_value_o      (flag_value),
       .wr_valid_o        (load_wr_valid),
       .wr_depth_o        (load_wr_depth),
       .wr_word_o         (load_wr_word),
@@ -179,6 +179,8 @@ module chr_tile_buf
   logic    [NumSlots-1:0][ 5:0] slot_cols_q;
   logic    [NumSlots-1:0]       slot_color_store_q;
   logic    [NumSlots-1:0]       slot_depth_store_q;
+  logic    [NumSlots-1:0][15:0] slot_index_q;
+  addr_t   [NumSlots-1:0]       slot_save_base_q;
   logic    [NumSlots-1:0][63:0] clear_color_q;  // one RGBA16F sample or two 32-bit fields
   logic    [NumSlots-1:0][31:0] clear_depth_q;
   logic                         prep_take;
@@ -209,6 +211,8 @@ module chr_tile_buf
       slot_cols_q[load_slot]        <= info_cols;
       slot_color_store_q[load_slot] <= info_color_store;
       slot_depth_store_q[load_slot] <= info_depth_store;
+      slot_index_q[load_slot]       <= info_index;
+      slot_save_base_q[load_slot]   <= info_save_base;
     end
     if (prep_take) begin
       clear_color_q[prep_i.slot] <= clear_pattern;
@@ -223,6 +227,7 @@ module chr_tile_buf
   logic                      store_rd_depth;
   word_addr_t [NumLanes-1:0] store_rd_word;
   word_t      [NumLanes-1:0] store_data_q;
+  flags_t     [NumPlanes-1:0][NumLanes-1:0] store_flags;
 
   chr_tile_buf_store u_store (
       .clk_i             (clk_i),
@@ -231,6 +236,8 @@ module chr_tile_buf
       .store_ready_o     (store_ready_o),
       .store_slot_i      (store_slot_i),
       .store_discard_i   (store_discard_i),
+      .store_save_i      (store_save_i),
+      .store_resume_i    (store_resume_i),
       .store_sent_o      (store_sent_o),
       .store_sent_slot_o (store_sent_slot_o),
       .store_acked_o     (store_acked_o),
@@ -247,6 +254,10 @@ module chr_tile_buf
       .info_cols_i       (slot_cols_q),
       .info_color_store_i(slot_color_store_q),
       .info_depth_store_i(slot_depth_store_q),
+      .info_index_i      (slot_index_q),
+      .info_save_base_i  (slot_save_base_q),
+      .flags_i           (store_flags),
+      .bounds_i          (hiz_bounds_i[store_slot]),
       .rd_valid_o        (store_rd_valid),
       .rd_depth_o        (store_rd_depth),
       .rd_word_o         (store_rd_word),
@@ -327,6 +338,9 @@ module chr_tile_buf
     if (flag_set) begin
       flag_d[load_slot] = '1;
     end
+    if (flag_load) begin
+      flag_d[load_slot] = flag_value;
+    end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
@@ -345,6 +359,8 @@ module chr_tile_buf
       flag_q <= flag_d;
     end
   end
+
+  assign store_flags = flag_q[store_slot];
 
   // READ DATA
   // Stage 1 samples the flag beside the RAM read, stage 2 picks the bank and
@@ -415,6 +431,9 @@ module chr_tile_buf
     if (store_take) begin
       live_d[store_slot_i] = 1'b0;
     end
+    if (prep_drop_i) begin
+      live_d[prep_drop_slot_i] = 1'b0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -434,6 +453,11 @@ module chr_tile_buf
   `CHR_ASSERT(prep_of_idle_slot, prep_take |-> !live_q[prep_i.slot])
   `CHR_ASSERT(store_of_live_slot, store_take |-> live_q[store_slot_i])
   `CHR_ASSERT(flags_set_off_line, flag_set |-> !live_q[load_slot])
+  `CHR_ASSERT(flags_loaded_off_line, flag_load |-> !live_q[load_slot])
+  `CHR_ASSERT(flag_load_after_writes, flag_load |-> (load_wr_valid == '0))
+  `CHR_ASSERT(drop_of_preparing_slot,
+              prep_drop_i |-> !(store_busy && (store_slot == prep_drop_slot_i)))
+  `CHR_ASSERT_KNOWN(known_drop, prep_drop_i)
   `CHR_ASSERT(store_keeps_flags, store_busy && flag_set |-> (load_slot != store_slot))
   `CHR_ASSERT(load_writes_own_slot, (load_wr_valid != '0) |-> load_busy && !live_q[load_slot])
   `CHR_ASSERT(store_reads_own_slot, (store_rd_valid != '0) |-> store_busy)

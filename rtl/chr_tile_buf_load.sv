@@ -1,4 +1,4 @@
-// Tile preparation: clear flags, color and depth loads, and HiZ bounds of a slot.
+// Tile preparation: clear flags, color and depth loads, restores and HiZ bounds of a slot.
 module chr_tile_buf_load
   import chr_pkg::*;
 (
@@ -14,6 +14,8 @@ module chr_tile_buf_load
     output logic      done_o,
     output logic      busy_o,
     output slot_t     slot_o,
+    input  logic      drop_i,
+    input  slot_t     drop_slot_i,
 
     // SLOT DESCRIPTION FOR THE STORE
     output logic        info_valid_o,
@@ -27,9 +29,13 @@ module chr_tile_buf_load
     output logic  [5:0] info_cols_o,
     output logic        info_color_store_o,
     output logic        info_depth_store_o,
+    output logic [15:0] info_index_o,
+    output addr_t       info_save_base_o,
 
     // PLANES
     output logic                      flag_set_o,
+    output logic                      flag_load_o,
+    output logic [1:0][NumLanes-1:0][WordsPerLane-1:0] flag_value_o,
     output logic       [NumLanes-1:0] wr_valid_o,
     output logic       [NumLanes-1:0] wr_depth_o,
     output word_addr_t [NumLanes-1:0] wr_word_o,
@@ -41,7 +47,7 @@ module chr_tile_buf_load
     output mem_rd_req_t rd_req_o,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // responses return in order, errors fault elsewhere
+    /* verilator lint_off UNUSEDSIGNAL */  // the tag names the beat, errors fault elsewhere
     input  mem_rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -63,13 +69,17 @@ module chr_tile_buf_load
   localparam int unsigned DepthBeats = 16384 / BeatBytes;
   localparam int unsigned MaxBurst = 256;
   localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
+  localparam int unsigned RecordBeats = SaveRecordBytes / BeatBytes;
   localparam int unsigned QueueDepth = 4;
   localparam int unsigned RowBeatWidth = $clog2(256 / BeatBytes);
   localparam int unsigned BufferWidth = $clog2(BufferBeats);
   localparam int unsigned DepthBeatWidth = $clog2(DepthBeats);
   localparam int unsigned PartWidth = $clog2(BeatsPerWord);
-  localparam int unsigned ChunkWidth = $clog2(DepthChunks);
+  localparam int unsigned ChunkWidth = $clog2(DepthChunks) + 1;  // a restore reads both planes
+  localparam int unsigned RecordWidth = $clog2(RecordBeats);
   localparam int unsigned SetupClocks = 3;
+  localparam int unsigned SlotWidth = $bits(slot_t);
+  localparam int unsigned GenWidth = MemTagWidth - 2 - SlotWidth;
 
   typedef logic [AxiDataWidth-1:0] beat_t;
   typedef logic [BeatBytes-1:0][7:0] beat_bytes_t;
@@ -77,7 +87,25 @@ module chr_tile_buf_load
   typedef logic [BeatBytes/4-1:0][31:0] beat_longs_t;
   typedef logic [BeatBytes/8-1:0][63:0] beat_wides_t;
 
+  typedef logic [GenWidth-1:0] gen_t;
+
+  // Read kinds, carried in the low tag bits
+  typedef enum logic [1:0] {
+    KIND_COLOR,
+    KIND_DEPTH,
+    KIND_PLANE,  // restore: raw words of both planes
+    KIND_RECORD
+  } kind_e;
+
   typedef struct packed {
+    gen_t  gen;
+    slot_t slot;
+    kind_e kind;
+  } read_tag_t;
+
+  typedef struct packed {
+    slot_t      slot;
+    gen_t       gen;
     logic       depth;
     word_addr_t word;
     word_t      data;
@@ -88,6 +116,7 @@ module chr_tile_buf_load
     ST_SETUP,
     ST_CLEAR,
     ST_LOAD,
+    ST_RESTORE,
     ST_FINISH
   } state_e;
 
@@ -101,14 +130,41 @@ module chr_tile_buf_load
   logic      [1:0] setup_count_d;
   logic      [1:0] setup_count_q;
 
+  logic            drop_job;
+  logic            restore;
+
   assign job_ready_o = (state_q == ST_IDLE);
   assign job_take = job_valid_i && job_ready_o;
   assign busy_o = (state_q != ST_IDLE);
   assign slot_o = job_q.slot;
+  assign drop_job = drop_i && (drop_slot_i == job_q.slot) && (state_q != ST_IDLE);
+  assign restore = job_q.restore;
 
   always_ff @(posedge clk_i) begin
     if (job_take) begin
       job_q <= job_i;
+    end
+  end
+
+  // GENERATIONS
+  // A drop advances the slot's generation. Every read carries the generation
+  // of its job, so beats still returning for a dropped job are recognised
+  // and thrown away.
+  gen_t [NumSlots-1:0] gen_d;
+  gen_t [NumSlots-1:0] gen_q;
+
+  always_comb begin
+    gen_d = gen_q;
+    if (drop_i) begin
+      gen_d[drop_slot_i] = gen_q[drop_slot_i] + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      gen_q <= '0;
+    end else begin
+      gen_q <= gen_d;
     end
   end
 
@@ -198,116 +254,185 @@ module chr_tile_buf_load
   assign info_cols_o = cols_q;
   assign info_color_store_o = job_q.pass.color_store;
   assign info_depth_store_o = job_q.pass.depth_store;
+  assign info_index_o = job_q.index;
+  assign info_save_base_o = job_q.save_base;
 
   logic                   load_color;
   logic                   load_depth;
   logic [RowBeatWidth-1:0] row_mask;  // beats per row minus one
   logic [ChunkWidth-1:0]   last_chunk;
-  logic [DepthBeatWidth-1:0] last_depth_beat;
+  logic [DepthBeatWidth:0]   last_depth_beat;
 
-  assign load_color = (job_q.pass.color_load == LOAD_LOAD) && (rows_q != '0);
-  assign load_depth = (job_q.pass.depth_load == LOAD_LOAD);
+  assign load_color = !restore && (job_q.pass.color_load == LOAD_LOAD) && (rows_q != '0);
+  assign load_depth = !restore && (job_q.pass.depth_load == LOAD_LOAD);
   assign row_mask = RowBeatWidth'((1 << (32'(size) + RowShift)) - 1);
-  assign last_chunk = wide ? ChunkWidth'(DepthChunks / 2 - 1) : ChunkWidth'(DepthChunks - 1);
-  assign last_depth_beat = wide ? DepthBeatWidth'(DepthBeats / 2 - 1) :
-      DepthBeatWidth'(DepthBeats - 1);
+
+  always_comb begin
+    if (restore) begin
+      last_chunk = ChunkWidth'(2 * DepthChunks - 1);
+      last_depth_beat = (DepthBeatWidth + 1)'(2 * DepthBeats - 1);
+    end else if (wide) begin
+      last_chunk = ChunkWidth'(DepthChunks / 2 - 1);
+      last_depth_beat = (DepthBeatWidth + 1)'(DepthBeats / 2 - 1);
+    end else begin
+      last_chunk = ChunkWidth'(DepthChunks - 1);
+      last_depth_beat = (DepthBeatWidth + 1)'(DepthBeats - 1);
+    end
+  end
 
   // CLEAR
   // Every prepare sets the flags of both planes, and a load then writes over
   // the words it reads, so rows below the render area read as the clear value.
   assign flag_set_o = (state_q == ST_CLEAR);
-  assign hiz_clr_valid_o = (state_q == ST_CLEAR) && !load_depth;
+  assign hiz_clr_valid_o = (state_q == ST_CLEAR) && !load_depth && !restore;
   assign hiz_clr_slot_o = job_q.slot;
   assign hiz_clr_z_o = job_q.pass.clear_depth;
 
   // REQUESTS
+  // The request is held in registers of its own, so that one already offered
+  // when its job is dropped stays stable until the memory port takes it.
   logic                   req_active_d;
   logic                   req_active_q;
-  logic                   req_depth_d;
-  logic                   req_depth_q;
+  logic                   req_orphan_d;  // offered before a drop, the last one
+  logic                   req_orphan_q;
+  kind_e                  req_kind_d;
+  kind_e                  req_kind_q;
   logic  [           5:0] req_row_d;
   logic  [           5:0] req_row_q;
   logic  [ChunkWidth-1:0] req_chunk_d;
   logic  [ChunkWidth-1:0] req_chunk_q;
   addr_t                  req_addr_d;
   addr_t                  req_addr_q;
+  logic [MemLenWidth-1:0] req_len_d;
+  logic [MemLenWidth-1:0] req_len_q;
+  ctx_t                   req_ctx_q;
+  gen_t                   req_gen_q;
+  slot_t                  req_slot_q;
   logic                   req_take;
 
-  assign rd_req_valid_o = (state_q == ST_LOAD) && req_active_q;
-  assign rd_req_o.ctx = job_q.pass.ctx;
+  assign rd_req_valid_o = req_active_q;
+  assign rd_req_o.ctx = req_ctx_q;
   assign rd_req_o.addr = req_addr_q;
-  assign rd_req_o.len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(row_mask);
-  assign rd_req_o.tag = MemTagWidth'(req_depth_q);
+  assign rd_req_o.tag = {req_gen_q, req_slot_q, req_kind_q};
   assign rd_req_o.exempt = 1'b0;
   assign req_take = rd_req_valid_o && rd_req_ready_i;
 
+  assign rd_req_o.len = req_len_q;
+
+  always_comb begin
+    case (req_kind_d)
+      KIND_COLOR:  req_len_d = MemLenWidth'(row_mask);
+      KIND_RECORD: req_len_d = MemLenWidth'(RecordBeats - 1);
+      default:     req_len_d = MemLenWidth'(MaxBurst - 1);
+    endcase
+  end
+
   always_comb begin
     req_active_d = req_active_q;
-    req_depth_d = req_depth_q;
+    req_orphan_d = req_orphan_q;
+    req_kind_d = req_kind_q;
     req_row_d = req_row_q;
     req_chunk_d = req_chunk_q;
     req_addr_d = req_addr_q;
-    if (state_q == ST_CLEAR) begin
-      req_active_d = load_color || load_depth;
-      req_depth_d = !load_color;
+    if (req_orphan_q) begin
+      req_active_d = !req_take;
+      req_orphan_d = !req_take;
+    end else if (drop_job) begin
+      req_active_d = req_active_q && !req_take;
+      req_orphan_d = req_active_q && !req_take;
+    end else if (state_q == ST_CLEAR) begin
+      req_active_d = load_color || load_depth || restore;
+      req_kind_d = restore ? KIND_PLANE : (load_color ? KIND_COLOR : KIND_DEPTH);
       req_row_d = '0;
       req_chunk_d = '0;
-      req_addr_d = load_color ? color_start_q : depth_tile_q;
+      req_addr_d = restore ? job_q.save_base : (load_color ? color_start_q : depth_tile_q);
     end else if (req_take) begin
-      if (!req_depth_q) begin
-        req_row_d  = req_row_q + 6'd1;
-        req_addr_d = req_addr_q + job_q.pass.color_pitch;
-        if (req_row_d == rows_q) begin
-          req_active_d = load_depth;
-          req_depth_d  = 1'b1;
-          req_addr_d   = depth_tile_q;
+      case (req_kind_q)
+        KIND_COLOR: begin
+          req_row_d  = req_row_q + 6'd1;
+          req_addr_d = req_addr_q + job_q.pass.color_pitch;
+          if (req_row_d == rows_q) begin
+            req_active_d = load_depth;
+            req_kind_d   = KIND_DEPTH;
+            req_addr_d   = depth_tile_q;
+          end
         end
-      end else begin
-        req_chunk_d = req_chunk_q + 1'b1;
-        req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
-        if (req_chunk_q == last_chunk) begin
-          req_active_d = 1'b0;
+        KIND_RECORD: req_active_d = 1'b0;
+        default: begin
+          // The record follows the planes in the save area
+          req_chunk_d = req_chunk_q + 1'b1;
+          req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
+          if (req_chunk_q == last_chunk) begin
+            req_active_d = restore;
+            req_kind_d   = KIND_RECORD;
+          end
         end
-      end
+      endcase
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       req_active_q <= 1'b0;
+      req_orphan_q <= 1'b0;
     end else begin
       req_active_q <= req_active_d;
+      req_orphan_q <= req_orphan_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    req_depth_q <= req_depth_d;
+    req_kind_q  <= req_kind_d;
     req_row_q   <= req_row_d;
     req_chunk_q <= req_chunk_d;
     req_addr_q  <= req_addr_d;
+    if (!req_orphan_q) begin
+      req_len_q <= req_len_d;
+    end
+    if (state_q == ST_CLEAR) begin
+      req_ctx_q  <= job_q.pass.ctx;
+      req_gen_q  <= gen_q[job_q.slot];
+      req_slot_q <= job_q.slot;
+    end
   end
 
   // RESPONSE STAGE
-  logic                       beat_valid_d;
-  logic                       beat_valid_q;
-  beat_t                      beat_q;
-  logic                       beat_depth_q;
-  logic                       beat_advance;
-  logic                       rsp_take;
-  logic  [               5:0] color_row_d;
-  logic  [               5:0] color_row_q;
-  logic  [  RowBeatWidth-1:0] color_beat_d;
-  logic  [  RowBeatWidth-1:0] color_beat_q;
-  logic                       color_done_d;
-  logic                       color_done_q;
-  logic  [DepthBeatWidth-1:0] depth_beat_d;
-  logic  [DepthBeatWidth-1:0] depth_beat_q;
-  logic                       depth_done_d;
-  logic                       depth_done_q;
+  // Beats are taken in any state. A beat that does not carry the running
+  // job's slot and generation passes the stage without effect.
+  logic                     beat_valid_d;
+  logic                     beat_valid_q;
+  beat_t                    beat_q;
+  read_tag_t                beat_tag_q;
+  logic                     beat_last_q;
+  logic                     beat_current;
+  logic                     beat_depth;  // depth or raw plane words
+  logic                     beat_record;
+  logic                     beat_advance;
+  logic                     beat_use;
+  logic                     rsp_take;
+  logic [              5:0] color_row_d;
+  logic [              5:0] color_row_q;
+  logic [ RowBeatWidth-1:0] color_beat_d;
+  logic [ RowBeatWidth-1:0] color_beat_q;
+  logic                     color_done_d;
+  logic                     color_done_q;
+  logic [ DepthBeatWidth:0] depth_beat_d;
+  logic [ DepthBeatWidth:0] depth_beat_q;
+  logic                     depth_done_d;
+  logic                     depth_done_q;
+  logic [  RecordWidth-1:0] record_beat_d;
+  logic [  RecordWidth-1:0] record_beat_q;
+  logic                     record_done_d;
+  logic                     record_done_q;
 
-  assign rd_rsp_ready_o = (state_q == ST_LOAD) && (!beat_valid_q || beat_advance);
+  assign rd_rsp_ready_o = !beat_valid_q || beat_advance;
   assign rsp_take = rd_rsp_valid_i && rd_rsp_ready_o;
   assign beat_valid_d = rsp_take || (beat_valid_q && !beat_advance);
+  assign beat_current = beat_valid_q && (state_q == ST_LOAD) && (beat_tag_q.slot == job_q.slot) &&
+      (beat_tag_q.gen == gen_q[job_q.slot]) && !drop_job;
+  assign beat_depth = (beat_tag_q.kind == KIND_DEPTH) || (beat_tag_q.kind == KIND_PLANE);
+  assign beat_record = (beat_tag_q.kind == KIND_RECORD);
+  assign beat_use = beat_advance && beat_current;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -319,32 +444,40 @@ module chr_tile_buf_load
 
   always_ff @(posedge clk_i) begin
     if (rsp_take) begin
-      beat_q       <= rd_rsp_i.data;
-      beat_depth_q <= rd_rsp_i.tag[0];
+      beat_q      <= rd_rsp_i.data;
+      beat_tag_q  <= rd_rsp_i.tag;
+      beat_last_q <= rd_rsp_i.last;
     end
   end
 
   // Beat position
   always_comb begin
-    color_row_d  = color_row_q;
-    color_beat_d = color_beat_q;
-    color_done_d = color_done_q;
-    depth_beat_d = depth_beat_q;
-    depth_done_d = depth_done_q;
+    color_row_d   = color_row_q;
+    color_beat_d  = color_beat_q;
+    color_done_d  = color_done_q;
+    depth_beat_d  = depth_beat_q;
+    depth_done_d  = depth_done_q;
+    record_beat_d = record_beat_q;
+    record_done_d = record_done_q;
     if (state_q == ST_CLEAR) begin
-      color_row_d  = '0;
-      color_beat_d = '0;
-      color_done_d = !load_color;
-      depth_beat_d = '0;
-      depth_done_d = !load_depth;
-    end else if (beat_advance && !beat_depth_q) begin
+      color_row_d   = '0;
+      color_beat_d  = '0;
+      color_done_d  = !load_color;
+      depth_beat_d  = '0;
+      depth_done_d  = !load_depth && !restore;
+      record_beat_d = '0;
+      record_done_d = !restore;
+    end else if (beat_use && beat_record) begin
+      record_beat_d = record_beat_q + 1'b1;
+      record_done_d = (record_beat_q == RecordWidth'(RecordBeats - 1));
+    end else if (beat_use && !beat_depth) begin
       color_beat_d = color_beat_q + 1'b1;
       if (color_beat_q == row_mask) begin
         color_beat_d = '0;
         color_row_d  = color_row_q + 6'd1;
         color_done_d = (color_row_d == rows_q);
       end
-    end else if (beat_advance) begin
+    end else if (beat_use) begin
       depth_beat_d = depth_beat_q + 1'b1;
       depth_done_d = (depth_beat_q == last_depth_beat);
     end
@@ -352,18 +485,57 @@ module chr_tile_buf_load
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      color_done_q <= 1'b1;
-      depth_done_q <= 1'b1;
+      color_done_q  <= 1'b1;
+      depth_done_q  <= 1'b1;
+      record_done_q <= 1'b1;
     end else begin
-      color_done_q <= color_done_d;
-      depth_done_q <= depth_done_d;
+      color_done_q  <= color_done_d;
+      depth_done_q  <= depth_done_d;
+      record_done_q <= record_done_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    color_row_q  <= color_row_d;
-    color_beat_q <= color_beat_d;
-    depth_beat_q <= depth_beat_d;
+    color_row_q   <= color_row_d;
+    color_beat_q  <= color_beat_d;
+    depth_beat_q  <= depth_beat_d;
+    record_beat_q <= record_beat_d;
+  end
+
+  // SAVE RECORD
+  // Only the flag and bound words are kept, the rest of the record is read
+  // and dropped.
+  localparam int unsigned FlagWord = 8;
+  localparam int unsigned BoundWord = 24;
+  localparam int unsigned KeptWords = BoundWord + 2 * NumBlocks - FlagWord;
+  localparam int unsigned WordsPerBeat = BeatBytes / 4;
+
+  logic [RecordBeats*WordsPerBeat-1:0][31:0] record_d;
+  logic [RecordBeats*WordsPerBeat-1:0][31:0] record_q;
+  logic [KeptWords-1:0][31:0]                kept;
+
+  always_comb begin
+    record_d = record_q;
+    if (beat_use && beat_record) begin
+      for (int unsigned word = 0; word < WordsPerBeat; word++) begin
+        record_d[WordsPerBeat*record_beat_q+word] = beat_q[32*word+:32];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    record_q <= record_d;
+  end
+
+  assign kept = record_q[BoundWord+2*NumBlocks-1:FlagWord];
+
+  for (genvar plane = 0; plane < 2; plane++) begin : g_record_plane
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      for (genvar word = 0; word < WordsPerLane; word++) begin : g_word
+        localparam int unsigned Bit = 256 * plane + NumLanes * word + lane;
+        assign flag_value_o[plane][lane][word] = kept[Bit/32][Bit%32];
+      end
+    end
   end
 
   // QUAD ASSEMBLY
@@ -442,6 +614,8 @@ module chr_tile_buf_load
     end
 
     always_comb begin
+      color_entry[lane].slot = job_q.slot;
+      color_entry[lane].gen = gen_q[job_q.slot];
       color_entry[lane].depth = 1'b0;
       if (wide) begin
         color_entry[lane].word = quad_word(qx, color_row_q[3:0]);
@@ -460,12 +634,15 @@ module chr_tile_buf_load
   end else begin : g_whole
     assign depth_part = '0;
   end
-  assign depth_word = 8'(depth_beat_q / BeatsPerWord) | {bottom_half, 7'd0};
+  assign depth_word = 8'(depth_beat_q[DepthBeatWidth-1:0] / BeatsPerWord) |
+      {bottom_half && !restore, 7'd0};
   assign depth_form = (depth_part == PartWidth'(BeatsPerWord - 1));
 
   always_comb begin
     depth_entry = '0;
-    depth_entry.depth = 1'b1;
+    depth_entry.slot = job_q.slot;
+    depth_entry.gen = gen_q[job_q.slot];
+    depth_entry.depth = !restore || depth_beat_q[DepthBeatWidth];
     depth_entry.word = word_addr_t'(32'(depth_word) / NumLanes);
     for (int unsigned part = 0; part < BeatsPerWord; part++) begin
       depth_entry.data[AxiDataWidth*part+:AxiDataWidth] =
@@ -474,16 +651,23 @@ module chr_tile_buf_load
   end
 
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_push
-    assign push_lanes[lane] = beat_depth_q ? ((32'(depth_word) % NumLanes) == lane) : 1'b1;
-    assign push_data[lane] = beat_depth_q ? depth_entry : color_entry[lane];
+    assign push_lanes[lane] = beat_depth ? ((32'(depth_word) % NumLanes) == lane) : 1'b1;
+    assign push_data[lane] = beat_depth ? depth_entry : color_entry[lane];
   end
 
-  assign push_need = beat_valid_q && (beat_depth_q ? depth_form : color_form);
+  assign push_need = beat_current && !beat_record && (beat_depth ? depth_form : color_form);
   assign push_ok = ((push_lanes & ~queue_ready) == '0);
-  assign sub_last = beat_depth_q || (sub_q == word_last);
+  assign sub_last = beat_depth || (sub_q == word_last);
   assign beat_advance = beat_valid_q && (!push_need || (push_ok && sub_last));
   assign push_valid = (push_need && push_ok) ? push_lanes : '0;
-  assign sub_d = (push_need && push_ok) ? (sub_last ? 3'd0 : sub_q + 3'd1) : sub_q;
+  always_comb begin
+    sub_d = sub_q;
+    if (beat_valid_q && !beat_current) begin
+      sub_d = '0;
+    end else if (push_need && push_ok) begin
+      sub_d = sub_last ? 3'd0 : sub_q + 3'd1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -494,10 +678,10 @@ module chr_tile_buf_load
   end
 
   always_ff @(posedge clk_i) begin
-    if (beat_advance && !beat_depth_q && color_hold) begin
+    if (beat_use && !beat_depth && !beat_record && color_hold) begin
       row_buffer_q[color_beat_q[BufferWidth-1:0]] <= beat_q;
     end
-    if (beat_advance && beat_depth_q) begin
+    if (beat_use && beat_depth) begin
       word_buffer_q[depth_part] <= beat_q;
     end
   end
@@ -530,7 +714,9 @@ module chr_tile_buf_load
         .full_o      (queue_full[lane])
     );
 
-    assign wr_valid_o[lane] = queue_valid[lane];
+    // Entries of a dropped job are popped without a write
+    assign wr_valid_o[lane] = queue_valid[lane] && (queue_head[lane].slot == job_q.slot) &&
+        (queue_head[lane].gen == gen_q[job_q.slot]) && !drop_job;
     assign wr_depth_o[lane] = queue_head[lane].depth;
     assign wr_word_o[lane]  = queue_head[lane].word;
     assign wr_data_o[lane]  = queue_head[lane].data;
@@ -565,7 +751,7 @@ module chr_tile_buf_load
 
   assign depth_qx = depth_word[3:0];
   assign depth_qy = depth_word[7:4];
-  assign fold_valid_d = beat_advance && beat_depth_q;
+  assign fold_valid_d = beat_use && (beat_tag_q.kind == KIND_DEPTH);
 
   // Bounds of each half beat as a tree of compares
   for (genvar half = 0; half < 2; half++) begin : g_fold
@@ -592,8 +778,8 @@ module chr_tile_buf_load
       fold_valid_q <= 1'b0;
       set_valid_q  <= 1'b0;
     end else begin
-      fold_valid_q <= fold_valid_d;
-      set_valid_q  <= set_valid_d;
+      fold_valid_q <= fold_valid_d && !drop_job;
+      set_valid_q  <= set_valid_d && !drop_job;
     end
   end
 
@@ -622,11 +808,24 @@ module chr_tile_buf_load
     end
   end
 
-  assign set_valid_d = fold_valid_q && fold_last_q;
-  assign set_d.slot  = job_q.slot;
-  assign set_d.block = fold_block_q;
-  assign set_d.zmin  = block_min_d[fold_column_q];
-  assign set_d.zmax  = block_max_d[fold_column_q];
+  // A restore sends the saved bounds of block restore_block_q
+  block_t restore_block_d;
+  block_t restore_block_q;
+
+  assign set_valid_d = (fold_valid_q && fold_last_q) || (state_q == ST_RESTORE);
+  assign set_d.slot = job_q.slot;
+
+  always_comb begin
+    if (state_q == ST_RESTORE) begin
+      set_d.block = restore_block_q;
+      set_d.zmin  = kept[BoundWord-FlagWord+2*restore_block_q][23:0];
+      set_d.zmax  = kept[BoundWord-FlagWord+2*restore_block_q+1][23:0];
+    end else begin
+      set_d.block = fold_block_q;
+      set_d.zmin  = block_min_d[fold_column_q];
+      set_d.zmax  = block_max_d[fold_column_q];
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     block_min_q <= block_min_d;
@@ -634,18 +833,19 @@ module chr_tile_buf_load
     set_q       <= set_d;
   end
 
-  assign hiz_set_valid_o = set_valid_q;
+  assign hiz_set_valid_o = set_valid_q && !(drop_i && (drop_slot_i == set_q.slot));
   assign hiz_set_o = set_q;
 
   // SEQUENCE
   logic drained;
 
-  assign drained = color_done_q && depth_done_q && !beat_valid_q && (queue_valid == '0) &&
+  assign drained = color_done_q && depth_done_q && record_done_q && (queue_valid == '0) &&
       !fold_valid_q && !set_valid_q && !req_active_q;
 
   always_comb begin
     state_d = state_q;
     setup_count_d = setup_count_q;
+    restore_block_d = restore_block_q;
     case (state_q)
       ST_IDLE: begin
         setup_count_d = '0;
@@ -654,19 +854,32 @@ module chr_tile_buf_load
         end
       end
       ST_SETUP: begin
-        setup_count_d = setup_count_q + 2'd1;
-        if (setup_count_q == 2'(SetupClocks - 1)) begin
+        // A read left over from a dropped job goes out first
+        if (setup_count_q != 2'(SetupClocks - 1)) begin
+          setup_count_d = setup_count_q + 2'd1;
+        end else if (!req_active_q) begin
           state_d = ST_CLEAR;
         end
       end
       ST_CLEAR: state_d = ST_LOAD;
       ST_LOAD: begin
+        restore_block_d = '0;
         if (drained) begin
+          state_d = restore ? ST_RESTORE : ST_FINISH;
+        end
+      end
+      ST_RESTORE: begin
+        restore_block_d = restore_block_q + 1'b1;
+        if (restore_block_q == block_t'(NumBlocks - 1)) begin
           state_d = ST_FINISH;
         end
       end
-      default:  state_d = ST_IDLE;
+      default: state_d = ST_IDLE;
     endcase
+    if (drop_job) begin
+      state_d = ST_IDLE;
+      setup_count_d = '0;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -679,23 +892,33 @@ module chr_tile_buf_load
     end
   end
 
-  assign done_o = (state_q == ST_FINISH);
+  always_ff @(posedge clk_i) begin
+    restore_block_q <= restore_block_d;
+  end
+
+  assign done_o = (state_q == ST_FINISH) && !drop_job;
+  assign flag_load_o = (state_q == ST_RESTORE) && (restore_block_q == '0) && !drop_job;
 
   // ASSERTIONS
   `CHR_ASSERT(job_payload_stable, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `CHR_ASSERT(request_payload_stable,
               rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))
-  `CHR_ASSERT(response_kind_in_order,
-              rsp_take |-> (rd_rsp_i.tag[0] == color_done_d) && !(color_done_d && depth_done_d))
-  `CHR_ASSERT(response_only_while_loading, rd_rsp_valid_i |-> (state_q == ST_LOAD))
-  `CHR_ASSERT(
-      color_last_matches,
-      rsp_take && !rd_rsp_i.tag[0] && (color_beat_d == row_mask) |-> rd_rsp_i.last)
+  `CHR_ASSERT(color_beats_first,
+              beat_use && (beat_tag_q.kind == KIND_COLOR) |-> !color_done_q)
+  `CHR_ASSERT(plane_beats_second,
+              beat_use && beat_depth |-> color_done_q && !depth_done_q)
+  `CHR_ASSERT(record_beats_last,
+              beat_use && beat_record |-> depth_done_q && !record_done_q)
+  `CHR_ASSERT(color_last_matches,
+              beat_use && (beat_tag_q.kind == KIND_COLOR) |-> (beat_last_q == (color_beat_q == row_mask)))
+  `CHR_ASSERT(orphan_after_drop, req_orphan_q |-> (state_q inside {ST_IDLE, ST_SETUP}))
   `CHR_ASSERT(no_write_before_clear, (wr_valid_o != '0) |-> (state_q == ST_LOAD))
   `CHR_ASSERT(known_job_valid, !$isunknown(job_valid_i))
   `CHR_ASSERT_KNOWN(known_response_valid, rd_rsp_valid_i)
   `CHR_ASSERT_KNOWN(known_request_ready, rd_req_ready_i)
-  `CHR_COVER(lone_last_row, beat_advance && !beat_depth_q && !wide && !color_row_q[0] && color_form)
+  `CHR_COVER(lone_last_row, beat_advance && !beat_depth && !wide && !color_row_q[0] && color_form)
   `CHR_COVER(queue_backpressure, beat_valid_q && !beat_advance)
+  `CHR_COVER(stale_beat, beat_valid_q && !beat_current)
+  `CHR_COVER(orphan_read, req_orphan_q && req_take)
 
 endmodule

@@ -1,4 +1,4 @@
-// Tile store: resolve and write the color plane, write the depth plane, track responses.
+// Tile store: resolve and write the color plane, write the depth plane, save a bank, track responses.
 module chr_tile_buf_store
   import chr_pkg::*;
 (
@@ -12,6 +12,8 @@ module chr_tile_buf_store
     output logic  store_ready_o,
     input  slot_t store_slot_i,
     input  logic  store_discard_i,
+    input  logic  store_save_i,
+    input  resume_t store_resume_i,
     output logic  store_sent_o,
     output slot_t store_sent_slot_o,
     output logic  store_acked_o,
@@ -30,6 +32,12 @@ module chr_tile_buf_store
     input logic    [NumSlots-1:0][5:0] info_cols_i,
     input logic    [NumSlots-1:0]      info_color_store_i,
     input logic    [NumSlots-1:0]      info_depth_store_i,
+    input logic    [NumSlots-1:0][15:0] info_index_i,
+    input addr_t   [NumSlots-1:0]      info_save_base_i,
+
+    // SAVE RECORD SOURCES, OF THE STORING SLOT
+    input logic       [1:0][NumLanes-1:0][WordsPerLane-1:0] flags_i,
+    input hiz_bound_t [NumBlocks-1:0]                         bounds_i,
 
     // PLANE READS
     output logic       [NumLanes-1:0] rd_valid_o,
@@ -67,8 +75,9 @@ module chr_tile_buf_store
   localparam int unsigned NumTrackers = 4;
   localparam int unsigned StepWidth = $clog2(ColorSteps + 1);
   localparam int unsigned BeatWidth = $clog2(BufferBeats);
-  localparam int unsigned ChunkWidth = $clog2(DepthChunks);
-  localparam int unsigned TotalWidth = $clog2(32 * 128 / BeatBytes + DepthBeats + 1);
+  localparam int unsigned ChunkWidth = $clog2(DepthChunks) + 1;  // a save writes both planes
+  localparam int unsigned SaveBeats = 2 * DepthBeats + BufferBeats;  // planes and the record
+  localparam int unsigned TotalWidth = $clog2(SaveBeats + 1);
   localparam int unsigned TrackerWidth = $clog2(NumTrackers);
   localparam int unsigned CountBits = 16;
 
@@ -96,6 +105,10 @@ module chr_tile_buf_store
   logic  [            8:0] byte_limit_q;
   logic  [  BeatWidth-1:0] row_mask_q;  // beats per row minus one
   logic                    do_depth_q;
+  logic                    save_q;
+  resume_t                 resume_q;
+  logic  [           15:0] index_q;
+  logic                    take_save;
   logic                    empty_store;
   logic                    take_color;
   logic                    take_depth;
@@ -110,10 +123,11 @@ module chr_tile_buf_store
   assign take_shift = 5'(take_size) + 5'(RowShift);
   assign take_color = info_color_store_i[store_slot_i] && (take_rows != '0);
   assign take_depth = info_depth_store_i[store_slot_i];
+  assign take_save = store_save_i && !store_discard_i;
 
   assign store_ready_o = (state_q == ST_IDLE) && tracker_free;
   assign store_take = store_valid_i && store_ready_o;
-  assign empty_store = store_discard_i || (!take_color && !take_depth);
+  assign empty_store = store_discard_i || (!take_save && !take_color && !take_depth);
   assign busy_o = (state_q == ST_RUN);
   assign slot_o = slot_q;
 
@@ -130,12 +144,19 @@ module chr_tile_buf_store
       byte_limit_q <= 9'(info_cols_i[store_slot_i]) << take_size;
       row_mask_q   <= BeatWidth'((1 << take_shift) - 1);
       do_depth_q   <= take_depth;
+      save_q       <= take_save;
+      resume_q     <= store_resume_i;
+      index_q      <= info_index_i[store_slot_i];
     end
   end
 
   // REQUESTS
   // Color rows come first, one burst each, then the depth plane in bursts of
   // the largest length. The memory port splits bursts at 4 KiB boundaries.
+  // A save writes the save area in order: both planes in bursts of the
+  // largest length, then the record.
+  logic                    req_record_d;
+  logic                    req_record_q;
   logic                    req_active_d;
   logic                    req_active_q;
   logic                    req_depth_d;
@@ -154,19 +175,34 @@ module chr_tile_buf_store
   logic                    requests_done;
   logic  [ ChunkWidth-1:0] last_chunk;
 
-  assign req_len = req_depth_q ? MemLenWidth'(MaxBurst - 1) : MemLenWidth'(row_mask_q);
-  assign last_chunk = wide_q ? ChunkWidth'(DepthChunks / 2 - 1) : ChunkWidth'(DepthChunks - 1);
+  always_comb begin
+    if (req_record_q) begin
+      req_len = MemLenWidth'(BufferBeats - 1);
+    end else if (req_depth_q) begin
+      req_len = MemLenWidth'(MaxBurst - 1);
+    end else begin
+      req_len = MemLenWidth'(row_mask_q);
+    end
+    if (save_q) begin
+      last_chunk = ChunkWidth'(2 * DepthChunks - 1);
+    end else if (wide_q) begin
+      last_chunk = ChunkWidth'(DepthChunks / 2 - 1);
+    end else begin
+      last_chunk = ChunkWidth'(DepthChunks - 1);
+    end
+  end
 
   assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready;
   assign wr_req_o.ctx = ctx_q;
   assign wr_req_o.addr = req_addr_q;
   assign wr_req_o.len = req_len;
-  assign wr_req_o.exempt = 1'b0;
+  assign wr_req_o.exempt = save_q;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
   assign requests_done = (state_q == ST_RUN) && !req_active_q;
 
   always_comb begin
     req_active_d = req_active_q;
+    req_record_d = req_record_q;
     req_depth_d = req_depth_q;
     req_row_d = req_row_q;
     req_chunk_d = req_chunk_q;
@@ -174,14 +210,24 @@ module chr_tile_buf_store
     req_step_d = req_step_q;
     if (store_take) begin
       req_active_d = !empty_store;
-      req_depth_d = !take_color;
+      req_record_d = 1'b0;
+      req_depth_d = take_save || !take_color;
       req_row_d = '0;
       req_chunk_d = '0;
-      req_addr_d = take_color ? info_color_row_i[store_slot_i] : info_depth_tile_i[store_slot_i];
-      req_step_d = take_color ? info_pitch_i[store_slot_i] : addr_t'(MaxBurst * BeatBytes);
+      if (take_save) begin
+        req_addr_d = info_save_base_i[store_slot_i];
+      end else if (take_color) begin
+        req_addr_d = info_color_row_i[store_slot_i];
+      end else begin
+        req_addr_d = info_depth_tile_i[store_slot_i];
+      end
+      req_step_d = (take_color && !take_save) ? info_pitch_i[store_slot_i] :
+          addr_t'(MaxBurst * BeatBytes);
     end else if (req_take) begin
       req_addr_d = req_addr_q + req_step_q;
-      if (!req_depth_q) begin
+      if (req_record_q) begin
+        req_active_d = 1'b0;
+      end else if (!req_depth_q) begin
         req_row_d = req_row_q + 6'd1;
         if (req_row_d == rows_q) begin
           req_active_d = do_depth_q;
@@ -192,7 +238,8 @@ module chr_tile_buf_store
       end else begin
         req_chunk_d = req_chunk_q + 1'b1;
         if (req_chunk_q == last_chunk) begin
-          req_active_d = 1'b0;
+          req_active_d = save_q;
+          req_record_d = 1'b1;
         end
       end
     end
@@ -207,6 +254,7 @@ module chr_tile_buf_store
   end
 
   always_ff @(posedge clk_i) begin
+    req_record_q <= req_record_d;
     req_depth_q <= req_depth_d;
     req_row_q   <= req_row_d;
     req_chunk_q <= req_chunk_d;
@@ -247,8 +295,12 @@ module chr_tile_buf_store
   // because color arrives through the resolve stages later than depth.
   logic                 fill_active_d;
   logic                 fill_active_q;
-  logic                 fill_depth_d;
+  logic                 fill_depth_d;  // raw words, depth or saved planes
   logic                 fill_depth_q;
+  logic                 fill_plane_d;  // plane read, depth when set
+  logic                 fill_plane_q;
+  logic                 fill_record_d;
+  logic                 fill_record_q;
   logic [          5:0] fill_index_d;  // row pair, RGBA16F row, or group of four words
   logic [          5:0] fill_index_q;
   logic [StepWidth-1:0] fill_step_d;
@@ -265,7 +317,8 @@ module chr_tile_buf_store
   logic [          5:0] last_group;
 
   // An RGBA16F job stores the depth groups of its own half
-  assign last_group = (wide_q && !half_q) ? 6'(DepthGroups / 2 - 1) : 6'(DepthGroups - 1);
+  assign last_group = (wide_q && !half_q && !save_q) ? 6'(DepthGroups / 2 - 1) :
+      6'(DepthGroups - 1);
   logic [          1:0] drain_free;
 
   assign fill_go = (state_q == ST_RUN) && fill_active_q && !claim_q[fill_buffer_q];
@@ -274,9 +327,9 @@ module chr_tile_buf_store
   assign fill_last_item = fill_depth_q ? (fill_index_q == last_group) :
       ((fill_index_q + 6'd1) == items_q);
 
-  assign rd_depth_o = fill_depth_q;
+  assign rd_depth_o = fill_plane_q;
   for (genvar lane = 0; lane < NumLanes; lane++) begin : g_read
-    assign rd_valid_o[lane] = fill_go;
+    assign rd_valid_o[lane] = fill_go && !fill_record_q;
     assign rd_word_o[lane] = fill_depth_q ?
         word_addr_t'(32'(fill_index_q) * DepthSteps + 32'(fill_step_q)) :
         word_addr_t'(32'(fill_index_q[3:0]) * ColorSteps + 32'(fill_step_q));
@@ -285,16 +338,24 @@ module chr_tile_buf_store
   always_comb begin
     fill_active_d = fill_active_q;
     fill_depth_d  = fill_depth_q;
+    fill_plane_d  = fill_plane_q;
+    fill_record_d = fill_record_q;
     fill_index_d  = fill_index_q;
     fill_step_d   = fill_step_q;
     fill_buffer_d = fill_buffer_q;
     claim_d       = claim_q & ~drain_free;
     if (store_take) begin
       fill_active_d = !empty_store;
-      fill_depth_d  = !take_color;
-      fill_index_d  = (!take_color && info_half_i[store_slot_i]) ? 6'd32 : 6'd0;
+      fill_depth_d  = take_save || !take_color;
+      fill_plane_d  = !take_save && !take_color;
+      fill_record_d = 1'b0;
+      fill_index_d  = (!take_save && !take_color && info_half_i[store_slot_i]) ? 6'd32 : 6'd0;
       fill_step_d   = '0;
       fill_buffer_d = 1'b0;
+    end else if (fill_go && fill_record_q) begin
+      fill_buffer_d = !fill_buffer_q;
+      claim_d[fill_buffer_q] = 1'b1;
+      fill_active_d = 1'b0;
     end else if (fill_go) begin
       fill_step_d = fill_step_q + 1'b1;
       if (fill_last_step) begin
@@ -302,9 +363,14 @@ module chr_tile_buf_store
         fill_index_d  = fill_index_q + 6'd1;
         fill_buffer_d = !fill_buffer_q;
         claim_d[fill_buffer_q] = 1'b1;
-        if (fill_last_item) begin
+        if (fill_last_item && save_q) begin
+          fill_index_d  = '0;
+          fill_plane_d  = 1'b1;
+          fill_record_d = fill_plane_q;
+        end else if (fill_last_item) begin
           fill_index_d  = half_q ? 6'd32 : 6'd0;
           fill_depth_d  = 1'b1;
+          fill_plane_d  = 1'b1;
           fill_active_d = !fill_depth_q && do_depth_q;
         end
       end
@@ -323,6 +389,8 @@ module chr_tile_buf_store
 
   always_ff @(posedge clk_i) begin
     fill_depth_q  <= fill_depth_d;
+    fill_plane_q  <= fill_plane_d;
+    fill_record_q <= fill_record_d;
     fill_index_q  <= fill_index_d;
     fill_step_q   <= fill_step_d;
     fill_buffer_q <= fill_buffer_d;
@@ -397,6 +465,29 @@ module chr_tile_buf_store
     assign depth_position[lane] = 2'(NumLanes * 32'(depth_arrive.step) + lane);
   end
 
+  // Save record
+  logic [BufferBits/32-1:0][31:0] record;
+
+  always_comb begin
+    record = '0;
+    record[0] = {15'd0, half_q, index_q};
+    record[1] = 32'(resume_q.rec);
+    record[2] = 32'(resume_q.block);
+    record[3] = 32'(resume_q.state);
+    for (int unsigned plane = 0; plane < 2; plane++) begin
+      for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+        for (int unsigned word = 0; word < WordsPerLane; word++) begin
+          record[8+8*plane+(NumLanes*word+lane)/32][(NumLanes*word+lane)%32] =
+              flags_i[plane][lane][word];
+        end
+      end
+    end
+    for (int unsigned block = 0; block < NumBlocks; block++) begin
+      record[24+2*block]   = 32'(bounds_i[block].zmin);
+      record[24+2*block+1] = 32'(bounds_i[block].zmax);
+    end
+  end
+
   buffer_t [1:0]                buffer_q;
   buffer_t [1:0]                buffer_d;
   logic    [1:0][BeatWidth-1:0] buffer_last_d;  // index of the buffer's last beat
@@ -425,6 +516,13 @@ module chr_tile_buf_store
         buffer_last_d[color_arrive.buffer] = color_arrive.bottom ?
             BeatWidth'({row_mask_q, 1'b1}) : row_mask_q;
       end
+    end
+
+    if (fill_go && fill_record_q) begin
+      buffer_d[fill_buffer_q] = record;
+      buffer_full_d[fill_buffer_q] = 1'b1;
+      buffer_depth_d[fill_buffer_q] = 1'b1;
+      buffer_last_d[fill_buffer_q] = BeatWidth'(BufferBeats - 1);
     end
 
     if (depth_arrive.valid) begin
@@ -525,8 +623,12 @@ module chr_tile_buf_store
       drain_buffer_d = 1'b0;
       drain_beat_d = '0;
       chunk_beat_d = '0;
-      total_d = (take_color ? TotalWidth'(take_rows) << take_shift : '0) +
-          (take_depth ? TotalWidth'(DepthBeats) >> (take_fmt == FMT_RGBA16F) : '0);
+      if (take_save) begin
+        total_d = TotalWidth'(SaveBeats);
+      end else begin
+        total_d = (take_color ? TotalWidth'(take_rows) << take_shift : '0) +
+            (take_depth ? TotalWidth'(DepthBeats) >> (take_fmt == FMT_RGBA16F) : '0);
+      end
       sent_d = empty_store;
     end else if (beat_take) begin
       drain_beat_d = drain_beat_q + 1'b1;
@@ -709,6 +811,9 @@ module chr_tile_buf_store
               wr_rsp_valid_i |-> (answered_q[wr_rsp_i.ctx] != issued_q[wr_rsp_i.ctx]))
   `CHR_ASSERT(color_never_overwrites, color_arrive.valid |-> !buffer_full_q[color_arrive.buffer])
   `CHR_ASSERT(depth_never_overwrites, depth_arrive.valid |-> !buffer_full_q[depth_arrive.buffer])
+  `CHR_ASSERT(record_into_free_buffer,
+              fill_go && fill_record_q |-> !buffer_full_q[fill_buffer_q] &&
+                  !(depth_arrive.valid && (depth_arrive.buffer == fill_buffer_q)))
   `CHR_ASSERT(arrivals_apart,
               color_arrive.valid && depth_arrive.valid |-> (color_arrive.buffer != depth_arrive.buffer))
   `CHR_ASSERT(data_within_store, beat_take |-> (total_q != '0))
@@ -718,5 +823,6 @@ module chr_tile_buf_store
   `CHR_COVER(depth_burst_crosses_page, req_take && req_depth_q && (req_addr_q[11:0] != '0))
   `CHR_COVER(half_pair, color_arrive.valid && color_arrive.last && !color_arrive.bottom)
   `CHR_COVER(arrivals_together, color_arrive.valid && depth_arrive.valid)
+  `CHR_COVER(save_record_sent, sent_d && save_q)
 
 endmodule
