@@ -429,7 +429,7 @@ module chr_tile_buf_load
   assign rsp_take = rd_rsp_valid_i && rd_rsp_ready_o;
   assign beat_valid_d = rsp_take || (beat_valid_q && !beat_advance);
   assign beat_current = beat_valid_q && (state_q == ST_LOAD) && (beat_tag_q.slot == job_q.slot) &&
-      (beat_tag_q.gen == gen_q[job_q.slot]) && !drop_job;
+      (beat_tag_q.gen == gen_q[job_q.slot]);
   assign beat_depth = (beat_tag_q.kind == KIND_DEPTH) || (beat_tag_q.kind == KIND_PLANE);
   assign beat_record = (beat_tag_q.kind == KIND_RECORD);
   assign beat_use = beat_advance && beat_current;
@@ -896,7 +896,9 @@ module chr_tile_buf_load
     restore_block_q <= restore_block_d;
   end
 
-  assign done_o = (state_q == ST_FINISH) && !drop_job;
+  // The scheduler ignores a done in the clock of a drop, so it is not masked
+  // here, which keeps the drop out of the done path.
+  assign done_o = (state_q == ST_FINISH);
   assign flag_load_o = (state_q == ST_RESTORE) && (restore_block_q == '0) && !drop_job;
 
   // ASSERTIONS

@@ -416,7 +416,7 @@ module chr_tile_buf_store
   /* verilator lint_on UNUSEDSIGNAL */
   read_tag_t                      color_tag;
 
-  assign tag_in.valid  = fill_go;
+  assign tag_in.valid  = fill_go && !fill_record_q;
   assign tag_in.buffer = fill_buffer_q;
   assign tag_in.depth  = fill_depth_q;
   assign tag_in.last   = fill_last_step;

@@ -1,10 +1,13 @@
-// Unit test of chr_tile_buf: clear, load, plane writes, resolve and store of every target format.
+// Unit test of chr_tile_buf: clear, load, plane writes, resolve, store, save, restore and drop.
 module tb_chr_tile_buf;
   import chr_pkg::*;
   import tb_chr_tile_buf_model_pkg::*;
 
   localparam int BeatBytes = AxiDataWidth / 8;
   localparam int NumJobs = 48;
+  localparam int NumSaves = 8;
+  localparam int NumDrops = 12;
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -26,6 +29,11 @@ module tb_chr_tile_buf;
   logic                               store_ready;
   slot_t                              store_slot = '0;
   logic                               store_discard = 1'b0;
+  logic                               store_save = 1'b0;
+  resume_t                            store_resume = '0;
+  logic                               prep_drop = 1'b0;
+  slot_t                              prep_drop_slot = '0;
+  hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds = '0;
   logic                               store_sent;
   slot_t                              store_sent_slot;
   logic                               store_acked;
@@ -69,10 +77,14 @@ module tb_chr_tile_buf;
       .prep_i           (prep),
       .prep_done_o      (prep_done),
       .prep_done_slot_o (prep_done_slot),
+      .prep_drop_i      (prep_drop),
+      .prep_drop_slot_i (prep_drop_slot),
       .store_valid_i    (store_valid),
       .store_ready_o    (store_ready),
       .store_slot_i     (store_slot),
       .store_discard_i  (store_discard),
+      .store_save_i     (store_save),
+      .store_resume_i   (store_resume),
       .store_sent_o     (store_sent),
       .store_sent_slot_o(store_sent_slot),
       .store_acked_o    (store_acked),
@@ -106,7 +118,8 @@ module tb_chr_tile_buf;
       .hiz_clr_slot_o   (hiz_clr_slot),
       .hiz_clr_z_o      (hiz_clr_z),
       .hiz_set_valid_o  (hiz_set_valid),
-      .hiz_set_o        (hiz_set)
+      .hiz_set_o        (hiz_set),
+      .hiz_bounds_i     (hiz_bounds)
   );
 
   // MEMORY
@@ -115,6 +128,9 @@ module tb_chr_tile_buf;
   logic [31:0] write_high;
   logic [31:0] depth_low;
   logic [31:0] depth_high;
+  logic [31:0] save_low;
+  logic [31:0] save_high;
+  bit          save_expected = 1'b0;  // exempt writes of a save
 
   function automatic logic [7:0] read_byte(input logic [31:0] address);
     return memory.exists(address) ? memory[address] : 8'h00;
@@ -166,6 +182,10 @@ module tb_chr_tile_buf;
     wr_dat_ready <= ($urandom_range(5, 0) != 0);
     if (wr_req_valid && wr_req_ready) begin
       write_queue.push_back(wr_req);
+      if (wr_req.exempt !== save_expected) begin
+        $error("write request at %h has exempt %b", wr_req.addr, wr_req.exempt);
+        errors++;
+      end
     end
     if (wr_dat_valid && wr_dat_ready) begin
       if (write_queue.size() == 0) begin
@@ -177,7 +197,8 @@ module tb_chr_tile_buf;
           address = write_queue[0].addr + 32'(BeatBytes * write_beat + index);
           if (wr_dat.strb[index]) begin
             if (!((address >= write_low && address < write_high) ||
-                  (address >= depth_low && address < depth_high))) begin
+                  (address >= depth_low && address < depth_high) ||
+                  (address >= save_low && address < save_high))) begin
               $error("write to %h outside the tile (%h to %h, %h to %h)", address, write_low, write_high,
                    depth_low, depth_high);
               errors++;
@@ -219,9 +240,10 @@ module tb_chr_tile_buf;
     logic [31:0] depth_tile;
     word_t     color[NumLanes][WordsPerLane];
     word_t     depth[NumLanes][WordsPerLane];
+    bit        flag[2][NumLanes][WordsPerLane];  // clear flags, color then depth
   } job_model_t;
 
-  job_model_t jobs[NumJobs];
+  job_model_t jobs[TotalJobs];
 
   function automatic logic [63:0] random_half_pixel();
     logic [63:0] value;
@@ -304,6 +326,8 @@ module tb_chr_tile_buf;
     model.job.tx = 8'($urandom_range(tiles_x - 1, 0));
     model.job.ty = 8'($urandom_range(tiles_y - 1, 0));
     model.job.half = (pass.color_fmt == FMT_RGBA16F) && ($urandom_range(1, 0) == 1);
+    model.job.index = 16'($urandom);
+    model.job.save_base = region + 32'h0019_0000 + 32'(256 * $urandom_range(15, 0));
     model.job.pass = pass;
 
     tile_rows = height - 32 * model.job.ty;
@@ -359,6 +383,8 @@ module tb_chr_tile_buf;
       for (int word = 0; word < WordsPerLane; word++) begin
         model.color[lane][word] = {(WordBits / 64) {pattern}};
         model.depth[lane][word] = {(WordBits / 32) {pass.clear_stencil, pass.clear_depth}};
+        model.flag[0][lane][word] = 1'b1;
+        model.flag[1][lane][word] = 1'b1;
       end
     end
     if (pass.color_load == LOAD_LOAD) begin
@@ -372,6 +398,7 @@ module tb_chr_tile_buf;
             int word;
             int offset;
             color_place(model.bytes, model.first_row, x, y, sample, lane, word, offset);
+            model.flag[0][lane][word] = 1'b0;
             if (model.bytes == 8) begin
               model.color[lane][word][offset+:64] = value;
             end else begin
@@ -387,6 +414,7 @@ module tb_chr_tile_buf;
       first = (model.bytes == 8) ? 128 * model.job.half : 0;
       last = (model.bytes == 8) ? first + 128 : 256;
       for (int linear = first; linear < last; linear++) begin
+        model.flag[1][linear%NumLanes][linear/NumLanes] = 1'b0;
         for (int offset = 0; offset < 64; offset++) begin
           model.depth[linear%NumLanes][linear/NumLanes][8*offset+:8] =
               read_byte(model.depth_tile - 32'(8192 * model.job.half) + 32'(64 * linear + offset));
@@ -464,6 +492,7 @@ module tb_chr_tile_buf;
       if ((jobs[index].bytes == 8) && depth) begin
         word = (128 * jobs[index].job.half + $urandom_range(127, 0)) / NumLanes;
       end
+      jobs[index].flag[depth][lane][word] = 1'b0;
       if (depth) begin
         jobs[index].depth[lane][word] = data;
         zwr_valid[lane] <= 1'b1;
@@ -572,6 +601,199 @@ module tb_chr_tile_buf;
     end
   end
 
+  // PREPARE AND HIZ MONITORS
+  hiz_set_t hiz_sets[$];
+  int       done_count[NumSlots];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && hiz_set_valid) begin
+      hiz_sets.push_back(hiz_set);
+    end
+    if (rst_ni && prep_done) begin
+      done_count[prep_done_slot]++;
+    end
+  end
+
+  // Every word of both planes reads as the model says
+  task automatic check_all_reads(input int index, input string what);
+    for (int word = 0; word < WordsPerLane; word++) begin
+      for (int depth = 0; depth < 2; depth++) begin
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          if (depth == 1) begin
+            zrd_valid[lane] <= 1'b1;
+            zrd[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word)};
+          end else begin
+            crd_valid[lane] <= 1'b1;
+            crd[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word)};
+          end
+        end
+        @(posedge clk_i);
+        zrd_valid <= '0;
+        crd_valid <= '0;
+        repeat (PlaneRdLatency - 1) @(posedge clk_i);
+        #1;
+        for (int lane = 0; lane < NumLanes; lane++) begin
+          word_t expected;
+          word_t seen;
+          expected = depth ? jobs[index].depth[lane][word] : jobs[index].color[lane][word];
+          seen = depth ? zrd_data[lane] : crd_data[lane];
+          checks++;
+          if (seen !== expected) begin
+            errors++;
+            if (errors < 20) begin
+              $error("job %0d %s: %s lane %0d word %0d differs", index, what,
+                     depth ? "depth" : "color", lane, word);
+            end
+          end
+        end
+      end
+    end
+  endtask
+
+  // SAVE AND RESTORE
+  function automatic logic [31:0] read_long(input logic [31:0] address);
+    return {read_byte(address + 3), read_byte(address + 2), read_byte(address + 1),
+            read_byte(address)};
+  endfunction
+
+  task automatic save(input int index, input resume_t resume);
+    save_low = jobs[index].job.save_base;
+    save_high = jobs[index].job.save_base + SaveAreaBytes;
+    write_low = '0;
+    write_high = '0;
+    depth_low = '0;
+    depth_high = '0;
+    save_expected = 1'b1;
+    store_slot <= jobs[index].job.slot;
+    store_discard <= 1'b0;
+    store_save <= 1'b1;
+    store_resume <= resume;
+    store_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!store_ready) begin
+      @(posedge clk_i);
+    end
+    store_valid <= 1'b0;
+    store_save <= 1'b0;
+  endtask
+
+  // Save area layout: both planes in quad order, then the record
+  task automatic check_save_area(input int index, input resume_t resume,
+                                 input hiz_bound_t [NumBlocks-1:0] bounds);
+    job_model_t  model;
+    logic [31:0] base;
+    logic [31:0] record[64];
+    model = jobs[index];
+    base = model.job.save_base;
+    for (int linear = 0; linear < 256; linear++) begin
+      for (int offset = 0; offset < 64; offset++) begin
+        for (int depth = 0; depth < 2; depth++) begin
+          logic [7:0] expected;
+          expected = depth ? model.depth[linear%NumLanes][linear/NumLanes][8*offset+:8] :
+              model.color[linear%NumLanes][linear/NumLanes][8*offset+:8];
+          checks++;
+          if (read_byte(base + 32'(16384 * depth + 64 * linear + offset)) !== expected) begin
+            errors++;
+            if (errors < 20) begin
+              $error("job %0d save: %s byte %0d of word %0d differs", index,
+                     depth ? "depth" : "color", offset, linear);
+            end
+          end
+        end
+      end
+    end
+    for (int word = 0; word < 64; word++) begin
+      record[word] = 32'd0;
+    end
+    record[0] = {15'd0, (model.bytes == 8) && model.job.half, model.job.index};
+    record[1] = 32'(resume.rec);
+    record[2] = 32'(resume.block);
+    record[3] = 32'(resume.state);
+    for (int depth = 0; depth < 2; depth++) begin
+      for (int linear = 0; linear < 256; linear++) begin
+        record[8+8*depth+linear/32][linear%32] = model.flag[depth][linear%NumLanes][linear/NumLanes];
+      end
+    end
+    for (int block = 0; block < NumBlocks; block++) begin
+      record[24+2*block] = 32'(bounds[block].zmin);
+      record[25+2*block] = 32'(bounds[block].zmax);
+    end
+    for (int word = 0; word < 64; word++) begin
+      checks++;
+      if (read_long(base + 32768 + 32'(4 * word)) !== record[word]) begin
+        errors++;
+        $error("job %0d save: record word %0d is %h, expected %h", index, word,
+               read_long(base + 32768 + 32'(4 * word)), record[word]);
+      end
+    end
+  endtask
+
+  // Words whose flag is set are overwritten in the save area, so that only a
+  // restore that takes the flags from the record rebuilds the bank.
+  task automatic spoil_flagged_words(input int index);
+    for (int depth = 0; depth < 2; depth++) begin
+      for (int linear = 0; linear < 256; linear++) begin
+        if (jobs[index].flag[depth][linear%NumLanes][linear/NumLanes]) begin
+          for (int offset = 0; offset < 64; offset++) begin
+            memory[jobs[index].job.save_base + 32'(16384 * depth + 64 * linear + offset)] =
+                8'($urandom);
+          end
+        end
+      end
+    end
+  endtask
+
+  task automatic check_hiz_sets(input int index, input string what,
+                                input hiz_bound_t [NumBlocks-1:0] bounds, input bit [NumBlocks-1:0] blocks);
+    bit [NumBlocks-1:0] seen;
+    seen = '0;
+    while (hiz_sets.size() != 0) begin
+      hiz_set_t set;
+      set = hiz_sets.pop_front();
+      checks++;
+      if ((set.slot != jobs[index].job.slot) || !blocks[set.block] || seen[set.block] ||
+          (set.zmin !== bounds[set.block].zmin) || (set.zmax !== bounds[set.block].zmax)) begin
+        errors++;
+        $error("job %0d %s: HiZ set of slot %0d block %0d (%h, %h) unexpected", index, what,
+               set.slot, set.block, set.zmin, set.zmax);
+      end
+      seen[set.block] = 1'b1;
+    end
+    checks++;
+    if (seen != blocks) begin
+      errors++;
+      $error("job %0d %s: HiZ sets for blocks %b, expected %b", index, what, seen, blocks);
+    end
+  endtask
+
+  // Bounds of the loaded depth of a job, by block
+  task automatic loaded_bounds(input int index, output hiz_bound_t [NumBlocks-1:0] bounds,
+                               output bit [NumBlocks-1:0] blocks);
+    int first;
+    int last;
+    blocks = '0;
+    for (int block = 0; block < NumBlocks; block++) begin
+      bounds[block].zmin = '1;
+      bounds[block].zmax = '0;
+    end
+    if (jobs[index].job.pass.depth_load != LOAD_LOAD) begin
+      return;
+    end
+    first = (jobs[index].bytes == 8) ? 128 * jobs[index].job.half : 0;
+    last = (jobs[index].bytes == 8) ? first + 128 : 256;
+    for (int linear = first; linear < last; linear++) begin
+      int block;
+      block = 4 * (linear / 64) + (linear % 16) / 4;
+      blocks[block] = 1'b1;
+      for (int sample = 0; sample < 16; sample++) begin
+        depth_t value;
+        value = jobs[index].depth[linear%NumLanes][linear/NumLanes][32*sample+:24];
+        if (value < bounds[block].zmin) bounds[block].zmin = value;
+        if (value > bounds[block].zmax) bounds[block].zmax = value;
+      end
+    end
+  endtask
+
   // RUN
   // The next job's prepare overlaps the store of the previous one, in the other slot.
   initial begin
@@ -579,6 +801,8 @@ module tb_chr_tile_buf;
     write_high = '0;
     depth_low = '0;
     depth_high = '0;
+    save_low = '0;
+    save_high = '0;
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
     repeat (2) @(posedge clk_i);
@@ -607,6 +831,137 @@ module tb_chr_tile_buf;
         plane_writes(index + 1);
         check_reads(index + 1, 8);
       end
+    end
+
+    // Save and restore
+    // The restore goes to a random slot while the HiZ bounds of the saved
+    // slot have changed, and the restored bank is then stored.
+    for (int test = 0; test < NumSaves; test++) begin
+      int                         index;
+      resume_t                    resume;
+      hiz_bound_t [NumBlocks-1:0] bounds;
+      index = NumJobs + test;
+      build_job(index);
+      prepare(index);
+      plane_writes(index);
+      for (int block = 0; block < NumBlocks; block++) begin
+        depth_t low;
+        depth_t high;
+        low = depth_t'($urandom);
+        high = depth_t'($urandom);
+        bounds[block].zmin = (low < high) ? low : high;
+        bounds[block].zmax = (low < high) ? high : low;
+      end
+      hiz_bounds[jobs[index].job.slot] = bounds;
+      resume.rec = 16'($urandom);
+      resume.block = block_t'($urandom);
+      resume.state = 8'($urandom);
+      save(index, resume);
+      while (acked != NumJobs + test * 2 + 1) begin
+        @(posedge clk_i);
+      end
+      save_expected = 1'b0;
+      save_low = '0;
+      save_high = '0;
+      check_save_area(index, resume, bounds);
+      hiz_bounds[jobs[index].job.slot] = '0;
+      spoil_flagged_words(index);
+
+      jobs[index].job.slot = slot_t'($urandom_range(NumSlots - 1, 0));
+      jobs[index].job.restore = 1'b1;
+      #1;
+      hiz_sets.delete();
+      prepare(index);
+      repeat (2) @(posedge clk_i);
+      check_hiz_sets(index, "restore", bounds, '1);
+      check_all_reads(index, "restore");
+      $display("save %0d: %s half %0d restored to slot %0d", test,
+               jobs[index].job.pass.color_fmt.name(), jobs[index].job.half, jobs[index].job.slot);
+
+      plane_writes(index);
+      open_window(index);
+      store(index);
+      while (acked != NumJobs + test * 2 + 2) begin
+        @(posedge clk_i);
+      end
+      check_memory(index);
+    end
+
+    // Drops
+    // The first job of a pair loads both planes (or restores) and is dropped
+    // while its reads return. The second job takes the same slot in the next
+    // clock and must see none of the first job's beats.
+    for (int test = 0; test < NumDrops; test++) begin
+      int                         first;
+      int                         second;
+      int                         delay;
+      int                         done_before;
+      slot_t                      slot;
+      hiz_bound_t [NumBlocks-1:0] bounds;
+      bit         [NumBlocks-1:0] blocks;
+      first = NumJobs + NumSaves + 2 * test;
+      second = first + 1;
+      build_job(first);
+      build_job(second);
+      slot = slot_t'($urandom_range(NumSlots - 1, 0));
+      jobs[first].job.slot = slot;
+      jobs[second].job.slot = slot;
+      jobs[first].job.pass.color_load = LOAD_LOAD;
+      jobs[first].job.pass.depth_load = LOAD_LOAD;
+      jobs[first].job.restore = (test % 3 == 2);
+      delay = (test % 4 == 0) ? $urandom_range(6, 1) : $urandom_range(300, 5);
+
+      prep <= jobs[first].job;
+      prep_valid <= 1'b1;
+      @(posedge clk_i);
+      while (!prep_ready) begin
+        @(posedge clk_i);
+      end
+      prep_valid <= 1'b0;
+      repeat (delay) @(posedge clk_i);
+      #1;
+      hiz_sets.delete();
+      prep_drop = 1'b1;
+      prep_drop_slot = slot;
+      @(posedge clk_i);
+      #1;
+      prep_drop = 1'b0;
+      done_before = done_count[slot];
+      checks++;
+      if (!prep_ready) begin
+        errors++;
+        $error("drop %0d: no prepare taken in the clock after the drop", test);
+      end
+      prep = jobs[second].job;
+      prep_valid = 1'b1;
+      @(posedge clk_i);
+      while (!prep_ready) begin
+        @(posedge clk_i);
+      end
+      #1;
+      prep_valid = 1'b0;
+      while (done_count[slot] == done_before) begin
+        @(posedge clk_i);
+      end
+      repeat (200) @(posedge clk_i);
+      checks++;
+      if (done_count[slot] != done_before + 1) begin
+        errors++;
+        $error("drop %0d: %0d prepare done pulses after the drop, expected 1", test,
+               done_count[slot] - done_before);
+      end
+      loaded_bounds(second, bounds, blocks);
+      check_hiz_sets(second, "after a drop", bounds, blocks);
+      check_all_reads(second, "after a drop");
+      $display("drop %0d: after %0d clocks, slot %0d, %s then %s", test, delay, slot,
+               jobs[first].job.restore ? "restore" : "load", jobs[second].job.pass.color_fmt.name());
+
+      open_window(second);
+      store(second);
+      while (acked != NumJobs + 2 * NumSaves + test + 1) begin
+        @(posedge clk_i);
+      end
+      check_memory(second);
     end
 
     $display("tb_chr_tile_buf: %0d checks, %0d errors", checks, errors);
