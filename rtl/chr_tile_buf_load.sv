@@ -723,15 +723,17 @@ module chr_tile_buf_load
   end
 
   // HIZ BOUNDS OF LOADED DEPTH
-  // Each beat folds to two bounds, then into the accumulator of its block.
-  localparam int unsigned HalfSamples = BeatPixels / 2;
+  // Each beat folds to a bound per sample pair, then to one, then into the
+  // accumulator of its block column. The set reads the accumulator a clock
+  // later, which is safe because a column is next written a quad row later.
+  localparam int unsigned NumPairs = BeatPixels / 2;
 
   logic           fold_valid_d;
   logic           fold_valid_q;
-  depth_t   [1:0] fold_min_d;
-  depth_t   [1:0] fold_min_q;
-  depth_t   [1:0] fold_max_d;
-  depth_t   [1:0] fold_max_q;
+  depth_t   [NumPairs-1:0] fold_min_d;
+  depth_t   [NumPairs-1:0] fold_min_q;
+  depth_t   [NumPairs-1:0] fold_max_d;
+  depth_t   [NumPairs-1:0] fold_max_q;
   logic           fold_first_q;
   logic           fold_last_q;
   logic     [1:0] fold_column_q;
@@ -744,6 +746,16 @@ module chr_tile_buf_load
   logic     [3:0] depth_qy;
   depth_t         beat_min;
   depth_t         beat_max;
+  logic           merge_valid_q;
+  depth_t         merge_min_q;
+  depth_t         merge_max_q;
+  logic           merge_first_q;
+  logic           merge_last_q;
+  logic     [1:0] merge_column_q;
+  block_t         merge_block_q;
+  logic           pend_valid_q;
+  logic     [1:0] pend_column_q;
+  block_t         pend_block_q;
   logic           set_valid_d;
   logic           set_valid_q;
   hiz_set_t       set_d;
@@ -753,33 +765,28 @@ module chr_tile_buf_load
   assign depth_qy = depth_word[7:4];
   assign fold_valid_d = beat_use && (beat_tag_q.kind == KIND_DEPTH);
 
-  // Bounds of each half beat as a tree of compares
-  for (genvar half = 0; half < 2; half++) begin : g_fold
-    always_comb begin
-      depth_t [HalfSamples-1:0] low;
-      depth_t [HalfSamples-1:0] high;
-      for (int unsigned sample = 0; sample < HalfSamples; sample++) begin
-        low[sample]  = beat_q[32*(HalfSamples*half+sample)+:24];
-        high[sample] = low[sample];
-      end
-      for (int unsigned width = HalfSamples; width > 1; width = width / 2) begin
-        for (int unsigned index = 0; index < width / 2; index++) begin
-          low[index]  = (low[2*index] < low[2*index+1]) ? low[2*index] : low[2*index+1];
-          high[index] = (high[2*index] > high[2*index+1]) ? high[2*index] : high[2*index+1];
-        end
-      end
-      fold_min_d[half] = low[0];
-      fold_max_d[half] = high[0];
-    end
+  // Bounds of each sample pair
+  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_fold
+    depth_t first;
+    depth_t second;
+
+    assign first = beat_q[64*pair+:24];
+    assign second = beat_q[64*pair+32+:24];
+    assign fold_min_d[pair] = (first < second) ? first : second;
+    assign fold_max_d[pair] = (first > second) ? first : second;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fold_valid_q <= 1'b0;
-      set_valid_q  <= 1'b0;
+      fold_valid_q  <= 1'b0;
+      merge_valid_q <= 1'b0;
+      pend_valid_q  <= 1'b0;
+      set_valid_q   <= 1'b0;
     end else begin
-      fold_valid_q <= fold_valid_d && !drop_job;
-      set_valid_q  <= set_valid_d && !drop_job;
+      fold_valid_q  <= fold_valid_d && !drop_job;
+      merge_valid_q <= fold_valid_q && !drop_job;
+      pend_valid_q  <= merge_valid_q && merge_last_q && !drop_job;
+      set_valid_q   <= set_valid_d && !drop_job;
     end
   end
 
@@ -792,18 +799,42 @@ module chr_tile_buf_load
     fold_block_q  <= quad_block(depth_qx, depth_qy);
   end
 
-  assign beat_min = (fold_min_q[0] < fold_min_q[1]) ? fold_min_q[0] : fold_min_q[1];
-  assign beat_max = (fold_max_q[0] > fold_max_q[1]) ? fold_max_q[0] : fold_max_q[1];
+  // Bounds of the beat as a tree of compares
+  always_comb begin
+    depth_t [NumPairs-1:0] low;
+    depth_t [NumPairs-1:0] high;
+    low  = fold_min_q;
+    high = fold_max_q;
+    for (int unsigned width = NumPairs; width > 1; width = width / 2) begin
+      for (int unsigned index = 0; index < width / 2; index++) begin
+        low[index]  = (low[2*index] < low[2*index+1]) ? low[2*index] : low[2*index+1];
+        high[index] = (high[2*index] > high[2*index+1]) ? high[2*index] : high[2*index+1];
+      end
+    end
+    beat_min = low[0];
+    beat_max = high[0];
+  end
+
+  always_ff @(posedge clk_i) begin
+    merge_min_q    <= beat_min;
+    merge_max_q    <= beat_max;
+    merge_first_q  <= fold_first_q;
+    merge_last_q   <= fold_last_q;
+    merge_column_q <= fold_column_q;
+    merge_block_q  <= fold_block_q;
+    pend_column_q  <= merge_column_q;
+    pend_block_q   <= merge_block_q;
+  end
 
   always_comb begin
     block_min_d = block_min_q;
     block_max_d = block_max_q;
-    if (fold_valid_q) begin
-      if (fold_first_q || (beat_min < block_min_q[fold_column_q])) begin
-        block_min_d[fold_column_q] = beat_min;
+    if (merge_valid_q) begin
+      if (merge_first_q || (merge_min_q < block_min_q[merge_column_q])) begin
+        block_min_d[merge_column_q] = merge_min_q;
       end
-      if (fold_first_q || (beat_max > block_max_q[fold_column_q])) begin
-        block_max_d[fold_column_q] = beat_max;
+      if (merge_first_q || (merge_max_q > block_max_q[merge_column_q])) begin
+        block_max_d[merge_column_q] = merge_max_q;
       end
     end
   end
@@ -812,7 +843,7 @@ module chr_tile_buf_load
   block_t restore_block_d;
   block_t restore_block_q;
 
-  assign set_valid_d = (fold_valid_q && fold_last_q) || (state_q == ST_RESTORE);
+  assign set_valid_d = pend_valid_q || (state_q == ST_RESTORE);
   assign set_d.slot = job_q.slot;
 
   always_comb begin
@@ -821,9 +852,9 @@ module chr_tile_buf_load
       set_d.zmin  = kept[BoundWord-FlagWord+2*restore_block_q][23:0];
       set_d.zmax  = kept[BoundWord-FlagWord+2*restore_block_q+1][23:0];
     end else begin
-      set_d.block = fold_block_q;
-      set_d.zmin  = block_min_d[fold_column_q];
-      set_d.zmax  = block_max_d[fold_column_q];
+      set_d.block = pend_block_q;
+      set_d.zmin  = block_min_q[pend_column_q];
+      set_d.zmax  = block_max_q[pend_column_q];
     end
   end
 
@@ -840,7 +871,7 @@ module chr_tile_buf_load
   logic drained;
 
   assign drained = color_done_q && depth_done_q && record_done_q && (queue_valid == '0) &&
-      !fold_valid_q && !set_valid_q && !req_active_q;
+      !fold_valid_q && !merge_valid_q && !pend_valid_q && !set_valid_q && !req_active_q;
 
   always_comb begin
     state_d = state_q;
