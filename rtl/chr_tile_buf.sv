@@ -67,7 +67,12 @@ module chr_tile_buf
     output depth_t   hiz_clr_z_o,
     output logic     hiz_set_valid_o,
     output hiz_set_t hiz_set_o,
-    input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i
+    input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i,
+
+    // WRITE ROOM
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [NumContexts-1:0] wr_room_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "chr_assert.svh"
