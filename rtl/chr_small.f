@@ -63,6 +63,7 @@ rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
 rtl/chr_tile_buf_resolve.sv
 rtl/chr_tile_buf_store.sv
+rtl/chr_tile_buf_track.sv
 rtl/chr_tile_fetch.sv
 rtl/chr_tile_fetch_state.sv
 rtl/chr_tile_fetch_table.sv

@@ -70,9 +70,7 @@ module chr_tile_buf
     input  hiz_bound_t [NumSlots-1:0][NumBlocks-1:0] hiz_bounds_i,
 
     // WRITE ROOM
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [NumContexts-1:0] wr_room_i
-    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   `include "chr_assert.svh"
@@ -225,58 +223,193 @@ module chr_tile_buf
     end
   end
 
-  // STORE ENGINE
-  logic                      store_busy;
-  slot_t                     store_slot;
-  logic       [NumLanes-1:0] store_rd_valid;
-  logic                      store_rd_depth;
-  word_addr_t [NumLanes-1:0] store_rd_word;
-  word_t      [NumLanes-1:0] store_data_q;
-  flags_t     [NumPlanes-1:0][NumLanes-1:0] store_flags;
+  // STORE ENGINES
+  // Each bank has its own store engine, so a store whose context waits for
+  // write room never holds the other slot's store.
+  logic       [NumSlots-1:0]                              store_busy;
+  logic       [NumSlots-1:0]                              engine_ready;
+  logic       [NumSlots-1:0]                              engine_sent;
+  logic       [NumSlots-1:0]                              engine_empty;
+  ctx_t       [NumSlots-1:0]                              engine_ctx;
+  logic       [NumSlots-1:0]                              engine_done;
+  logic       [NumSlots-1:0][NumLanes-1:0]                store_rd_valid;
+  logic       [NumSlots-1:0]                              store_rd_depth;
+  word_addr_t [NumSlots-1:0][NumLanes-1:0]                store_rd_word;
+  word_t      [NumSlots-1:0][NumLanes-1:0]                store_data_q;
+  flags_t     [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] store_flags;
+  logic       [NumSlots-1:0]                              engine_req_valid;
+  logic       [NumSlots-1:0]                              engine_req_ready;
+  mem_wr_req_t [NumSlots-1:0]                             engine_req;
+  logic       [NumSlots-1:0]                              engine_dat_valid;
+  logic       [NumSlots-1:0]                              engine_dat_ready;
+  mem_wr_dat_t [NumSlots-1:0]                             engine_dat;
+  logic                                                   track_free;
 
-  chr_tile_buf_store u_store (
-      .clk_i             (clk_i),
-      .rst_ni            (rst_ni),
-      .store_valid_i     (store_valid_i),
-      .store_ready_o     (store_ready_o),
-      .store_slot_i      (store_slot_i),
-      .store_discard_i   (store_discard_i),
-      .store_save_i      (store_save_i),
-      .store_resume_i    (store_resume_i),
-      .store_sent_o      (store_sent_o),
-      .store_sent_slot_o (store_sent_slot_o),
-      .store_acked_o     (store_acked_o),
-      .store_acked_ctx_o (store_acked_ctx_o),
-      .busy_o            (store_busy),
-      .slot_o            (store_slot),
-      .info_ctx_i        (slot_ctx_q),
-      .info_fmt_i        (slot_fmt_q),
-      .info_half_i       (slot_half_q),
-      .info_color_row_i  (slot_color_row_q),
-      .info_pitch_i      (slot_pitch_q),
-      .info_depth_tile_i (slot_depth_tile_q),
-      .info_rows_i       (slot_rows_q),
-      .info_cols_i       (slot_cols_q),
-      .info_color_store_i(slot_color_store_q),
-      .info_depth_store_i(slot_depth_store_q),
-      .info_index_i      (slot_index_q),
-      .info_save_base_i  (slot_save_base_q),
-      .flags_i           (store_flags),
-      .bounds_i          (hiz_bounds_i[store_slot]),
-      .rd_valid_o        (store_rd_valid),
-      .rd_depth_o        (store_rd_depth),
-      .rd_word_o         (store_rd_word),
-      .rd_data_i         (store_data_q),
-      .wr_req_valid_o    (wr_req_valid_o),
-      .wr_req_ready_i    (wr_req_ready_i),
-      .wr_req_o          (wr_req_o),
-      .wr_dat_valid_o    (wr_dat_valid_o),
-      .wr_dat_ready_i    (wr_dat_ready_i),
-      .wr_dat_o          (wr_dat_o),
-      .wr_rsp_valid_i    (wr_rsp_valid_i),
-      .wr_rsp_ready_o    (wr_rsp_ready_o),
-      .wr_rsp_i          (wr_rsp_i)
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_store
+    chr_tile_buf_store u_store (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .store_valid_i     (store_valid_i && (store_slot_i == slot_t'(slot)) && track_free),
+        .store_ready_o     (engine_ready[slot]),
+        .store_slot_i      (store_slot_i),
+        .store_discard_i   (store_discard_i),
+        .store_save_i      (store_save_i),
+        .store_resume_i    (store_resume_i),
+        .store_sent_o      (engine_sent[slot]),
+        .empty_o           (engine_empty[slot]),
+        .ctx_o             (engine_ctx[slot]),
+        .requests_done_o   (engine_done[slot]),
+        .busy_o            (store_busy[slot]),
+        .info_ctx_i        (slot_ctx_q),
+        .info_fmt_i        (slot_fmt_q),
+        .info_half_i       (slot_half_q),
+        .info_color_row_i  (slot_color_row_q),
+        .info_pitch_i      (slot_pitch_q),
+        .info_depth_tile_i (slot_depth_tile_q),
+        .info_rows_i       (slot_rows_q),
+        .info_cols_i       (slot_cols_q),
+        .info_color_store_i(slot_color_store_q),
+        .info_depth_store_i(slot_depth_store_q),
+        .info_index_i      (slot_index_q),
+        .info_save_base_i  (slot_save_base_q),
+        .flags_i           (store_flags[slot]),
+        .bounds_i          (hiz_bounds_i[slot]),
+        .rd_valid_o        (store_rd_valid[slot]),
+        .rd_depth_o        (store_rd_depth[slot]),
+        .rd_word_o         (store_rd_word[slot]),
+        .rd_data_i         (store_data_q[slot]),
+        .wr_req_valid_o    (engine_req_valid[slot]),
+        .wr_req_ready_i    (engine_req_ready[slot]),
+        .wr_req_o          (engine_req[slot]),
+        .wr_dat_valid_o    (engine_dat_valid[slot]),
+        .wr_dat_ready_i    (engine_dat_ready[slot]),
+        .wr_dat_o          (engine_dat[slot]),
+        .wr_room_i         (wr_room_i)
+    );
+  end
+
+  logic store_take;
+
+  assign store_ready_o = engine_ready[store_slot_i] && track_free;
+  assign store_take = store_valid_i && store_ready_o;
+
+  // Write channel
+  // The channel is held by one engine from its request to the last beat of
+  // that request's data, so the engines switch at request boundaries. An
+  // offer stays with its engine until the port takes it.
+  logic  write_locked_q;
+  slot_t write_owner_q;
+  logic  offer_held_q;
+  slot_t offer_q;
+  slot_t offer;
+  logic  request_take;
+  logic  data_take;
+
+  always_comb begin
+    offer = write_owner_q;
+    if (offer_held_q) begin
+      offer = offer_q;
+    end else if (!engine_req_valid[write_owner_q]) begin
+      for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+        if (engine_req_valid[slot]) begin
+          offer = slot_t'(slot);
+        end
+      end
+    end else begin
+      // The last owner yields to a waiting engine
+      for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+        if (engine_req_valid[slot] && (slot_t'(slot) != write_owner_q)) begin
+          offer = slot_t'(slot);
+        end
+      end
+    end
+  end
+
+  assign wr_req_valid_o = !write_locked_q && engine_req_valid[offer];
+  assign wr_req_o = engine_req[offer];
+  assign request_take = wr_req_valid_o && wr_req_ready_i;
+  assign wr_dat_valid_o = write_locked_q && engine_dat_valid[write_owner_q];
+  assign wr_dat_o = engine_dat[write_owner_q];
+  assign data_take = wr_dat_valid_o && wr_dat_ready_i;
+
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_grant
+    assign engine_req_ready[slot] = !write_locked_q && (offer == slot_t'(slot)) && wr_req_ready_i;
+    assign engine_dat_ready[slot] = write_locked_q && (write_owner_q == slot_t'(slot)) &&
+        wr_dat_ready_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_locked_q <= 1'b0;
+      write_owner_q  <= '0;
+      offer_held_q   <= 1'b0;
+      offer_q        <= '0;
+    end else begin
+      if (request_take) begin
+        write_locked_q <= 1'b1;
+        write_owner_q  <= offer;
+      end else if (data_take && wr_dat_o.last) begin
+        write_locked_q <= 1'b0;
+      end
+      offer_held_q <= wr_req_valid_o && !wr_req_ready_i;
+      offer_q      <= offer;
+    end
+  end
+
+  // Responses and acknowledges
+  assign wr_rsp_ready_o = 1'b1;
+
+  chr_tile_buf_track u_track (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .open_i        (store_take),
+      .open_engine_i (store_slot_i),
+      .open_ctx_i    (engine_ctx[store_slot_i]),
+      .open_empty_i  (engine_empty[store_slot_i]),
+      .free_o        (track_free),
+      .issue_i       (request_take),
+      .issue_engine_i(offer),
+      .issue_ctx_i   (wr_req_o.ctx),
+      .close_i       (engine_done),
+      .acked_o       (store_acked_o),
+      .acked_ctx_o   (store_acked_ctx_o),
+      .wr_rsp_valid_i(wr_rsp_valid_i),
+      .wr_rsp_i      (wr_rsp_i)
   );
+
+  // Sent pulses
+  // Two engines can finish in one clock (an empty store beside a last beat),
+  // so a pulse waits a clock when the other engine's goes out.
+  logic  [NumSlots-1:0] sent_wait_d;
+  logic  [NumSlots-1:0] sent_wait_q;
+  logic                 sent_d;
+  slot_t                sent_slot_d;
+
+  always_comb begin
+    sent_wait_d = sent_wait_q | engine_sent;
+    sent_d = 1'b0;
+    sent_slot_d = '0;
+    for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+      if (sent_wait_d[slot]) begin
+        sent_d = 1'b1;
+        sent_slot_d = slot_t'(slot);
+      end
+    end
+    if (sent_d) begin
+      sent_wait_d[sent_slot_d] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sent_wait_q <= '0;
+    end else begin
+      sent_wait_q <= sent_wait_d;
+    end
+  end
+
+  assign store_sent_o = sent_d;
+  assign store_sent_slot_o = sent_slot_d;
 
   // BANKS
   // Bank b belongs to slot b. The prepare and store engines own their slot's
@@ -296,8 +429,8 @@ module chr_tile_buf
         word_addr_t raddr;
         word_t      wdata;
 
-        assign store_read = store_rd_valid[lane] && (store_slot == slot_t'(slot)) &&
-            (store_rd_depth == (plane == PlaneDepth));
+        assign store_read = store_rd_valid[slot][lane] &&
+            (store_rd_depth[slot] == (plane == PlaneDepth));
         assign unit_read = unit_rd_valid[plane][lane] &&
             (unit_rd[plane][lane].slot == slot_t'(slot));
         assign load_write = load_wr_valid[lane] && (load_slot == slot_t'(slot)) &&
@@ -306,7 +439,7 @@ module chr_tile_buf
             (unit_wr[plane][lane].slot == slot_t'(slot));
 
         assign re = store_read || unit_read;
-        assign raddr = store_read ? store_rd_word[lane] : unit_rd[plane][lane].word;
+        assign raddr = store_read ? store_rd_word[slot][lane] : unit_rd[plane][lane].word;
         assign ram_we[slot][plane][lane] = load_write || unit_write;
         assign ram_waddr[slot][plane][lane] = load_write ? load_wr_word[lane] :
             unit_wr[plane][lane].word;
@@ -365,7 +498,7 @@ module chr_tile_buf
     end
   end
 
-  assign store_flags = flag_q[store_slot];
+  assign store_flags = flag_q;
 
   // READ DATA
   // Stage 1 samples the flag beside the RAM read, stage 2 picks the bank and
@@ -379,8 +512,8 @@ module chr_tile_buf
 
   logic  [NumPlanes-1:0][NumLanes-1:0] unit_flag_q;
   slot_t [NumPlanes-1:0][NumLanes-1:0] unit_slot_q;
-  logic  [ NumLanes-1:0]               store_flag_q;
-  logic                                store_depth_q;
+  logic  [ NumSlots-1:0][NumLanes-1:0] store_flag_q;
+  logic  [ NumSlots-1:0]               store_depth_q;
 
   for (genvar plane = 0; plane < NumPlanes; plane++) begin : g_unit_out
     for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
@@ -401,32 +534,32 @@ module chr_tile_buf
     end
   end
 
-  for (genvar lane = 0; lane < NumLanes; lane++) begin : g_store_out
-    word_t data;
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_store_out
+    for (genvar lane = 0; lane < NumLanes; lane++) begin : g_lane
+      word_t data;
 
-    assign data = store_flag_q[lane] ? clear_word[store_slot][store_depth_q] :
-        ram_rdata[store_slot][store_depth_q][lane];
+      assign data = store_flag_q[slot][lane] ? clear_word[slot][store_depth_q[slot]] :
+          ram_rdata[slot][store_depth_q[slot]][lane];
+
+      always_ff @(posedge clk_i) begin
+        if (store_rd_valid[slot][lane]) begin
+          store_flag_q[slot][lane] <=
+              flag_q[slot][store_rd_depth[slot]][lane][store_rd_word[slot][lane]];
+        end
+        store_data_q[slot][lane] <= data;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
-      if (store_rd_valid[lane]) begin
-        store_flag_q[lane] <= flag_q[store_slot][store_rd_depth][lane][store_rd_word[lane]];
+      if (store_rd_valid[slot] != '0) begin
+        store_depth_q[slot] <= store_rd_depth[slot];
       end
-      store_data_q[lane] <= data;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (store_rd_valid != '0) begin
-      store_depth_q <= store_rd_depth;
     end
   end
 
   // SLOT OWNERSHIP
   logic [NumSlots-1:0] live_d;
   logic [NumSlots-1:0] live_q;
-  logic                store_take;
-
-  assign store_take = store_valid_i && store_ready_o;
 
   always_comb begin
     live_d = live_q;
@@ -461,12 +594,12 @@ module chr_tile_buf
   `CHR_ASSERT(flags_loaded_off_line, flag_load |-> !live_q[load_slot])
   `CHR_ASSERT(flag_load_after_writes, flag_load |-> (load_wr_valid == '0))
   `CHR_ASSERT(drop_of_preparing_slot,
-              prep_drop_i |-> !(store_busy && (store_slot == prep_drop_slot_i)))
+              prep_drop_i |-> !store_busy[prep_drop_slot_i])
   `CHR_ASSERT_KNOWN(known_drop, prep_drop_i)
-  `CHR_ASSERT(store_keeps_flags, store_busy && flag_set |-> (load_slot != store_slot))
+  `CHR_ASSERT(store_keeps_flags, flag_set |-> !store_busy[load_slot])
   `CHR_ASSERT(load_writes_own_slot, (load_wr_valid != '0) |-> load_busy && !live_q[load_slot])
-  `CHR_ASSERT(store_reads_own_slot, (store_rd_valid != '0) |-> store_busy)
-  `CHR_ASSERT(engines_on_different_banks, load_busy && store_busy |-> (load_slot != store_slot))
+  `CHR_ASSERT(engines_on_different_banks, load_busy |-> !store_busy[load_slot])
+  `CHR_ASSERT(write_data_after_request, wr_dat_valid_o |-> write_locked_q)
   `CHR_ASSERT_KNOWN(known_prep_valid, prep_valid_i)
   `CHR_ASSERT_KNOWN(known_store_valid, store_valid_i)
 
@@ -481,13 +614,13 @@ module chr_tile_buf
           unit_rd_valid[plane][lane] && load_busy |-> (unit_rd[plane][lane].slot != load_slot))
       `CHR_ASSERT(
           read_not_storing,
-          unit_rd_valid[plane][lane] && store_busy |-> (unit_rd[plane][lane].slot != store_slot))
+          unit_rd_valid[plane][lane] |-> !store_busy[unit_rd[plane][lane].slot])
       `CHR_ASSERT(
           write_not_loading,
           unit_wr_valid[plane][lane] && load_busy |-> (unit_wr[plane][lane].slot != load_slot))
       `CHR_ASSERT(
           write_not_storing,
-          unit_wr_valid[plane][lane] && store_busy |-> (unit_wr[plane][lane].slot != store_slot))
+          unit_wr_valid[plane][lane] |-> !store_busy[unit_wr[plane][lane].slot])
       `CHR_ASSERT_KNOWN(known_read_valid, unit_rd_valid[plane][lane])
       `CHR_ASSERT_KNOWN(known_write_valid, unit_wr_valid[plane][lane])
     end

@@ -1,4 +1,4 @@
-// Tile store: resolve and write the color plane, write the depth plane, save a bank, track responses.
+// Tile store engine of one bank: resolve and write the color plane, write the depth plane, or save the bank.
 module chr_tile_buf_store
   import chr_pkg::*;
 (
@@ -15,11 +15,10 @@ module chr_tile_buf_store
     input  logic  store_save_i,
     input  resume_t store_resume_i,
     output logic  store_sent_o,
-    output slot_t store_sent_slot_o,
-    output logic  store_acked_o,
-    output ctx_t  store_acked_ctx_o,
+    output logic  empty_o,  // the store offered now writes nothing
+    output ctx_t  ctx_o,
+    output logic  requests_done_o,
     output logic  busy_o,
-    output slot_t slot_o,
 
     // SLOT DESCRIPTIONS
     input ctx_t    [NumSlots-1:0]      info_ctx_i,
@@ -52,11 +51,7 @@ module chr_tile_buf_store
     output logic        wr_dat_valid_o,
     input  logic        wr_dat_ready_i,
     output mem_wr_dat_t wr_dat_o,
-    input  logic        wr_rsp_valid_i,
-    output logic        wr_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // error responses fault the context elsewhere
-    input  mem_wr_rsp_t wr_rsp_i
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [NumContexts-1:0] wr_room_i
 );
 
   `include "chr_assert.svh"
@@ -66,20 +61,17 @@ module chr_tile_buf_store
   localparam int unsigned BufferBits = 2048;  // two pixel rows, one RGBA16F row or four words
   localparam int unsigned BufferBeats = BufferBits / AxiDataWidth;
   localparam int unsigned DepthBeats = 16384 / BeatBytes;
-  localparam int unsigned MaxBurst = 256;
+  localparam int unsigned MaxBurst = 4096 / BeatBytes;  // what the write room admits
   localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
   localparam int unsigned ColorSteps = QuadsPerSide / NumLanes;
   localparam int unsigned DepthSteps = 4 / NumLanes;
   localparam int unsigned DepthGroups = 64;
   localparam int unsigned ResolveLatency = 5;
-  localparam int unsigned NumTrackers = 4;
   localparam int unsigned StepWidth = $clog2(ColorSteps + 1);
   localparam int unsigned BeatWidth = $clog2(BufferBeats);
   localparam int unsigned ChunkWidth = $clog2(DepthChunks) + 1;  // a save writes both planes
   localparam int unsigned SaveBeats = 2 * DepthBeats + BufferBeats;  // planes and the record
   localparam int unsigned TotalWidth = $clog2(SaveBeats + 1);
-  localparam int unsigned TrackerWidth = $clog2(NumTrackers);
-  localparam int unsigned CountBits = 16;
 
   typedef logic [AxiDataWidth-1:0] beat_t;
   typedef logic [BufferBits-1:0] buffer_t;
@@ -93,7 +85,6 @@ module chr_tile_buf_store
   state_e                  state_d;
   state_e                  state_q;
   logic                    store_take;
-  logic                    tracker_free;
   slot_t                   slot_q;
   ctx_t                    ctx_q;
   format_e                 fmt_q;
@@ -125,11 +116,12 @@ module chr_tile_buf_store
   assign take_depth = info_depth_store_i[store_slot_i];
   assign take_save = store_save_i && !store_discard_i;
 
-  assign store_ready_o = (state_q == ST_IDLE) && tracker_free;
+  assign store_ready_o = (state_q == ST_IDLE);
   assign store_take = store_valid_i && store_ready_o;
   assign empty_store = store_discard_i || (!take_save && !take_color && !take_depth);
+  assign empty_o = empty_store;
+  assign ctx_o = info_ctx_i[store_slot_i];
   assign busy_o = (state_q == ST_RUN);
-  assign slot_o = slot_q;
 
   always_ff @(posedge clk_i) begin
     if (store_take) begin
@@ -192,13 +184,14 @@ module chr_tile_buf_store
     end
   end
 
-  assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready;
+  assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready && wr_room_i[ctx_q];
   assign wr_req_o.ctx = ctx_q;
   assign wr_req_o.addr = req_addr_q;
   assign wr_req_o.len = req_len;
   assign wr_req_o.exempt = save_q;
   assign req_take = wr_req_valid_o && wr_req_ready_i;
   assign requests_done = (state_q == ST_RUN) && !req_active_q;
+  assign requests_done_o = requests_done;
 
   always_comb begin
     req_active_d = req_active_q;
@@ -659,7 +652,6 @@ module chr_tile_buf_store
   end
 
   assign store_sent_o = sent_q;
-  assign store_sent_slot_o = slot_q;
 
   always_comb begin
     state_d = state_q;
@@ -678,124 +670,6 @@ module chr_tile_buf_store
     end
   end
 
-  // RESPONSE TRACKING
-  // Each store waits until the responses of its context have caught up with
-  // the request count at its last request. Responses of one context return in
-  // order, so a running count per context is enough.
-  logic [ NumContexts-1:0][CountBits-1:0] issued_d;
-  logic [ NumContexts-1:0][CountBits-1:0] issued_q;
-  logic [ NumContexts-1:0][CountBits-1:0] answered_d;
-  logic [ NumContexts-1:0][CountBits-1:0] answered_q;
-  logic [ NumTrackers-1:0]                track_valid_d;
-  logic [ NumTrackers-1:0]                track_valid_q;
-  logic [ NumTrackers-1:0]                track_closed_d;
-  logic [ NumTrackers-1:0]                track_closed_q;
-  ctx_t [ NumTrackers-1:0]                track_ctx_d;
-  ctx_t [ NumTrackers-1:0]                track_ctx_q;
-  logic [ NumTrackers-1:0][CountBits-1:0] track_mark_d;
-  logic [ NumTrackers-1:0][CountBits-1:0] track_mark_q;
-  logic [TrackerWidth-1:0]                current_d;
-  logic [TrackerWidth-1:0]                current_q;
-  logic [TrackerWidth-1:0]                free_index;
-  logic [ NumTrackers-1:0]                track_done;
-  logic                                   acked_d;
-  logic                                   acked_q;
-  ctx_t                                   acked_ctx_d;
-  ctx_t                                   acked_ctx_q;
-  ctx_t                                   new_ctx;
-
-  assign wr_rsp_ready_o = 1'b1;
-  assign new_ctx = info_ctx_i[store_slot_i];
-
-  always_comb begin
-    tracker_free = 1'b0;
-    free_index   = '0;
-    for (int index = NumTrackers - 1; index >= 0; index--) begin
-      if (!track_valid_q[index]) begin
-        tracker_free = 1'b1;
-        free_index   = TrackerWidth'(index);
-      end
-    end
-  end
-
-  for (genvar index = 0; index < NumTrackers; index++) begin : g_track
-    logic [CountBits-1:0] margin;
-    assign margin = answered_q[track_ctx_q[index]] - track_mark_q[index];
-    assign track_done[index] = track_valid_q[index] && track_closed_q[index] &&
-        !margin[CountBits-1];
-  end
-
-  always_comb begin
-    issued_d = issued_q;
-    answered_d = answered_q;
-    track_valid_d = track_valid_q;
-    track_closed_d = track_closed_q;
-    track_ctx_d = track_ctx_q;
-    track_mark_d = track_mark_q;
-    current_d = current_q;
-    acked_d = 1'b0;
-    acked_ctx_d = acked_ctx_q;
-
-    if (wr_rsp_valid_i) begin
-      answered_d[wr_rsp_i.ctx] = answered_q[wr_rsp_i.ctx] + 1'b1;
-    end
-
-    for (int index = NumTrackers - 1; index >= 0; index--) begin
-      if (track_done[index]) begin
-        acked_d = 1'b1;
-        acked_ctx_d = track_ctx_q[index];
-      end
-    end
-    for (int index = 0; index < NumTrackers; index++) begin
-      if (track_done[index]) begin
-        track_valid_d[index] = 1'b0;
-        break;
-      end
-    end
-
-    if (store_take) begin
-      current_d = free_index;
-      track_valid_d[free_index] = 1'b1;
-      track_closed_d[free_index] = empty_store;
-      track_ctx_d[free_index] = new_ctx;
-      track_mark_d[free_index] = issued_q[new_ctx];
-    end else if (req_take) begin
-      issued_d[ctx_q] = issued_q[ctx_q] + 1'b1;
-      track_mark_d[current_q] = issued_d[ctx_q];
-    end
-
-    if (requests_done && track_valid_q[current_q]) begin
-      track_closed_d[current_q] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q       <= '0;
-      answered_q     <= '0;
-      track_valid_q  <= '0;
-      track_closed_q <= '0;
-      track_ctx_q    <= '0;
-      track_mark_q   <= '0;
-      current_q      <= '0;
-      acked_q        <= 1'b0;
-      acked_ctx_q    <= '0;
-    end else begin
-      issued_q       <= issued_d;
-      answered_q     <= answered_d;
-      track_valid_q  <= track_valid_d;
-      track_closed_q <= track_closed_d;
-      track_ctx_q    <= track_ctx_d;
-      track_mark_q   <= track_mark_d;
-      current_q      <= current_d;
-      acked_q        <= acked_d;
-      acked_ctx_q    <= acked_ctx_d;
-    end
-  end
-
-  assign store_acked_o = acked_q;
-  assign store_acked_ctx_o = acked_ctx_q;
-
   // ASSERTIONS
   `CHR_ASSERT(request_payload_stable,
               wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
@@ -807,8 +681,6 @@ module chr_tile_buf_store
               wr_req_valid_o && !req_depth_q |->
                   ((32'(wr_req_o.addr[11:0]) + (32'(wr_req_o.len) + 1) * BeatBytes) <= 4096))
   `CHR_ASSERT(burst_aligned, wr_req_valid_o |-> (wr_req_o.addr % BeatBytes == 0))
-  `CHR_ASSERT(no_response_without_request,
-              wr_rsp_valid_i |-> (answered_q[wr_rsp_i.ctx] != issued_q[wr_rsp_i.ctx]))
   `CHR_ASSERT(color_never_overwrites, color_arrive.valid |-> !buffer_full_q[color_arrive.buffer])
   `CHR_ASSERT(depth_never_overwrites, depth_arrive.valid |-> !buffer_full_q[depth_arrive.buffer])
   `CHR_ASSERT(record_into_free_buffer,
@@ -819,7 +691,7 @@ module chr_tile_buf_store
   `CHR_ASSERT(data_within_store, beat_take |-> (total_q != '0))
   `CHR_ASSERT(requests_before_end, sent_d && !store_take |-> !req_active_q)
   `CHR_ASSERT_KNOWN(known_store_valid, store_valid_i)
-  `CHR_ASSERT_KNOWN(known_response_valid, wr_rsp_valid_i)
+  `CHR_ASSERT(burst_fits_room, wr_req_valid_o |-> ((32'(wr_req_o.len) + 1) * BeatBytes <= 4096))
   `CHR_COVER(depth_burst_crosses_page, req_take && req_depth_q && (req_addr_q[11:0] != '0))
   `CHR_COVER(half_pair, color_arrive.valid && color_arrive.last && !color_arrive.bottom)
   `CHR_COVER(arrivals_together, color_arrive.valid && depth_arrive.valid)

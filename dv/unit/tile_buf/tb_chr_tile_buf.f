@@ -9,5 +9,6 @@ rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
 rtl/chr_tile_buf_resolve.sv
 rtl/chr_tile_buf_store.sv
+rtl/chr_tile_buf_track.sv
 dv/unit/tile_buf/tb_chr_tile_buf_model_pkg.sv
 dv/unit/tile_buf/tb_chr_tile_buf.sv

@@ -7,7 +7,7 @@ module tb_chr_tile_buf;
   localparam int NumJobs = 48;
   localparam int NumSaves = 8;
   localparam int NumDrops = 12;
-  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops;
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 2;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -34,6 +34,7 @@ module tb_chr_tile_buf;
   logic                               prep_drop = 1'b0;
   slot_t                              prep_drop_slot = '0;
   hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds = '0;
+  logic        [NumContexts-1:0]      wr_room = '1;
   logic                               store_sent;
   slot_t                              store_sent_slot;
   logic                               store_acked;
@@ -119,7 +120,8 @@ module tb_chr_tile_buf;
       .hiz_clr_z_o      (hiz_clr_z),
       .hiz_set_valid_o  (hiz_set_valid),
       .hiz_set_o        (hiz_set),
-      .hiz_bounds_i     (hiz_bounds)
+      .hiz_bounds_i     (hiz_bounds),
+      .wr_room_i        (wr_room)
   );
 
   // MEMORY
@@ -130,6 +132,10 @@ module tb_chr_tile_buf;
   logic [31:0] depth_high;
   logic [31:0] save_low;
   logic [31:0] save_high;
+  logic [31:0] other_low = '0;  // a second store at once
+  logic [31:0] other_high = '0;
+  logic [31:0] other_depth_low = '0;
+  logic [31:0] other_depth_high = '0;
   bit          save_expected = 1'b0;  // exempt writes of a save
 
   function automatic logic [7:0] read_byte(input logic [31:0] address);
@@ -169,6 +175,33 @@ module tb_chr_tile_buf;
     end
   end
 
+  // Write room: taken away at random by an accepted request and given back
+  // after a random wait, or held off for a context
+  bit [NumContexts-1:0] room_hold = '0;
+  int                   room_wait[NumContexts];
+
+  always @(posedge clk_i) begin
+    for (int context_index = 0; context_index < NumContexts; context_index++) begin
+      if (room_hold[context_index]) begin
+        wr_room[context_index] <= 1'b0;
+      end else if (!wr_room[context_index]) begin
+        if (room_wait[context_index] == 0) begin
+          wr_room[context_index] <= 1'b1;
+        end else begin
+          room_wait[context_index]--;
+        end
+      end
+    end
+    if (rst_ni && wr_req_valid && !wr_room[wr_req.ctx]) begin
+      $error("write request of context %0d without room", wr_req.ctx);
+      errors++;
+    end
+    if (wr_req_valid && wr_req_ready && ($urandom_range(2, 0) == 0)) begin
+      wr_room[wr_req.ctx] <= 1'b0;
+      room_wait[wr_req.ctx] = $urandom_range(40, 0);
+    end
+  end
+
   // Write responder: bytes under the strobes, one response per request
   mem_wr_req_t write_queue[$];
   int          write_beat = 0;
@@ -198,7 +231,9 @@ module tb_chr_tile_buf;
           if (wr_dat.strb[index]) begin
             if (!((address >= write_low && address < write_high) ||
                   (address >= depth_low && address < depth_high) ||
-                  (address >= save_low && address < save_high))) begin
+                  (address >= save_low && address < save_high) ||
+                  (address >= other_low && address < other_high) ||
+                  (address >= other_depth_low && address < other_depth_high))) begin
               $error("write to %h outside the tile (%h to %h, %h to %h)", address, write_low, write_high,
                    depth_low, depth_high);
               errors++;
@@ -593,11 +628,13 @@ module tb_chr_tile_buf;
   endtask
 
   // STORE ACKNOWLEDGES
-  int acked = 0;
+  int   acked = 0;
+  ctx_t acked_ctx[$];
 
   always @(posedge clk_i) begin
     if (store_acked) begin
       acked++;
+      acked_ctx.push_back(store_acked_ctx);
     end
   end
 
@@ -962,6 +999,61 @@ module tb_chr_tile_buf;
         @(posedge clk_i);
       end
       check_memory(second);
+    end
+
+    // Two stores at once
+    // The first context gets no write room, and the other slot's store must
+    // still complete. The first store completes once the room returns.
+    begin
+      int first;
+      int second;
+      int base;
+      int waited;
+      first = NumJobs + NumSaves + 2 * NumDrops;
+      second = first + 1;
+      build_job(first);
+      build_job(second);
+      jobs[first].job.slot = 0;
+      jobs[second].job.slot = 1;
+      jobs[second].job.pass.ctx = jobs[first].job.pass.ctx ^ 1'b1;
+      for (int index = first; index <= second; index++) begin
+        jobs[index].job.pass.color_store = 1'b1;
+        jobs[index].job.pass.depth_store = 1'b1;
+      end
+      prepare(first);
+      prepare(second);
+      plane_writes(first);
+      plane_writes(second);
+      base = acked;
+      acked_ctx.delete();
+      room_hold[jobs[first].job.pass.ctx] = 1'b1;
+      repeat (2) @(posedge clk_i);
+      open_window(first);
+      other_low = jobs[second].row_start;
+      other_high = jobs[second].row_start + 32'(jobs[second].rows) * jobs[second].job.pass.color_pitch;
+      other_depth_low = jobs[second].depth_tile;
+      other_depth_high = jobs[second].depth_tile + ((jobs[second].bytes == 8) ? 32'd8192 : 32'd16384);
+      store(first);
+      store(second);
+      waited = 0;
+      while ((acked != base + 1) && (waited < 20000)) begin
+        @(posedge clk_i);
+        waited++;
+      end
+      checks++;
+      if ((acked != base + 1) || (acked_ctx[0] != jobs[second].job.pass.ctx)) begin
+        errors++;
+        $error("store beside a context without room: %0d acknowledges after %0d clocks", acked - base,
+               waited);
+      end
+      check_memory(second);
+      room_hold = '0;
+      while (acked != base + 2) begin
+        @(posedge clk_i);
+      end
+      check_memory(first);
+      $display("two stores: %s waited for room, %s went ahead in %0d clocks",
+               jobs[first].job.pass.color_fmt.name(), jobs[second].job.pass.color_fmt.name(), waited);
     end
 
     $display("tb_chr_tile_buf: %0d checks, %0d errors", checks, errors);
