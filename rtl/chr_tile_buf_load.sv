@@ -77,7 +77,7 @@ module chr_tile_buf_load
   localparam int unsigned PartWidth = $clog2(BeatsPerWord);
   localparam int unsigned ChunkWidth = $clog2(DepthChunks) + 1;  // a restore reads both planes
   localparam int unsigned RecordWidth = $clog2(RecordBeats);
-  localparam int unsigned SetupClocks = 3;
+  localparam int unsigned SetupClocks = 4;
   localparam int unsigned SlotWidth = $bits(slot_t);
   localparam int unsigned GenWidth = MemTagWidth - 2 - SlotWidth;
 
@@ -169,8 +169,10 @@ module chr_tile_buf_load
   end
 
   // TILE ADDRESSES
-  // Three clocks: partial products, their sums, then the base offsets. An
-  // RGBA16F job covers rows 16 * half to 16 * half + 15 of the tile.
+  // Four clocks: multiplier operands, partial products, their sums, then the
+  // base offsets. The operands are copied from job_q first, because the fanout
+  // of job_q.ty made the products the slowest path of the unit. An RGBA16F job
+  // covers rows 16 * half to 16 * half + 15 of the tile.
   logic         wide;
   logic  [ 1:0] size;
   logic  [23:0] pitch_low_d;
@@ -203,8 +205,11 @@ module chr_tile_buf_load
   assign size = format_bytes_log(job_q.pass.color_fmt);
   assign bottom_half = wide && job_q.half;
 
-  assign pitch_low_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[15:0]);
-  assign pitch_high_d = 24'(job_q.ty) * 24'(job_q.pass.color_pitch[31:16]);
+  logic  [ 7:0] product_ty_q;
+  addr_t        product_pitch_q;
+
+  assign pitch_low_d = 24'(product_ty_q) * 24'(product_pitch_q[15:0]);
+  assign pitch_high_d = 24'(product_ty_q) * 24'(product_pitch_q[31:16]);
   assign tile_row_d = 16'(job_q.ty) * 16'(job_q.pass.tiles_x);
   assign rows_left = job_q.pass.height - {3'd0, job_q.ty, 5'd0};
   assign cols_left = job_q.pass.width - {3'd0, job_q.tx, 5'd0};
@@ -230,6 +235,8 @@ module chr_tile_buf_load
   assign depth_tile_d = job_q.pass.depth_base + {2'd0, tile_index_q[15:0], bottom_half, 13'd0};
 
   always_ff @(posedge clk_i) begin
+    product_ty_q    <= job_q.ty;
+    product_pitch_q <= job_q.pass.color_pitch;
     pitch_low_q     <= pitch_low_d;
     pitch_high_q    <= pitch_high_d;
     tile_row_q      <= tile_row_d;
