@@ -283,8 +283,7 @@ module chr_tile_buf
         .wr_req_o          (engine_req[slot]),
         .wr_dat_valid_o    (engine_dat_valid[slot]),
         .wr_dat_ready_i    (engine_dat_ready[slot]),
-        .wr_dat_o          (engine_dat[slot]),
-        .wr_room_i         (wr_room_i)
+        .wr_dat_o          (engine_dat[slot])
     );
   end
 
@@ -295,8 +294,11 @@ module chr_tile_buf
 
   // Write channel
   // The channel is held by one engine from its request to the last beat of
-  // that request's data, so the engines switch at request boundaries. An
-  // offer stays with its engine until the port takes it.
+  // that request's data, so the engines switch at request boundaries. Only a
+  // request whose context has write room is offered, and an offer stays with
+  // its engine until the port takes it. Room falls only when the port takes a
+  // request of the context, so an offered request keeps its room.
+  logic  [NumSlots-1:0] engine_eligible;
   logic  write_locked_q;
   slot_t write_owner_q;
   logic  offer_held_q;
@@ -305,27 +307,31 @@ module chr_tile_buf
   logic  request_take;
   logic  data_take;
 
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_eligible
+    assign engine_eligible[slot] = engine_req_valid[slot] && wr_room_i[engine_req[slot].ctx];
+  end
+
   always_comb begin
     offer = write_owner_q;
     if (offer_held_q) begin
       offer = offer_q;
-    end else if (!engine_req_valid[write_owner_q]) begin
+    end else if (!engine_eligible[write_owner_q]) begin
       for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-        if (engine_req_valid[slot]) begin
+        if (engine_eligible[slot]) begin
           offer = slot_t'(slot);
         end
       end
     end else begin
       // The last owner yields to a waiting engine
       for (int slot = NumSlots - 1; slot >= 0; slot--) begin
-        if (engine_req_valid[slot] && (slot_t'(slot) != write_owner_q)) begin
+        if (engine_eligible[slot] && (slot_t'(slot) != write_owner_q)) begin
           offer = slot_t'(slot);
         end
       end
     end
   end
 
-  assign wr_req_valid_o = !write_locked_q && engine_req_valid[offer];
+  assign wr_req_valid_o = !write_locked_q && engine_eligible[offer];
   assign wr_req_o = engine_req[offer];
   assign request_take = wr_req_valid_o && wr_req_ready_i;
   assign wr_dat_valid_o = write_locked_q && engine_dat_valid[write_owner_q];
@@ -333,7 +339,7 @@ module chr_tile_buf
   assign data_take = wr_dat_valid_o && wr_dat_ready_i;
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_grant
-    assign engine_req_ready[slot] = !write_locked_q && (offer == slot_t'(slot)) && wr_req_ready_i;
+    assign engine_req_ready[slot] = request_take && (offer == slot_t'(slot));
     assign engine_dat_ready[slot] = write_locked_q && (write_owner_q == slot_t'(slot)) &&
         wr_dat_ready_i;
   end
@@ -357,6 +363,26 @@ module chr_tile_buf
   end
 
   // Responses and acknowledges
+  // A request is counted a clock after the port takes it, which keeps the
+  // room and offer logic out of the counters. Its response comes after its
+  // data, so never within that clock.
+  logic  issue_q;
+  slot_t issue_engine_q;
+  ctx_t  issue_ctx_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_q <= 1'b0;
+    end else begin
+      issue_q <= request_take;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    issue_engine_q <= offer;
+    issue_ctx_q    <= wr_req_o.ctx;
+  end
+
   assign wr_rsp_ready_o = 1'b1;
 
   chr_tile_buf_track u_track (
@@ -367,9 +393,9 @@ module chr_tile_buf
       .open_ctx_i    (engine_ctx[store_slot_i]),
       .open_empty_i  (engine_empty[store_slot_i]),
       .free_o        (track_free),
-      .issue_i       (request_take),
-      .issue_engine_i(offer),
-      .issue_ctx_i   (wr_req_o.ctx),
+      .issue_i       (issue_q),
+      .issue_engine_i(issue_engine_q),
+      .issue_ctx_i   (issue_ctx_q),
       .close_i       (engine_done),
       .acked_o       (store_acked_o),
       .acked_ctx_o   (store_acked_ctx_o),
@@ -600,6 +626,8 @@ module chr_tile_buf
   `CHR_ASSERT(load_writes_own_slot, (load_wr_valid != '0) |-> load_busy && !live_q[load_slot])
   `CHR_ASSERT(engines_on_different_banks, load_busy |-> !store_busy[load_slot])
   `CHR_ASSERT(write_data_after_request, wr_dat_valid_o |-> write_locked_q)
+  `CHR_ASSERT(write_request_stable,
+              wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
   `CHR_ASSERT_KNOWN(known_prep_valid, prep_valid_i)
   `CHR_ASSERT_KNOWN(known_store_valid, store_valid_i)
 

@@ -50,8 +50,7 @@ module chr_tile_buf_store
     output mem_wr_req_t wr_req_o,
     output logic        wr_dat_valid_o,
     input  logic        wr_dat_ready_i,
-    output mem_wr_dat_t wr_dat_o,
-    input  logic [NumContexts-1:0] wr_room_i
+    output mem_wr_dat_t wr_dat_o
 );
 
   `include "chr_assert.svh"
@@ -184,7 +183,7 @@ module chr_tile_buf_store
     end
   end
 
-  assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready && wr_room_i[ctx_q];
+  assign wr_req_valid_o = (state_q == ST_RUN) && req_active_q && chunk_ready;
   assign wr_req_o.ctx = ctx_q;
   assign wr_req_o.addr = req_addr_q;
   assign wr_req_o.len = req_len;

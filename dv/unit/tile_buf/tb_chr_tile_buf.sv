@@ -7,7 +7,7 @@ module tb_chr_tile_buf;
   localparam int NumJobs = 48;
   localparam int NumSaves = 8;
   localparam int NumDrops = 12;
-  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 2;
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -1002,20 +1002,22 @@ module tb_chr_tile_buf;
     end
 
     // Two stores at once
-    // The first context gets no write room, and the other slot's store must
-    // still complete. The first store completes once the room returns.
-    begin
+    // In the first round the first context gets no write room, and the other
+    // slot's store must still complete. The first store completes once the
+    // room returns. In the second round both stores belong to one context, so
+    // the room taken by one engine's request holds the other engine back.
+    for (int round = 0; round < 2; round++) begin
       int first;
       int second;
       int base;
       int waited;
-      first = NumJobs + NumSaves + 2 * NumDrops;
+      first = NumJobs + NumSaves + 2 * NumDrops + 2 * round;
       second = first + 1;
       build_job(first);
       build_job(second);
       jobs[first].job.slot = 0;
       jobs[second].job.slot = 1;
-      jobs[second].job.pass.ctx = jobs[first].job.pass.ctx ^ 1'b1;
+      jobs[second].job.pass.ctx = jobs[first].job.pass.ctx ^ ctx_t'(round == 0);
       for (int index = first; index <= second; index++) begin
         jobs[index].job.pass.color_store = 1'b1;
         jobs[index].job.pass.depth_store = 1'b1;
@@ -1026,7 +1028,7 @@ module tb_chr_tile_buf;
       plane_writes(second);
       base = acked;
       acked_ctx.delete();
-      room_hold[jobs[first].job.pass.ctx] = 1'b1;
+      room_hold[jobs[first].job.pass.ctx] = (round == 0);
       repeat (2) @(posedge clk_i);
       open_window(first);
       other_low = jobs[second].row_start;
@@ -1043,8 +1045,11 @@ module tb_chr_tile_buf;
       checks++;
       if ((acked != base + 1) || (acked_ctx[0] != jobs[second].job.pass.ctx)) begin
         errors++;
-        $error("store beside a context without room: %0d acknowledges after %0d clocks", acked - base,
-               waited);
+        $error("round %0d: store beside a context without room: %0d acknowledges after %0d clocks",
+               round, acked - base, waited);
+      end
+      while (acked < base + 1 + round) begin
+        @(posedge clk_i);
       end
       check_memory(second);
       room_hold = '0;
@@ -1052,7 +1057,7 @@ module tb_chr_tile_buf;
         @(posedge clk_i);
       end
       check_memory(first);
-      $display("two stores: %s waited for room, %s went ahead in %0d clocks",
+      $display("two stores, round %0d: %s and %s, first acknowledge after %0d clocks", round,
                jobs[first].job.pass.color_fmt.name(), jobs[second].job.pass.color_fmt.name(), waited);
     end
 
