@@ -47,9 +47,10 @@ module chr_mem_port_bucket
   end
 
   // CHARGES
-  // A burst is charged the clock after its issue. Its context is marked
-  // pending meanwhile, so no regulated burst of it is issued against a bucket
-  // that does not yet show the charge.
+  // A burst is charged the clock after its issue. Its beats are shown as
+  // pending meanwhile, and the arbiters take them off the bucket. When both
+  // directions were charged in one clock, which only exempt bursts cause,
+  // the context is blocked for that clock instead.
   beats_t [NumContexts-1:0] rd_beats_q;
   beats_t [NumContexts-1:0] wr_beats_q;
   logic [NumContexts-1:0] turn_wr_d, turn_wr_q;
@@ -111,7 +112,8 @@ module chr_mem_port_bucket
 
     assign state_o[c] = '{
             on: on_q[c],
-            pending: charged,
+            blocked: (rd_beats_q[c] != '0) && (wr_beats_q[c] != '0),
+            pending: rd_beats_q[c] | wr_beats_q[c],
             turn_wr: turn_wr_q[c],
             full: full_q[c],
             beats: bucket_q[c][BucketWidth-1:CostShift],

@@ -74,7 +74,7 @@ module chr_mem_port_issue
     /* verilator lint_on UNUSEDSIGNAL */
 
     assign want_o[c] = |turn_req[c];
-    assign allowed[c] = !bucket_i[c].pending &&
+    assign allowed[c] = !bucket_i[c].blocked &&
         ((bucket_i[c].turn_wr == IsWrite) || !other_want_i[c]);
 
     always_comb begin

@@ -104,7 +104,8 @@ package chr_mem_port_pkg;
   // Regulator state of one context as the arbiters see it
   typedef struct packed {
     logic                               on;       // REG_RATE is not zero
-    logic                               pending;  // a charge is not yet in the bucket
+    logic                               blocked;  // both directions charged a clock ago
+    beats_t                             pending;  // beats charged a clock ago, not yet in beats
     logic                               turn_wr;  // writes go first on a tie with reads
     logic                               full;
     logic signed [BucketBeatsWidth-1:0] beats;    // whole beats in the bucket, rounded down
@@ -113,15 +114,20 @@ package chr_mem_port_pkg;
 
   // These helpers read a few fields of their arguments.
   /* verilator lint_off UNUSEDSIGNAL */
-  // The bucket holds the cost, or it is full and smaller than the cost. Both
-  // compare beats minus one, so no increment sits in the path.
+  // The bucket holds the cost after the pending charge, or it is full and
+  // smaller than the cost. The pending charge is taken here as a third
+  // operand of the compare, so a burst can follow the last one in the next
+  // clock.
   function automatic logic bucket_allows(input bucket_state_t state,
                                          input logic [chr_pkg::MemLenWidth-1:0] len);
+    logic [BucketBeatsWidth+1:0] left;  // beats - pending - (len + 1)
     logic holds;
     logic oversize;
-    holds = !state.beats[BucketBeatsWidth-1] &&
-        (BucketBeatsWidth'(len) < BucketBeatsWidth'(unsigned'(state.beats)));
-    oversize = state.full && (BurstBeatsWidth'(state.burst_beats) <= BurstBeatsWidth'(len));
+    left = {{2{state.beats[BucketBeatsWidth-1]}}, state.beats} -
+        (BucketBeatsWidth+2)'(state.pending) - (BucketBeatsWidth+2)'(len) - 1'b1;
+    holds = !left[BucketBeatsWidth+1];
+    oversize = state.full && (state.pending == '0) &&
+        (BurstBeatsWidth'(state.burst_beats) <= BurstBeatsWidth'(len));
     return holds || oversize;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */

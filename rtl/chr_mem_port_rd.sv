@@ -4,7 +4,7 @@ module chr_mem_port_rd
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth = 128,
-    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned QueueDepth = 4,
     parameter int unsigned RspDepth   = PageBeats
 ) (
     input  logic                             clk_i,
@@ -90,19 +90,23 @@ module chr_mem_port_rd
   mem_burst_t issue_burst;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A burst of len + 1 beats fits when len is below the credits, and it
-  // takes ~len + 1 of them, with the freed beat as the carry. The new credit
-  // count is formed for every context's head ahead of the grant, which then
-  // only selects.
+  // A burst of len + 1 beats fits when len is below the credits. Beats
+  // freed by the client come back a clock late, so that the new count for
+  // every context's head is formed from flops alongside the arbitration,
+  // which then only selects.
+  logic [NumRdClients-1:0] freed_q;
+
   always_comb begin
     for (int unsigned k = 0; k < NumRdClients; k++) begin
-      logic [CreditWidth-1:0] freed;
-      freed = CreditWidth'(rd_rsp_valid_o[k] && rd_rsp_ready_i[k]);
-      credit_d[k] = credit_q[k] + freed;
+      logic [CreditWidth-1:0] base;
+      base = credit_q[k] + CreditWidth'(freed_q[k]);
+      credit_d[k] = base;
       for (int unsigned c = 0; c < NumContexts; c++) begin
         room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+      end
+      for (int unsigned c = 0; c < NumContexts; c++) begin
         if (head_pop[k][c]) begin
-          credit_d[k] = credit_q[k] + ~CreditWidth'(head[k][c].len) + freed;
+          credit_d[k] = base + ~CreditWidth'(head[k][c].len);
         end
       end
     end
@@ -388,12 +392,14 @@ module chr_mem_port_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= {NumRdClients{CreditWidth'(RspDepth)}};
+      freed_q <= '0;
       turn_q <= 1'b0;
       count_q <= '0;
       req_err_q <= '0;
       burst_err_q <= '0;
     end else begin
       credit_q <= credit_d;
+      freed_q <= rd_rsp_valid_o & rd_rsp_ready_i;
       turn_q <= turn_d;
       count_q <= count_d;
       req_err_q <= req_err_d;
@@ -411,7 +417,7 @@ module chr_mem_port_rd
   `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
-    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) <= RspDepth)
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= RspDepth)
   end
   `CHR_ASSERT_KNOWN(r_ready_known, r_ready_o)
   `CHR_COVER(internal_answer, internal_go)

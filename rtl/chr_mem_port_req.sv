@@ -4,7 +4,7 @@ module chr_mem_port_req
   import chr_mem_port_pkg::*;
 #(
     parameter bit          IsWrite    = 1'b0,
-    parameter int unsigned QueueDepth = 2
+    parameter int unsigned QueueDepth = 4
 ) (
     input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -14,7 +14,7 @@ module chr_mem_port_req
     input  ctx_cfg_t   [NumContexts-1:0] cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         active_i,
-    input  logic                         allow_i,      // room to track the request's data
+    input  logic                         allow_i,      // room for the request's data
     input  logic                         req_valid_i,
     output logic                         req_ready_o,
     input  ctx_t                         req_ctx_i,
@@ -36,6 +36,13 @@ module chr_mem_port_req
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
   localparam int unsigned CountWidth = MemLenWidth + 2;
   localparam logic [CountWidth-1:0] PageCount = CountWidth'(PageBeats);
+  localparam int unsigned MaxBursts = (PageBeats + (1 << MemLenWidth) - 2) / PageBeats + 1;
+  localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
+  localparam int unsigned SplitWidth = $clog2(MaxBursts);
+
+  if ((QueueDepth < MaxBursts) || (QueueDepth < 2)) begin : g_depth_check
+    $error("QueueDepth must hold the bursts of the longest request");
+  end
 
   // ACCEPT STAGE
   logic take;
@@ -48,8 +55,19 @@ module chr_mem_port_req
   logic acc_exempt_q;
   logic [BeatAddrWidth:0] acc_end_q;  // last beat address with carry
   logic chk_ready;
+  logic [NumContexts-1:0] room;
+  logic room_sel;
 
-  assign req_ready_o = active_i && allow_i && acc_ready;
+  always_comb begin
+    room_sel = 1'b0;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      if (req_ctx_i == ctx_t'(c)) begin
+        room_sel = room[c];
+      end
+    end
+  end
+
+  assign req_ready_o = active_i && allow_i && acc_ready && room_sel;
   assign take = req_valid_i && req_ready_o;
 
   // The exempt bit counts only for a regulated context. Clients that never
@@ -116,7 +134,7 @@ module chr_mem_port_req
   logic [CountWidth-1:0] page_left_d, page_left_q;  // beats to the end of the page
   logic [CountWidth-1:0] chk_page_left;
   logic fits_d, fits_q;  // the rest of the request fits its page
-  logic burst_ready;
+  logic [SplitWidth-1:0] split_count_d, split_count_q;  // bursts pushed before this one
   logic burst_done;
   logic chk_move;
   logic [NumContexts-1:0] queue_ready;
@@ -124,17 +142,10 @@ module chr_mem_port_req
 
   assign chk_page_left = PageCount - CountWidth'(chk_addr_q[PageShift-1:BeatShift]);
 
-  always_comb begin
-    burst_ready = 1'b0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      if (split_ctx_q == ctx_t'(c)) begin
-        burst_ready = queue_ready[c];
-      end
-    end
-  end
-
-  assign burst_done = split_valid_q && burst_ready;
-  assign split_ready = !split_valid_q || (burst_ready && fits_q);
+  // Queue room was taken when the request was accepted, so a burst never
+  // waits here and one context's queue cannot stall the requests behind it.
+  assign burst_done = split_valid_q;
+  assign split_ready = !split_valid_q || fits_q;
   assign chk_move = chk_valid_q && split_ready;
 
   assign burst = '{
@@ -155,10 +166,12 @@ module chr_mem_port_req
     split_left_d  = split_left_q;
     page_left_d   = page_left_q;
     fits_d        = fits_q;
+    split_count_d = split_count_q;
     if (burst_done) begin
       if (fits_q) begin
         split_valid_d = 1'b0;
       end else begin
+        split_count_d = split_count_q + 1'b1;
         split_addr_d = {split_addr_q[AddrWidth-1:PageShift] + 1'b1, {PageShift{1'b0}}};
         split_left_d = MemLenWidth'(CountWidth'(split_left_q) - page_left_q);
         page_left_d  = PageCount;
@@ -171,26 +184,91 @@ module chr_mem_port_req
       split_left_d  = chk_len_q;
       page_left_d   = chk_page_left;
       fits_d        = CountWidth'(chk_len_q) < chk_page_left;
+      split_count_d = '0;
     end
   end
 
   // CONTEXT QUEUES
+  // An accepted request holds room for its largest split until its last
+  // burst is queued, and then gives back what it did not use.
+  logic [NumContexts-1:0][CreditWidth-1:0] credit_d, credit_q;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_credit
+    logic reserve;
+    logic release_unused;
+    logic [CreditWidth-1:0] unused;
+
+    assign reserve = take && (req_ctx_i == ctx_t'(c));
+    assign release_unused = burst_done && fits_q && (split_ctx_q == ctx_t'(c));
+    assign unused = CreditWidth'(MaxBursts - 1) - CreditWidth'(split_count_q);
+    assign credit_d[c] = credit_q[c] - (reserve ? CreditWidth'(MaxBursts) : '0) +
+        CreditWidth'(head_pop_i[c]) + (release_unused ? unused : '0);
+    assign room[c] = (credit_q[c] >= CreditWidth'(MaxBursts));
+
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[c]) <= QueueDepth)
+  end
+
+  // The head of each queue is a register of its own, so the arbiters read
+  // it without the queue's read mux. A burst that finds the head free and
+  // nothing behind it goes straight into the head.
   for (genvar c = 0; c < NumContexts; c++) begin : g_queue
+    logic push;
+    logic head_free;
+    logic behind_valid;
+    logic behind_push;
+    logic behind_pop;
+    mem_burst_t behind_head;
+    logic head_valid_d, head_valid_q;
+    mem_burst_t head_d, head_q;
+
+    assign push = burst_done && (split_ctx_q == ctx_t'(c));
+    assign head_free = !head_valid_q || head_pop_i[c];
+    assign behind_pop = head_free && behind_valid;
+    assign behind_push = push && !(head_free && !behind_valid);
+
     chr_fifo #(
         .Width($bits(mem_burst_t)),
-        .Depth(QueueDepth)
+        .Depth(QueueDepth - 1)
     ) u_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .push_valid_i(burst_done && (split_ctx_q == ctx_t'(c))),
+        .push_valid_i(behind_push),
         .push_ready_o(queue_ready[c]),
         .push_data_i (burst),
-        .pop_valid_o (head_valid_o[c]),
-        .pop_ready_i (head_pop_i[c]),
-        .pop_data_o  (head_o[c]),
+        .pop_valid_o (behind_valid),
+        .pop_ready_i (behind_pop),
+        .pop_data_o  (behind_head),
         .count_o     (),
         .full_o      ()
     );
+
+    always_comb begin
+      head_valid_d = head_valid_q && !head_pop_i[c];
+      head_d = head_q;
+      if (head_free) begin
+        head_valid_d = behind_valid || push;
+        head_d = behind_valid ? behind_head : burst;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_valid_q <= 1'b0;
+      end else begin
+        head_valid_q <= head_valid_d;
+      end
+    end
+
+    // Payload is not reset
+    always_ff @(posedge clk_i) begin
+      head_q <= head_d;
+    end
+
+    assign head_valid_o[c] = head_valid_q;
+    assign head_o[c] = head_q;
+
+    `CHR_ASSERT(pop_has_head, head_pop_i[c] |-> head_valid_q)
+    `CHR_ASSERT(queue_has_room, behind_push |-> queue_ready[c])
   end
 
   // EXEMPT REQUESTS WAITING
@@ -240,6 +318,8 @@ module chr_mem_port_req
       waiting_q <= '0;
       page_left_q <= '0;
       fits_q <= 1'b0;
+      split_count_q <= '0;
+      credit_q <= {NumContexts{CreditWidth'(QueueDepth)}};
       fault_q <= '0;
     end else begin
       acc_valid_q <= acc_valid_d;
@@ -249,6 +329,8 @@ module chr_mem_port_req
       waiting_q <= waiting_d;
       page_left_q <= page_left_d;
       fits_q <= fits_d;
+      split_count_q <= split_count_d;
+      credit_q <= credit_d;
       fault_q <= fault_d;
     end
   end
@@ -290,7 +372,6 @@ module chr_mem_port_req
   `CHR_ASSERT(page_left_matches, split_valid_q |->
               (page_left_q == PageCount - CountWidth'(split_addr_q[PageShift-1:BeatShift])))
   `CHR_ASSERT(fits_matches, split_valid_q |-> (fits_q == (CountWidth'(split_left_q) < page_left_q)))
-  `CHR_ASSERT(split_stable, split_valid_q && !burst_ready |=> split_valid_q && $stable(burst))
   `CHR_ASSERT(burst_in_page, burst_done |->
               (CountWidth'(burst.addr[PageShift-1:BeatShift]) + CountWidth'(burst.len)) < PageCount)
   `CHR_ASSERT_KNOWN(request_valid_known, req_valid_i)

@@ -4,7 +4,7 @@ module chr_mem_port_wr
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth  = 64,
-    parameter int unsigned QueueDepth  = 2,
+    parameter int unsigned QueueDepth  = 4,
     parameter int unsigned ExpectDepth = 4,
     parameter int unsigned DataDepth   = PageBeats,
     parameter int unsigned SendDepth   = 4,
@@ -54,10 +54,12 @@ module chr_mem_port_wr
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
   localparam int unsigned AvailWidth = $clog2(DataDepth + 1);
+  localparam int unsigned ReserveWidth = $clog2((1 << MemLenWidth) + DataDepth) + 1;
   localparam int unsigned DropWidth = $clog2(RouteDepth + 1);
 
   // CLIENT QUEUES
   logic [NumWrClients-1:0] expect_push_ready;
+  logic [NumWrClients-1:0] data_room;
   logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
   logic [NumWrClients-1:0][NumContexts-1:0] head_pop;
   mem_burst_t [NumWrClients-1:0][NumContexts-1:0] head;
@@ -72,7 +74,7 @@ module chr_mem_port_wr
         .rst_ni      (rst_ni),
         .cfg_i       (cfg_i),
         .active_i    (active_i),
-        .allow_i     (expect_push_ready[k]),
+        .allow_i     (expect_push_ready[k] && data_room[k]),
         .req_valid_i (wr_req_valid_i[k]),
         .req_ready_o (wr_req_ready_o[k]),
         .req_ctx_i   (wr_req_i[k].ctx),
@@ -88,13 +90,53 @@ module chr_mem_port_wr
     );
   end
 
+  // DATA ROOM
+  // A request is accepted only with room for all of its data in its
+  // context's buffer, so the data that follows never waits for a context
+  // that waits for tokens. A request longer than the buffer takes the whole
+  // buffer and pushes the count below zero. Its data beyond the buffer then
+  // waits for its own bursts to issue, which holds the client's data for
+  // every context meanwhile.
+  typedef logic signed [ReserveWidth-1:0] reserve_t;
+
+  localparam reserve_t DataCapacity = reserve_t'(DataDepth);
+
+  reserve_t [NumWrClients-1:0][NumContexts-1:0] free_d, free_q;  // beats not yet promised
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
+
+  for (genvar k = 0; k < NumWrClients; k++) begin : g_room
+    logic [NumContexts-1:0] fits;
+
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      logic reserve;
+
+      assign fits[c] = (free_q[k][c] > reserve_t'(wr_req_i[k].len)) ||
+          (free_q[k][c] == DataCapacity);
+      assign reserve = wr_req_valid_i[k] && wr_req_ready_o[k] && (wr_req_i[k].ctx == ctx_t'(c));
+      assign free_d[k][c] = free_q[k][c] -
+          (reserve ? reserve_t'(wr_req_i[k].len) + reserve_t'(1) : reserve_t'(0)) +
+          reserve_t'(buf_pop[k][c]);
+
+      `CHR_ASSERT(free_bounded, (free_q[k][c] <= DataCapacity) &&
+                  (free_q[k][c] >= DataCapacity - reserve_t'(1 << MemLenWidth)))
+    end
+
+    always_comb begin
+      data_room[k] = 1'b0;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if (wr_req_i[k].ctx == ctx_t'(c)) begin
+          data_room[k] = fits[c];
+        end
+      end
+    end
+  end
+
   // CLIENT DATA
   // A client's data beats follow its requests in order. Each beat goes into
   // the buffer of its request's context, so that a burst goes to AW only once
   // all of its data is in the port and W never waits for a client.
   logic [NumWrClients-1:0][NumContexts-1:0] buf_push;
   logic [NumWrClients-1:0][NumContexts-1:0] buf_push_ready;
-  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
   logic [NumWrClients-1:0][NumContexts-1:0] buf_valid;
   wr_beat_t [NumWrClients-1:0][NumContexts-1:0] buf_head;
   logic [NumWrClients-1:0][NumContexts-1:0][AvailWidth-1:0] avail_d, avail_q;  // beats not yet issued
@@ -159,6 +201,8 @@ module chr_mem_port_wr
     end
 
     `CHR_ASSERT(client_last_matches, take |-> (wr_dat_i[k].last == expect_end))
+    `CHR_ASSERT(reserved_beat_has_room, active_i && expect_valid &&
+                (32'(dcount_q[k]) < DataDepth) |-> room)
   end
 
   // ISSUE
@@ -173,12 +217,17 @@ module chr_mem_port_wr
   logic [NumContexts-1:0] route_push_ready;
   logic [NumWrClients-1:0][NumContexts-1:0] room;
 
+  // Both counts of a buffer, with and without the head's issue, are formed
+  // alongside the arbitration, which then only selects.
   always_comb begin
     for (int unsigned k = 0; k < NumWrClients; k++) begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
+        logic [AvailWidth-1:0] kept;
+        logic [AvailWidth-1:0] issued;
+        kept = avail_q[k][c] + AvailWidth'(buf_push[k][c]);
+        issued = avail_q[k][c] + ~AvailWidth'(head[k][c].len) + AvailWidth'(buf_push[k][c]);
         room[k][c] = send_push_ready && (AvailWidth'(head[k][c].len) < avail_q[k][c]);
-        avail_d[k][c] = avail_q[k][c] + (head_pop[k][c] ? ~AvailWidth'(head[k][c].len) : '0) +
-            AvailWidth'(buf_push[k][c]);
+        avail_d[k][c] = head_pop[k][c] ? issued : kept;
       end
     end
   end
@@ -526,6 +575,7 @@ module chr_mem_port_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
+      free_q <= {(NumWrClients * NumContexts){DataCapacity}};
       dcount_q <= '0;
       wcount_q <= '0;
       drop_count_q <= '0;
@@ -533,6 +583,7 @@ module chr_mem_port_wr
       turn_q <= 1'b0;
     end else begin
       avail_q <= avail_d;
+      free_q <= free_d;
       dcount_q <= dcount_d;
       wcount_q <= wcount_d;
       drop_count_q <= drop_count_d;
