@@ -70,7 +70,8 @@ module chr_mem_port
 
     // STATUS
     output fault_evt_t                   fault_o,
-    output logic       [NumContexts-1:0] ctx_busy_o
+    output logic       [NumContexts-1:0] ctx_busy_o,
+    output logic [NumWrClients-1:0][NumContexts-1:0] wr_room_o
 );
 
   `include "chr_assert.svh"
@@ -174,6 +175,7 @@ module chr_mem_port
       .wr_rsp_valid_o(wr_rsp_valid_o),
       .wr_rsp_ready_i(wr_rsp_ready_i),
       .wr_rsp_o      (wr_rsp_o),
+      .wr_room_o     (wr_room_o),
       .bucket_i      (bucket),
       .other_want_i  (rd_want),
       .want_o        (wr_want),

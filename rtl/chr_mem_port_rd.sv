@@ -73,6 +73,7 @@ module chr_mem_port_rd
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
         .head_urgent_o(head_urgent[k]),
+        .room_o      (),
         .fault_o     (win_fault_o[k])
     );
   end

@@ -26,6 +26,7 @@ module chr_mem_port_req
     input  logic       [NumContexts-1:0] head_pop_i,
     output mem_burst_t [NumContexts-1:0] head_o,
     output logic       [NumContexts-1:0] head_urgent_o,  // an exempt request waits behind
+    output logic       [NumContexts-1:0] room_o,         // a request of the context is taken
     output fault_evt_t                   fault_o
 );
 
@@ -68,6 +69,7 @@ module chr_mem_port_req
   end
 
   assign req_ready_o = active_i && allow_i && acc_ready && room_sel;
+  assign room_o = room;
   assign take = req_valid_i && req_ready_o;
 
   // The exempt bit counts only for a regulated context. Clients that never

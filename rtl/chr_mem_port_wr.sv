@@ -25,6 +25,7 @@ module chr_mem_port_wr
     output logic          [NumWrClients-1:0] wr_rsp_valid_o,
     input  logic          [NumWrClients-1:0] wr_rsp_ready_i,
     output mem_wr_rsp_t   [NumWrClients-1:0] wr_rsp_o,
+    output logic [NumWrClients-1:0][NumContexts-1:0] wr_room_o,
     input  bucket_state_t [ NumContexts-1:0] bucket_i,
     input  logic          [ NumContexts-1:0] other_want_i,
     output logic          [ NumContexts-1:0] want_o,
@@ -60,9 +61,11 @@ module chr_mem_port_wr
   // CLIENT QUEUES
   logic [NumWrClients-1:0] expect_push_ready;
   logic [NumWrClients-1:0] data_room;
-  logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
+  logic [NumWrClients-1:0][NumContexts-1:0] queue_room;
   logic [NumWrClients-1:0][NumContexts-1:0] head_pop;
   mem_burst_t [NumWrClients-1:0][NumContexts-1:0] head;
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
+  logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
   logic [NumWrClients-1:0][NumContexts-1:0] head_urgent;
 
   for (genvar k = 0; k < NumWrClients; k++) begin : g_client
@@ -86,36 +89,51 @@ module chr_mem_port_wr
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
         .head_urgent_o(head_urgent[k]),
+        .room_o      (queue_room[k]),
         .fault_o     (win_fault_o[k])
     );
   end
 
   // DATA ROOM
-  // A request is accepted only with room for all of its data in its
-  // context's buffer, so the data that follows never waits for a context
-  // that waits for tokens. A request longer than the buffer takes the whole
-  // buffer and pushes the count below zero. Its data beyond the buffer then
-  // waits for its own bursts to issue, which holds the client's data for
-  // every context meanwhile.
+  // A request is accepted only while its context's buffer has room for all
+  // of its data besides the data of its bursts not yet issued. Issued data
+  // leaves on W without waiting for tokens, so the data that follows never
+  // waits for a context that waits for tokens. A request longer than the
+  // buffer, which only the large build allows, is taken when the buffer
+  // holds nothing unissued and pushes the count below zero. Its data beyond
+  // the buffer then waits for its own first burst to issue.
   typedef logic signed [ReserveWidth-1:0] reserve_t;
 
   localparam reserve_t DataCapacity = reserve_t'(DataDepth);
+  localparam reserve_t RoomBeats = reserve_t'(PageBeats);
 
-  reserve_t [NumWrClients-1:0][NumContexts-1:0] free_d, free_q;  // beats not yet promised
-  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
+  reserve_t [NumWrClients-1:0][NumContexts-1:0] free_d, free_q;  // beats not promised
 
   for (genvar k = 0; k < NumWrClients; k++) begin : g_room
     logic [NumContexts-1:0] fits;
 
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       logic reserve;
+      reserve_t taken;
+      reserve_t given;
 
       assign fits[c] = (free_q[k][c] > reserve_t'(wr_req_i[k].len)) ||
           (free_q[k][c] == DataCapacity);
       assign reserve = wr_req_valid_i[k] && wr_req_ready_o[k] && (wr_req_i[k].ctx == ctx_t'(c));
-      assign free_d[k][c] = free_q[k][c] -
-          (reserve ? reserve_t'(wr_req_i[k].len) + reserve_t'(1) : reserve_t'(0)) +
-          reserve_t'(buf_pop[k][c]);
+      assign taken = free_q[k][c] + ~reserve_t'(wr_req_i[k].len);
+      assign given = free_q[k][c] + reserve_t'(head[k][c].len) + reserve_t'(1);
+
+      always_comb begin
+        case ({reserve, head_pop[k][c]})
+          2'b10:   free_d[k][c] = taken;
+          2'b01:   free_d[k][c] = given;
+          2'b11:   free_d[k][c] = free_q[k][c] + reserve_t'(head[k][c].len) -
+                                  reserve_t'(wr_req_i[k].len);
+          default: free_d[k][c] = free_q[k][c];
+        endcase
+      end
+
+      assign wr_room_o[k][c] = queue_room[k][c] && (free_q[k][c] >= RoomBeats);
 
       `CHR_ASSERT(free_bounded, (free_q[k][c] <= DataCapacity) &&
                   (free_q[k][c] >= DataCapacity - reserve_t'(1 << MemLenWidth)))
@@ -201,8 +219,6 @@ module chr_mem_port_wr
     end
 
     `CHR_ASSERT(client_last_matches, take |-> (wr_dat_i[k].last == expect_end))
-    `CHR_ASSERT(reserved_beat_has_room, active_i && expect_valid &&
-                (32'(dcount_q[k]) < DataDepth) |-> room)
   end
 
   // ISSUE

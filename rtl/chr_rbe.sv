@@ -152,10 +152,7 @@ module chr_rbe
   resume_t                           store_resume;
   logic        [NumContexts-1:0]     ctx_exempt;
   hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds;
-  logic        [NumContexts-1:0]     wr_room;
-
-  // Write room per context at the tile buffer's client, from the memory port
-  assign wr_room = '1;
+  logic        [NumContexts-1:0]     wr_room;  // at the tile buffer's write client
   logic                              prep_valid;
   logic                              prep_ready;
   tile_job_t                         prep_job;
@@ -327,7 +324,8 @@ module chr_rbe
     .m_axi_rresp_i  (m_axi_rresp_i),
     .m_axi_rlast_i  (m_axi_rlast_i),
     .fault_o        (fault[FaultMemPort]),
-    .ctx_busy_o     (ctx_busy)
+    .ctx_busy_o     (ctx_busy),
+    .wr_room_o      (wr_room)
   );
 
   // COMMAND RINGS
