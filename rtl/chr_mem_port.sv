@@ -5,7 +5,7 @@ module chr_mem_port
 #(
     parameter int unsigned RdRouteDepth = 128,
     parameter int unsigned WrRouteDepth = 64,
-    parameter int unsigned QueueDepth   = 4
+    parameter int unsigned QueueDepth   = MaxBursts + 4
 ) (
     input logic                       clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions

@@ -4,7 +4,7 @@ module chr_mem_port_rd
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth = 128,
-    parameter int unsigned QueueDepth = 4,
+    parameter int unsigned QueueDepth = MaxBursts + 4,
     parameter int unsigned RspDepth   = PageBeats
 ) (
     input  logic                             clk_i,

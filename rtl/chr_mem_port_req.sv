@@ -4,7 +4,7 @@ module chr_mem_port_req
   import chr_mem_port_pkg::*;
 #(
     parameter bit          IsWrite    = 1'b0,
-    parameter int unsigned QueueDepth = 4
+    parameter int unsigned QueueDepth = MaxBursts + 4
 ) (
     input  logic                         clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -37,9 +37,8 @@ module chr_mem_port_req
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
   localparam int unsigned CountWidth = MemLenWidth + 2;
   localparam logic [CountWidth-1:0] PageCount = CountWidth'(PageBeats);
-  localparam int unsigned MaxBursts = (PageBeats + (1 << MemLenWidth) - 2) / PageBeats + 1;
   localparam int unsigned CreditWidth = $clog2(QueueDepth + 1);
-  localparam int unsigned SplitWidth = $clog2(MaxBursts);
+  localparam int unsigned InPageWidth = PageShift - BeatShift;
 
   if ((QueueDepth < MaxBursts) || (QueueDepth < 2)) begin : g_depth_check
     $error("QueueDepth must hold the bursts of the longest request");
@@ -136,7 +135,6 @@ module chr_mem_port_req
   logic [CountWidth-1:0] page_left_d, page_left_q;  // beats to the end of the page
   logic [CountWidth-1:0] chk_page_left;
   logic fits_d, fits_q;  // the rest of the request fits its page
-  logic [SplitWidth-1:0] split_count_d, split_count_q;  // bursts pushed before this one
   logic burst_done;
   logic chk_move;
   logic [NumContexts-1:0] queue_ready;
@@ -168,12 +166,10 @@ module chr_mem_port_req
     split_left_d  = split_left_q;
     page_left_d   = page_left_q;
     fits_d        = fits_q;
-    split_count_d = split_count_q;
     if (burst_done) begin
       if (fits_q) begin
         split_valid_d = 1'b0;
       end else begin
-        split_count_d = split_count_q + 1'b1;
         split_addr_d = {split_addr_q[AddrWidth-1:PageShift] + 1'b1, {PageShift{1'b0}}};
         split_left_d = MemLenWidth'(CountWidth'(split_left_q) - page_left_q);
         page_left_d  = PageCount;
@@ -186,25 +182,26 @@ module chr_mem_port_req
       split_left_d  = chk_len_q;
       page_left_d   = chk_page_left;
       fits_d        = CountWidth'(chk_len_q) < chk_page_left;
-      split_count_d = '0;
     end
   end
 
   // CONTEXT QUEUES
-  // An accepted request holds room for its largest split until its last
-  // burst is queued, and then gives back what it did not use.
+  // A request is taken while its context's queue has room for the bursts of
+  // the longest request, and the bursts it will split into are counted off
+  // at once. The count is the pages the request touches.
   logic [NumContexts-1:0][CreditWidth-1:0] credit_d, credit_q;
+  logic [InPageWidth+MemLenWidth:0] page_end;
+  logic [CreditWidth-1:0] req_bursts;
+
+  assign page_end = (InPageWidth + MemLenWidth + 1)'(req_addr_i[PageShift-1:BeatShift]) +
+      (InPageWidth + MemLenWidth + 1)'(req_len_i);
+  assign req_bursts = CreditWidth'(page_end >> InPageWidth) + 1'b1;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_credit
     logic reserve;
-    logic release_unused;
-    logic [CreditWidth-1:0] unused;
 
     assign reserve = take && (req_ctx_i == ctx_t'(c));
-    assign release_unused = burst_done && fits_q && (split_ctx_q == ctx_t'(c));
-    assign unused = CreditWidth'(MaxBursts - 1) - CreditWidth'(split_count_q);
-    assign credit_d[c] = credit_q[c] - (reserve ? CreditWidth'(MaxBursts) : '0) +
-        CreditWidth'(head_pop_i[c]) + (release_unused ? unused : '0);
+    assign credit_d[c] = credit_q[c] - (reserve ? req_bursts : '0) + CreditWidth'(head_pop_i[c]);
     assign room[c] = (credit_q[c] >= CreditWidth'(MaxBursts));
 
     `CHR_ASSERT(credit_bounded, 32'(credit_q[c]) <= QueueDepth)
@@ -320,7 +317,6 @@ module chr_mem_port_req
       waiting_q <= '0;
       page_left_q <= '0;
       fits_q <= 1'b0;
-      split_count_q <= '0;
       credit_q <= {NumContexts{CreditWidth'(QueueDepth)}};
       fault_q <= '0;
     end else begin
@@ -331,7 +327,6 @@ module chr_mem_port_req
       waiting_q <= waiting_d;
       page_left_q <= page_left_d;
       fits_q <= fits_d;
-      split_count_q <= split_count_d;
       credit_q <= credit_d;
       fault_q <= fault_d;
     end

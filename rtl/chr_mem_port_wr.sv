@@ -4,7 +4,7 @@ module chr_mem_port_wr
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth  = 64,
-    parameter int unsigned QueueDepth  = 4,
+    parameter int unsigned QueueDepth  = MaxBursts + 4,
     parameter int unsigned ExpectDepth = 4,
     parameter int unsigned DataDepth   = PageBeats,
     parameter int unsigned SendDepth   = 4,
