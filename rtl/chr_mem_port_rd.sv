@@ -140,66 +140,38 @@ module chr_mem_port_rd
       .charge_o      (charge_o)
   );
 
-  // ISSUE REGISTER
-  // The chosen burst is registered before it enters the AR and route queues,
-  // which are therefore asked for room for it and for the one in flight.
-  localparam int unsigned ArDepth = 3;
-
+  // ISSUE REGISTER AND AR QUEUE
   logic iss_valid_q;
   logic [NumContexts-1:0] iss_ctx_q;
   logic [RdClientWidth-1:0] iss_client_q;
   /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
   mem_burst_t iss_burst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(ArDepth+1)-1:0] ar_count;
   logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_valid_q <= 1'b0;
-      iss_ctx_q <= '0;
-    end else begin
-      iss_valid_q <= issue;
-      iss_ctx_q <= issue_ctx;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      iss_client_q <= issue_client;
-      iss_burst_q <= issue_burst;
-    end
-  end
-
-  assign ar_push_ready = 32'(ar_count) + 32'(iss_valid_q && !iss_burst_q.internal) < ArDepth;
-
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
-    assign route_push_ready[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
-  end
-
-  // AR QUEUE
-  axi_addr_t ar_head;
-
-  chr_fifo #(
-      .Width($bits(axi_addr_t)),
-      .Depth(ArDepth)
-  ) u_ar_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(iss_valid_q && !iss_burst_q.internal),
-      .push_ready_o(),
-      .push_data_i (axi_addr_t'{id: iss_burst_q.ctx, addr: iss_burst_q.addr, len: iss_burst_q.len}),
-      .pop_valid_o (ar_valid_o),
-      .pop_ready_i (ar_ready_i),
-      .pop_data_o  (ar_head),
-      .count_o     (ar_count),
-      .full_o      ()
+  chr_mem_port_addr #(
+      .NumClients(NumRdClients),
+      .RouteDepth(RouteDepth)
+  ) u_addr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue),
+      .issue_ctx_i   (issue_ctx),
+      .issue_client_i(issue_client),
+      .issue_burst_i (issue_burst),
+      .route_count_i (route_count),
+      .iss_valid_o   (iss_valid_q),
+      .iss_ctx_o     (iss_ctx_q),
+      .iss_client_o  (iss_client_q),
+      .iss_burst_o   (iss_burst_q),
+      .axi_ready_o   (ar_push_ready),
+      .route_ready_o (route_push_ready),
+      .a_valid_o     (ar_valid_o),
+      .a_ready_i     (ar_ready_i),
+      .a_id_o        (ar_id_o),
+      .a_addr_o      (ar_addr_o),
+      .a_len_o       (ar_len_o)
   );
-
-  assign ar_id_o   = ar_head.id;
-  assign ar_addr_o = ar_head.addr;
-  assign ar_len_o  = 8'(ar_head.len);
 
   // ROUTE QUEUES
   rd_route_t route_push_data;

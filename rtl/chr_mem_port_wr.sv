@@ -67,6 +67,12 @@ module chr_mem_port_wr
   logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
   logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
   logic [NumWrClients-1:0][NumContexts-1:0] head_urgent;
+  logic iss_valid_q;
+  logic [NumContexts-1:0] iss_ctx_q;
+  logic [WrClientWidth-1:0] iss_client_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // writes carry no tag, and exempt only matters at issue
+  mem_burst_t iss_burst_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar k = 0; k < NumWrClients; k++) begin : g_client
     chr_mem_port_req #(
@@ -98,7 +104,8 @@ module chr_mem_port_wr
   // A request is accepted only while its context's buffer has room for all
   // of its data besides the data of its bursts not yet issued. Issued data
   // leaves on W without waiting for tokens, so the data that follows never
-  // waits for a context that waits for tokens. A request longer than the
+  // waits for a context that waits for tokens. Issued beats come back from
+  // the issue register, a clock after the grant. A request longer than the
   // buffer, which only the large build allows, is taken when the buffer
   // holds nothing unissued and pushes the count below zero. Its data beyond
   // the buffer then waits for its own first burst to issue.
@@ -114,20 +121,22 @@ module chr_mem_port_wr
 
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       logic reserve;
+      logic issued;
       reserve_t taken;
       reserve_t given;
 
       assign fits[c] = (free_q[k][c] > reserve_t'(wr_req_i[k].len)) ||
           (free_q[k][c] == DataCapacity);
       assign reserve = wr_req_valid_i[k] && wr_req_ready_o[k] && (wr_req_i[k].ctx == ctx_t'(c));
+      assign issued = iss_ctx_q[c] && (iss_client_q == WrClientWidth'(k));
       assign taken = free_q[k][c] + ~reserve_t'(wr_req_i[k].len);
-      assign given = free_q[k][c] + reserve_t'(head[k][c].len) + reserve_t'(1);
+      assign given = free_q[k][c] + reserve_t'(iss_burst_q.len) + reserve_t'(1);
 
       always_comb begin
-        case ({reserve, head_pop[k][c]})
+        case ({reserve, issued})
           2'b10:   free_d[k][c] = taken;
           2'b01:   free_d[k][c] = given;
-          2'b11:   free_d[k][c] = free_q[k][c] + reserve_t'(head[k][c].len) -
+          2'b11:   free_d[k][c] = free_q[k][c] + reserve_t'(iss_burst_q.len) -
                                   reserve_t'(wr_req_i[k].len);
           default: free_d[k][c] = free_q[k][c];
         endcase
@@ -271,69 +280,36 @@ module chr_mem_port_wr
       .charge_o      (charge_o)
   );
 
-  // ISSUE REGISTER
-  // The chosen burst is registered before it enters the AW, send and route
-  // queues, which are therefore asked for room for it and for the one in
-  // flight.
-  localparam int unsigned AwDepth = 3;
-
-  logic iss_valid_q;
-  logic [NumContexts-1:0] iss_ctx_q;
-  logic [WrClientWidth-1:0] iss_client_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // writes carry no tag, and exempt only matters at issue
-  mem_burst_t iss_burst_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(AwDepth+1)-1:0] aw_count;
+  // ISSUE REGISTER AND AW QUEUE
+  // The send queue is asked for room for the registered burst as well.
   logic [$clog2(SendDepth+1)-1:0] send_count;
   logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_valid_q <= 1'b0;
-      iss_ctx_q <= '0;
-    end else begin
-      iss_valid_q <= issue;
-      iss_ctx_q <= issue_ctx;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      iss_client_q <= issue_client;
-      iss_burst_q <= issue_burst;
-    end
-  end
-
-  assign aw_push_ready = 32'(aw_count) + 32'(iss_valid_q && !iss_burst_q.internal) < AwDepth;
-  assign send_push_ready = 32'(send_count) + 32'(iss_valid_q) < SendDepth;
-
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
-    assign route_push_ready[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
-  end
-
-  // AW QUEUE
-  axi_addr_t aw_head;
-
-  chr_fifo #(
-      .Width($bits(axi_addr_t)),
-      .Depth(AwDepth)
-  ) u_aw_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(iss_valid_q && !iss_burst_q.internal),
-      .push_ready_o(),
-      .push_data_i (axi_addr_t'{id: iss_burst_q.ctx, addr: iss_burst_q.addr, len: iss_burst_q.len}),
-      .pop_valid_o (aw_valid_o),
-      .pop_ready_i (aw_ready_i),
-      .pop_data_o  (aw_head),
-      .count_o     (aw_count),
-      .full_o      ()
+  chr_mem_port_addr #(
+      .NumClients(NumWrClients),
+      .RouteDepth(RouteDepth)
+  ) u_addr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue),
+      .issue_ctx_i   (issue_ctx),
+      .issue_client_i(issue_client),
+      .issue_burst_i (issue_burst),
+      .route_count_i (route_count),
+      .iss_valid_o   (iss_valid_q),
+      .iss_ctx_o     (iss_ctx_q),
+      .iss_client_o  (iss_client_q),
+      .iss_burst_o   (iss_burst_q),
+      .axi_ready_o   (aw_push_ready),
+      .route_ready_o (route_push_ready),
+      .a_valid_o     (aw_valid_o),
+      .a_ready_i     (aw_ready_i),
+      .a_id_o        (aw_id_o),
+      .a_addr_o      (aw_addr_o),
+      .a_len_o       (aw_len_o)
   );
 
-  assign aw_id_o   = aw_head.id;
-  assign aw_addr_o = aw_head.addr;
-  assign aw_len_o  = 8'(aw_head.len);
+  assign send_push_ready = 32'(send_count) + 32'(iss_valid_q) < SendDepth;
 
   // WRITE DATA
   // Issued bursts queue here in AW order. The head burst moves its beats from

@@ -24,6 +24,7 @@ rtl/chr_ctx_sched_grant.sv
 rtl/chr_dispatch.sv
 rtl/chr_hiz.sv
 rtl/chr_mem_port.sv
+rtl/chr_mem_port_addr.sv
 rtl/chr_mem_port_bucket.sv
 rtl/chr_mem_port_issue.sv
 rtl/chr_mem_port_rd.sv

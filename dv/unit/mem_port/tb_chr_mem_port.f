@@ -6,6 +6,7 @@ rtl/common/chr_fifo.sv
 rtl/common/chr_ram_1r1w.sv
 rtl/common/chr_rr_arb.sv
 rtl/chr_mem_port.sv
+rtl/chr_mem_port_addr.sv
 rtl/chr_mem_port_bucket.sv
 rtl/chr_mem_port_issue.sv
 rtl/chr_mem_port_rd.sv
