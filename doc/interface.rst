@@ -820,8 +820,9 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
   and REG_BURST is below the cost, so that a burst larger than the bucket still goes out and
   leaves the bucket in debt.
 - A request with the ``exempt`` bit is issued without waiting and still charged. A charge
-  below -65,536 bytes stops there. The requests still queued for a context when it faults or
-  is reset are issued the same way, so that the context's halt ends in bounded time.
+  below -65,536 bytes stops there. While a context is halted (``ctx_halt_i``, faulted or in
+  reset), its requests, queued or new, are issued the same way, so that the halt ends in
+  bounded time.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
@@ -945,6 +946,7 @@ port               dir type                                   meaning
 ================== === ====================================== ==============================
 cfg_i              in  ctx_cfg_t [NumContexts]                windows, REG_RATE, REG_BURST
 ctx_reset_i        in  [NumContexts]                          context reset, fills the bucket
+ctx_halt_i         in  [NumContexts]                          context faulted or in reset
 rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
 rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
 wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses
@@ -953,7 +955,16 @@ wr_rsp_*_o/i           mem_wr_rsp_t [NumWrClients]            one response per w
 m_axi_*                as the top                             memory master
 fault_o            out fault_evt_t pulse                      window or response fault
 ctx_busy_o         out [NumContexts]                          requests of the context in flight
+wr_room_o          out [NumWrClients][NumContexts]            write room for the context
 ================== === ====================================== ==============================
+
+While ``wr_room_o[w][c]`` is high, a write request of context c at client w of at most 4 KiB is
+accepted with all its data without waiting for tokens or for any other context. It falls only
+when the port accepts a request of that context. A client that serves several contexts
+presents a context's request only while its room is high and can serve another context
+meanwhile, so a context that waits for tokens never holds the client. The tile buffer keeps
+its store progress per slot and switches slots at request boundaries, after the request's
+data.
 
 A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
 cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``
