@@ -13,6 +13,7 @@ module chr_mem_port
     /* verilator lint_on SYNCASYNCNET */
     input ctx_cfg_t [NumContexts-1:0] cfg_i,
     input logic     [NumContexts-1:0] ctx_reset_i,
+    input logic     [NumContexts-1:0] ctx_halt_i,   // faulted or in reset
 
     // READ CLIENTS
     input  logic        [NumRdClients-1:0] rd_req_valid_i,
@@ -96,6 +97,17 @@ module chr_mem_port
   end
 
   // REGULATORS
+  // A halted context's requests go without tokens, so that its halt ends.
+  logic [NumContexts-1:0] halt_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      halt_q <= '0;
+    end else begin
+      halt_q <= ctx_halt_i;
+    end
+  end
+
   bucket_state_t [NumContexts-1:0] bucket;
   mem_charge_t [NumContexts-1:0] rd_charge;
   mem_charge_t [NumContexts-1:0] wr_charge;
@@ -130,6 +142,7 @@ module chr_mem_port
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_ready_i(rd_rsp_ready_i),
       .rd_rsp_o      (rd_rsp_o),
+      .halt_i        (halt_q),
       .bucket_i      (bucket),
       .other_want_i  (wr_want),
       .want_o        (rd_want),
@@ -176,6 +189,7 @@ module chr_mem_port
       .wr_rsp_ready_i(wr_rsp_ready_i),
       .wr_rsp_o      (wr_rsp_o),
       .wr_room_o     (wr_room_o),
+      .halt_i        (halt_q),
       .bucket_i      (bucket),
       .other_want_i  (rd_want),
       .want_o        (wr_want),

@@ -14,6 +14,7 @@ module chr_mem_port_issue
     input  logic          [ NumClients-1:0][NumContexts-1:0] head_valid_i,
     input  mem_burst_t    [ NumClients-1:0][NumContexts-1:0] head_i,
     input  logic          [ NumClients-1:0][NumContexts-1:0] head_urgent_i,
+    input  logic          [NumContexts-1:0]                  halt_i,        // go without tokens
     output logic          [ NumClients-1:0][NumContexts-1:0] head_pop_o,
     input  logic          [ NumClients-1:0][NumContexts-1:0] room_i,        // client side is ready
     input  logic          [NumContexts-1:0]                  route_ready_i,
@@ -57,7 +58,7 @@ module chr_mem_port_issue
       logic exempt;
 
       assign head = head_i[k][c];
-      assign exempt = head.exempt || head_urgent_i[k][c];
+      assign exempt = head.exempt || head_urgent_i[k][c] || halt_i[c];
       assign ready[k][c] = head_valid_i[k][c] && room_i[k][c] && route_ready_i[c] &&
           (head.internal || axi_ready_i);
       assign regulated[k][c] = ready[k][c] && bucket_i[c].on && !head.internal && !exempt;

@@ -32,8 +32,6 @@ module chr_mem_port_req
 
   `include "chr_assert.svh"
 
-  /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
-
   localparam int unsigned BeatAddrWidth = AddrWidth - BeatShift;
   localparam int unsigned CountWidth = MemLenWidth + 2;
   localparam logic [CountWidth-1:0] PageCount = CountWidth'(PageBeats);
@@ -208,59 +206,70 @@ module chr_mem_port_req
   end
 
   // The head of each queue is a register of its own, so the arbiters read
-  // it without the queue's read mux. A burst that finds the head free and
-  // nothing behind it goes straight into the head.
+  // it without a read mux. A burst that finds the head free and nothing
+  // behind it goes straight into the head. The entry at the write pointer is
+  // written whenever a burst of the context is offered, and only the
+  // pointer waits for the grant that decides between head and entry.
+  localparam int unsigned BehindDepth = QueueDepth - 1;
+  localparam int unsigned PtrWidth = (BehindDepth > 1) ? $clog2(BehindDepth) : 1;
+  localparam int unsigned BehindWidth = $clog2(BehindDepth + 1);
+  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(BehindDepth - 1);
+
   for (genvar c = 0; c < NumContexts; c++) begin : g_queue
     logic push;
     logic head_free;
     logic behind_valid;
     logic behind_push;
     logic behind_pop;
-    mem_burst_t behind_head;
     logic head_valid_d, head_valid_q;
     mem_burst_t head_d, head_q;
+    logic [PtrWidth-1:0] write_d, write_q;
+    logic [PtrWidth-1:0] read_d, read_q;
+    logic [BehindWidth-1:0] count_d, count_q;
+    mem_burst_t [BehindDepth-1:0] entry_q;
+    mem_burst_t [(1 << PtrWidth)-1:0] entry_read;  // padded to a power of two
 
     assign push = burst_done && (split_ctx_q == ctx_t'(c));
     assign head_free = !head_valid_q || head_pop_i[c];
+    assign behind_valid = (count_q != '0);
     assign behind_pop = head_free && behind_valid;
     assign behind_push = push && !(head_free && !behind_valid);
+    assign queue_ready[c] = (32'(count_q) < BehindDepth);
+    assign entry_read = $bits(entry_read)'(entry_q);
 
-    chr_fifo #(
-        .Width($bits(mem_burst_t)),
-        .Depth(QueueDepth - 1)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(behind_push),
-        .push_ready_o(queue_ready[c]),
-        .push_data_i (burst),
-        .pop_valid_o (behind_valid),
-        .pop_ready_i (behind_pop),
-        .pop_data_o  (behind_head),
-        .count_o     (),
-        .full_o      ()
-    );
+    assign write_d = behind_push ? ((write_q == LastPtr) ? '0 : write_q + 1'b1) : write_q;
+    assign read_d = behind_pop ? ((read_q == LastPtr) ? '0 : read_q + 1'b1) : read_q;
+    assign count_d = count_q + BehindWidth'(behind_push) - BehindWidth'(behind_pop);
 
     always_comb begin
       head_valid_d = head_valid_q && !head_pop_i[c];
       head_d = head_q;
       if (head_free) begin
         head_valid_d = behind_valid || push;
-        head_d = behind_valid ? behind_head : burst;
+        head_d = behind_valid ? entry_read[read_q] : burst;
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         head_valid_q <= 1'b0;
+        write_q <= '0;
+        read_q <= '0;
+        count_q <= '0;
       end else begin
         head_valid_q <= head_valid_d;
+        write_q <= write_d;
+        read_q <= read_d;
+        count_q <= count_d;
       end
     end
 
     // Payload is not reset
     always_ff @(posedge clk_i) begin
       head_q <= head_d;
+      if (push && queue_ready[c]) begin
+        entry_q[write_q] <= burst;
+      end
     end
 
     assign head_valid_o[c] = head_valid_q;

@@ -275,6 +275,7 @@ module chr_rbe
     .rst_ni         (rst_n),
     .cfg_i          (cfg),
     .ctx_reset_i    (ctx_reset),
+    .ctx_halt_i     (ctx_halt),
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
     .rd_req_i       (rd_req),

@@ -16,6 +16,7 @@ module tb_chr_mem_port
   localparam int unsigned SlowRate = 16;  // 1/16 byte per clock
   localparam int unsigned SlowBurst = 64;
   localparam longint unsigned WrLimit = 6000;
+  localparam longint unsigned HaltLimit = 2000;
   localparam addr_t Base[2] = '{32'h1000_0000, 32'h2000_0000};
 
   logic clk_i = 1'b0;
@@ -35,6 +36,7 @@ module tb_chr_mem_port
   // DUT
   ctx_cfg_t [NumContexts-1:0] cfg;
   logic [NumContexts-1:0] ctx_reset = '0;
+  logic [NumContexts-1:0] ctx_halt = '0;
   logic [NumRdClients-1:0] rd_req_valid;
   logic [NumRdClients-1:0] rd_req_ready;
   mem_rd_req_t [NumRdClients-1:0] rd_req;
@@ -67,7 +69,7 @@ module tb_chr_mem_port
   /* verilator lint_on UNUSEDSIGNAL */
 
   chr_mem_port u_dut (
-      .clk_i(clk_i), .rst_ni(rst_ni), .cfg_i(cfg), .ctx_reset_i(ctx_reset),
+      .clk_i(clk_i), .rst_ni(rst_ni), .cfg_i(cfg), .ctx_reset_i(ctx_reset), .ctx_halt_i(ctx_halt),
       .rd_req_valid_i(rd_req_valid), .rd_req_ready_o(rd_req_ready), .rd_req_i(rd_req),
       .rd_rsp_valid_o(rd_rsp_valid), .rd_rsp_ready_i('1), .rd_rsp_o(rd_rsp),
       .wr_req_valid_i(wr_req_valid), .wr_req_ready_o(wr_req_ready), .wr_req_i(wr_req),
@@ -371,6 +373,18 @@ module tb_chr_mem_port
       if (wr_done[1] < WrRequests) fail("context 1 writes held behind the regulated context");
       checks++;
       if (wr_sent[0] >= WrRequests) fail("context 0 was never held by its room");
+    end
+
+    // Halt. Context 0's queued and later requests must go without tokens.
+    ctx_halt[0] <= 1'b1;
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (wr_done[0] < WrRequests && cycle < start + HaltLimit) @(posedge clk_i);
+      checks++;
+      $display("halt: context 0 done %0d of %0d in %0d clocks", wr_done[0], WrRequests,
+               cycle - start);
+      if (wr_done[0] < WrRequests) fail("a halted context's writes still wait for tokens");
     end
 
     $display("tb_chr_mem_port: %0d checks, %0d errors", checks, errors);
