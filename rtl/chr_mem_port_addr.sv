@@ -63,7 +63,9 @@ module chr_mem_port_addr
   assign iss_ctx_o = iss_ctx_q;
   assign iss_client_o = iss_client_q;
   assign iss_burst_o = iss_burst_q;
-  assign axi_ready_o = 32'(addr_count) + 32'(iss_valid_q && !iss_burst_q.internal) < AddrDepth;
+  // The registered burst is counted even when it is answered inside the
+  // port, which keeps its internal bit out of the arbitration path.
+  assign axi_ready_o = 32'(addr_count) + 32'(iss_valid_q) < AddrDepth;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
     assign route_ready_o[c] = 32'(route_count_i[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
