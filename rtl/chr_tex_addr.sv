@@ -9,6 +9,7 @@ module chr_tex_addr
     /* verilator lint_on SYNCASYNCNET */
 
     input logic  [NumContexts-1:0] ctx_halt_i,
+    input logic  [NumContexts-1:0] ctx_exempt_i,
     input logic                    tex_pass_valid_i,
     input ctx_t                    tex_pass_ctx_i,
     input addr_t                   tex_pass_desc_i,
@@ -75,15 +76,18 @@ module chr_tex_addr
     return {32{sign}};
   endfunction
 
-  // INVALIDATION
+  // INVALIDATION AND EXEMPTION
   logic [NumContexts-1:0] halt_q;
+  logic [NumContexts-1:0] exempt_q;
   logic [NumContexts-1:0] invalidate;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      halt_q <= '0;
+      halt_q   <= '0;
+      exempt_q <= '0;
     end else begin
-      halt_q <= ctx_halt_i;
+      halt_q   <= ctx_halt_i;
+      exempt_q <= ctx_exempt_i;
     end
   end
 
@@ -268,6 +272,7 @@ module chr_tex_addr
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .invalidate_i    (invalidate),
+      .exempt_i        (exempt_q),
       .tex_pass_valid_i(tex_pass_valid_i),
       .tex_pass_ctx_i  (tex_pass_ctx_i),
       .tex_pass_desc_i (tex_pass_desc_i),

@@ -9,6 +9,7 @@ module chr_tex_addr_desc
     /* verilator lint_on SYNCASYNCNET */
 
     input logic  [NumContexts-1:0] invalidate_i,
+    input logic  [NumContexts-1:0] exempt_i,
     input logic                    tex_pass_valid_i,
     input ctx_t                    tex_pass_ctx_i,
     input addr_t                   tex_pass_desc_i,
@@ -95,6 +96,8 @@ module chr_tex_addr_desc
   logic [7:0] fill_index_q;
   addr_t fill_addr_d;
   addr_t fill_addr_q;
+  logic fill_exempt_d;
+  logic fill_exempt_q;
   logic [DescIdxWidth-1:0] victim_d;
   logic [DescIdxWidth-1:0] victim_q;
   logic [NumContexts-1:0][DescSlotWidth-1:0] next_victim_d;
@@ -337,6 +340,7 @@ module chr_tex_addr_desc
     rd_req_o.ctx = fill_ctx_q;
     rd_req_o.addr = fill_addr_q;
     rd_req_o.len = MemLenWidth'(DescBeats - 1);
+    rd_req_o.exempt = fill_exempt_q;
   end
 
   always_comb begin
@@ -344,6 +348,7 @@ module chr_tex_addr_desc
     fill_ctx_d = fill_ctx_q;
     fill_index_d = fill_index_q;
     fill_addr_d = fill_addr_q;
+    fill_exempt_d = fill_exempt_q;
     victim_d = victim_q;
     next_victim_d = next_victim_q;
     words_d = words_q;
@@ -377,6 +382,7 @@ module chr_tex_addr_desc
       ST_ADDR: begin
         state_d = ST_REQ;
         fill_addr_d = table_q[fill_ctx_q] + {19'd0, fill_index_q, 5'd0};
+        fill_exempt_d = exempt_i[fill_ctx_q];
       end
       ST_REQ: begin
         if (rd_req_ready_i) begin
@@ -480,6 +486,7 @@ module chr_tex_addr_desc
     desc_q       <= desc_d;
     fill_index_q <= fill_index_d;
     fill_addr_q  <= fill_addr_d;
+    fill_exempt_q <= fill_exempt_d;
     victim_q     <= victim_d;
     words_q      <= words_d;
     first_beat_q <= first_beat_d;

@@ -12,6 +12,7 @@ module chr_tex_cache
     input ctx_cfg_t [NumContexts-1:0] cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NumContexts-1:0] ctx_halt_i,
+    input logic     [NumContexts-1:0] ctx_exempt_i,
     input logic                       tex_pass_valid_i,
     input ctx_t                       tex_pass_ctx_i,
 
@@ -41,6 +42,7 @@ module chr_tex_cache
   // The event is registered, as the first step of the new pass is many
   // clocks behind it.
   logic [NumContexts-1:0] halt_q;
+  logic [NumContexts-1:0] exempt_q;
   logic [NumContexts-1:0] invalidate_d;
   logic [NumContexts-1:0] invalidate_q;
   logic [NumContexts-1:0][7:0] way_mask_q;
@@ -49,9 +51,11 @@ module chr_tex_cache
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_q       <= '0;
+      exempt_q     <= '0;
       invalidate_q <= '0;
     end else begin
       halt_q       <= ctx_halt_i;
+      exempt_q     <= ctx_exempt_i;
       invalidate_q <= invalidate_d;
     end
   end
@@ -207,6 +211,7 @@ module chr_tex_cache
       .alloc_ctx_i  (alloc_ctx),
       .alloc_line_i (alloc_line),
       .alloc_slot_i (alloc_slot),
+      .exempt_i     (exempt_q),
       .bank_free_o  (bank_free),
       .alloc_entry_o(alloc_entry),
       .ctx_count_o  (miss_count),
@@ -252,6 +257,7 @@ module chr_tex_cache
   ctx_t push_ctx;
   tex_ref_t push;
   logic [AgeWidth-1:0] age_now;
+  logic age_hold;
   logic [TexBanks-1:0] unpin_valid;
   logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot;
   logic [TexBanks-1:0][TexLinesPerBank-1:0] present;
@@ -270,6 +276,7 @@ module chr_tex_cache
       .push_ctx_o   (push_ctx),
       .push_o       (push),
       .age_now_o    (age_now),
+      .age_hold_i   (age_hold),
       .bank_free_i  (bank_free),
       .miss_count_i (miss_count),
       .alloc_valid_o(alloc_valid),
@@ -353,6 +360,7 @@ module chr_tex_cache
       .head_pop_o   (ref_pop),
       .present_i    (present),
       .age_now_i    (age_now),
+      .age_hold_o   (age_hold),
       .unpin_valid_o(unpin_valid),
       .unpin_slot_o (unpin_slot),
       .fill_we_i    (fill_we),

@@ -14,6 +14,7 @@ module chr_tex_cache_data
     output logic     [NumContexts-1:0]                      head_pop_o,
     input  logic     [   TexBanks-1:0][TexLinesPerBank-1:0] present_i,
     input  logic     [   AgeWidth-1:0]                      age_now_i,
+    output logic                                            age_hold_o,
 
     // RELEASE
     output logic [TexBanks-1:0]                   unpin_valid_o,
@@ -54,8 +55,12 @@ module chr_tex_cache_data
 
   // OLDEST READY STEP
   // Every pair of contexts is compared at once by the difference of their
-  // ages, which equals the difference of their waits while every wait is
-  // below half the age range. The lowest context wins a tie.
+  // ages. The tag stage stops the age counter while a head has waited
+  // HoldWait steps, so every live age lies within HoldWait of the counter and
+  // the differences are exact for a wait of any length. Steps tagged during
+  // such a hold share one age, and a tie goes to the contexts in turn.
+  localparam int unsigned HoldWait = 2 ** (AgeWidth - 2);
+
   function automatic logic age_before(input logic [AgeWidth-1:0] first,
                                       input logic [AgeWidth-1:0] second);
     logic [AgeWidth-1:0] diff;
@@ -66,15 +71,16 @@ module chr_tex_cache_data
   logic found;
   logic [NumContexts-1:0] win;
   logic [CtxWidth-1:0] pick;
+  logic [CtxWidth-1:0] tie_first_q;  // context that wins a tie
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       win[c] = ready[c];
       for (int d = 0; d < NumContexts; d++) begin
-        if (d < c && ready[d] && !age_before(head_i[c].age, head_i[d].age)) begin
-          win[c] = 1'b0;
-        end
-        if (d > c && ready[d] && age_before(head_i[d].age, head_i[c].age)) begin
+        logic d_first;
+        d_first = (CtxWidth'(d) - tie_first_q) < (CtxWidth'(c) - tie_first_q);
+        if (d != c && ready[d] && (age_before(head_i[d].age, head_i[c].age) ||
+            (d_first && (head_i[d].age == head_i[c].age)))) begin
           win[c] = 1'b0;
         end
       end
@@ -87,6 +93,21 @@ module chr_tex_cache_data
       pick = pick | (win[c] ? CtxWidth'(c) : '0);
     end
   end
+
+  // AGE HOLD
+  logic age_hold_d;
+  logic age_hold_q;
+
+  always_comb begin
+    age_hold_d = 1'b0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (head_valid_i[c] && (waited[c] >= AgeWidth'(HoldWait))) begin
+        age_hold_d = 1'b1;
+      end
+    end
+  end
+
+  assign age_hold_o = age_hold_q;
 
   assign found = (ready != '0);
 
@@ -232,11 +253,17 @@ module chr_tex_cache_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d1_valid_q <= 1'b0;
-      d2_valid_q <= 1'b0;
+      d1_valid_q  <= 1'b0;
+      d2_valid_q  <= 1'b0;
+      age_hold_q  <= 1'b0;
+      tie_first_q <= '0;
     end else begin
       d1_valid_q <= d1_valid_d;
       d2_valid_q <= d2_valid_d;
+      age_hold_q <= age_hold_d;
+      if (issue) begin
+        tie_first_q <= pick + 1'b1;
+      end
     end
   end
 
@@ -252,18 +279,22 @@ module chr_tex_cache_data
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The hold is registered, and a step reaches its head register a clock or
+  // two after the one before it leaves.
+  localparam int unsigned HoldSlack = 4;
+
   logic [NumContexts-1:0] wait_too_long;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      wait_too_long[c] = head_valid_i[c] && waited[c][AgeWidth-1];
+      wait_too_long[c] = head_valid_i[c] && (waited[c] > AgeWidth'(HoldWait + HoldSlack));
     end
   end
 `endif
 
   `CHR_ASSERT(out_never_full_on_push, out_push |-> out_push_ready)
   `CHR_ASSERT(one_oldest_step, $onehot0(win) && (found == (win != '0)))
-  `CHR_ASSERT(waits_below_half_range, wait_too_long == '0)
+  `CHR_ASSERT(waits_within_hold, wait_too_long == '0)
   `CHR_ASSERT(read_only_present_lines, issue |-> ready[pick])
   `CHR_ASSERT(
       fill_not_read_same_line,

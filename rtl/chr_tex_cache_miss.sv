@@ -23,6 +23,7 @@ module chr_tex_cache_miss
     output logic       [      Banks-1:0][    EntryWidth-1:0] alloc_entry_o,
     output logic       [NumContexts-1:0][    CountWidth-1:0] ctx_count_o,
     output logic       [      Banks-1:0][EntriesPerBank-1:0] entry_busy_o,
+    input  logic       [NumContexts-1:0]                     exempt_i,
 
     // LINE READ CLIENT
     output logic        req_valid_o,
@@ -141,7 +142,7 @@ module chr_tex_cache_miss
       req_d.addr  = {line_q[arb_idx][cand_idx[arb_idx]], 6'd0};
       req_d.len   = MemLenWidth'(BeatsPerLine - 1);
       req_d.tag   = MemTagWidth'({arb_idx, cand_idx[arb_idx]});
-      req_d.exempt = 1'b0;
+      req_d.exempt = exempt_i[ctx_q[arb_idx][cand_idx[arb_idx]]];
     end
   end
 

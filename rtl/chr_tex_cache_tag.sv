@@ -23,6 +23,7 @@ module chr_tex_cache_tag
     output ctx_t                       push_ctx_o,
     output tex_ref_t                   push_o,
     output logic     [   AgeWidth-1:0] age_now_o,
+    input  logic                       age_hold_i,
 
     // MISS TRACKER
     input  logic       [    TexBanks-1:0]                     bank_free_i,
@@ -340,7 +341,7 @@ module chr_tex_cache_tag
   assign push_valid_o = push;
   assign push_ctx_o = ctx;
   assign age_now_o = age_q;
-  assign age_d = push ? age_q + 1'b1 : age_q;
+  assign age_d = (push && !age_hold_i) ? age_q + 1'b1 : age_q;
 
   // BLOCKING
   logic wake;

@@ -26,7 +26,7 @@ package chr_tex_pkg;
   localparam int unsigned TexStepDepth = 64;  // tagged steps per context ahead of the data stage
   localparam int unsigned TexOutDepth = 4;
   localparam int unsigned PinWidth = $clog2(NumContexts * TexStepDepth + 4) + 1;
-  localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 2;
+  localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 3;
 
   // MISS TRACKER
   localparam int unsigned MissPerBank = TexMissEntries / TexBanks;

@@ -11,9 +11,7 @@ module chr_tex_unit
     input logic                       tex_pass_valid_i,
     input ctx_t                       tex_pass_ctx_i,
     input addr_t                      tex_pass_desc_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [NumContexts-1:0] ctx_exempt_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // REQUEST AND RETURN
     input  logic     req_valid_i,
@@ -56,6 +54,7 @@ module chr_tex_unit
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .ctx_halt_i         (ctx_halt_i),
+      .ctx_exempt_i       (ctx_exempt_i),
       .tex_pass_valid_i   (tex_pass_valid_i),
       .tex_pass_ctx_i     (tex_pass_ctx_i),
       .tex_pass_desc_i    (tex_pass_desc_i),
@@ -82,6 +81,7 @@ module chr_tex_unit
       .rst_ni             (rst_ni),
       .cfg_i              (cfg_i),
       .ctx_halt_i         (ctx_halt_i),
+      .ctx_exempt_i       (ctx_exempt_i),
       .tex_pass_valid_i   (tex_pass_valid_i),
       .tex_pass_ctx_i     (tex_pass_ctx_i),
       .step_valid_i       (step_valid),

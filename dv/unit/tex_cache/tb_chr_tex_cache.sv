@@ -10,6 +10,7 @@ module tb_chr_tex_cache;
   localparam int DrainLimit = 20000;
   localparam int WatchdogCycles = 2000;
   localparam int NumTextures = 7;
+  localparam int LongWait = 12000;  // clocks that one line read is held
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -19,6 +20,7 @@ module tb_chr_tex_cache;
   // DUT
   ctx_cfg_t [NumContexts-1:0] cfg;
   logic [NumContexts-1:0] ctx_halt;
+  logic [NumContexts-1:0] ctx_exempt;
   logic tex_pass_valid;
   ctx_t tex_pass_ctx;
   logic step_valid;
@@ -39,6 +41,7 @@ module tb_chr_tex_cache;
       .rst_ni             (rst_ni),
       .cfg_i              (cfg),
       .ctx_halt_i         (ctx_halt),
+      .ctx_exempt_i       (ctx_exempt),
       .tex_pass_valid_i   (tex_pass_valid),
       .tex_pass_ctx_i     (tex_pass_ctx),
       .step_valid_i       (step_valid),
@@ -103,6 +106,12 @@ module tb_chr_tex_cache;
   int pending_bytes[TexTexels];  // texel sizes of the step on the port
   logic [TexTexels-1:0][1:0] step_sel;  // first byte of each texel in its word
   int size_steps[9];
+  bit mem_hold[NumContexts];  // fills of the context wait
+  int quiet = -1;  // a context that gets no random steps, when not negative
+  bit calm = 1'b0;  // no pass starts or error fills, and steps that hit
+  longint exempt_changed[NumContexts];
+  longint req_since = 0;  // clock in which the request on the port was first offered
+  int exempt_reads = 0;
 
   function automatic void check(input bit ok, input string what);
     checks++;
@@ -237,6 +246,22 @@ module tb_chr_tex_cache;
     return s;
   endfunction
 
+  // A footprint within 2x2 blocks of texture 0, which stays in the cache.
+  function automatic tex_step_t hot_step(input int c, input int id);
+    tex_step_t s;
+    int x;
+    int y;
+    s = make_step(c, id);
+    s.zero = 1'b0;
+    x = 8 + draw(0, 4);
+    y = 4 + draw(0, 4);
+    for (int i = 0; i < TexTexels; i++) begin
+      s.texel[i] = texel_at(textures[0], x + (i % 4), y + (i / 4), i);
+    end
+    s.meta.byte_sel = step_sel;
+    return s;
+  endfunction
+
   // OUTPUT CHECK
   task automatic observe_out();
     expect_t e;
@@ -297,6 +322,12 @@ module tb_chr_tex_cache;
       fill_t f;
       check(line_req.len == MemLenWidth'(BeatsPerLine - 1), "line request length");
       check(line_req.addr[5:0] == '0, "line request alignment");
+      // The exemption is sampled a few clocks before the request is offered.
+      if (exempt_changed[line_req.ctx] + 4 < req_since) begin
+        check(line_req.exempt == ctx_exempt[line_req.ctx], $sformatf(
+              "context %0d line read with exempt %0b", line_req.ctx, line_req.exempt));
+      end
+      if (line_req.exempt) exempt_reads++;
       f.req  = line_req;
       f.due  = now + draw(2, chance(5) ? 150 : 25);
       f.beat = 0;
@@ -305,6 +336,7 @@ module tb_chr_tex_cache;
     if (line_rsp_valid) begin
       check(line_rsp_ready, "line response not accepted");
     end
+    if (!line_req_valid || line_req_ready) req_since = now + 1;
   endtask
 
   // Beats of different contexts interleave, beats of one context keep order.
@@ -318,7 +350,7 @@ module tb_chr_tex_cache;
     foreach (order[n]) begin
       int c;
       c = order[n];
-      if (fills[c].size() != 0 && fills[c][0].due <= now && chance(80)) begin
+      if (fills[c].size() != 0 && fills[c][0].due <= now && !mem_hold[c] && chance(80)) begin
         fill_t f;
         mem_rd_rsp_t r;
         f = fills[c][0];
@@ -346,19 +378,24 @@ module tb_chr_tex_cache;
   endtask
 
   // STEPS
+  task automatic accept_step();
+    expect_t e;
+    int c;
+    c = int'(step.ctx);
+    e.id = int'(step.meta.tag);
+    e.step = step;
+    e.bytes = pending_bytes;
+    e.gen = gen[c];
+    e.errs = err_count[c];
+    pending[c].push_back(e);
+    issued++;
+    step_valid <= 1'b0;
+  endtask
+
   task automatic drive_steps();
     int c;
     if (step_valid && step_ready) begin
-      expect_t e;
-      c = int'(step.ctx);
-      e.id = int'(step.meta.tag);
-      e.step = step;
-      e.bytes = pending_bytes;
-      e.gen = gen[c];
-      e.errs = err_count[c];
-      pending[c].push_back(e);
-      issued++;
-      step_valid <= 1'b0;
+      accept_step();
     end
     if ((!step_valid || step_ready) && traffic_on && chance(85)) begin
       // The contexts with one and two ways are slow, so they get fewer steps.
@@ -366,8 +403,9 @@ module tb_chr_tex_cache;
       if (NumContexts > 2) c = (c < 10) ? 0 : (c < 25) ? 1 : draw(2, NumContexts - 1);
       else c = (c < 30) ? 0 : 1;
       if (solo >= 0) c = solo;
+      if (c == quiet) c = (c + 1 + draw(0, NumContexts - 2)) % NumContexts;
       step_valid <= 1'b1;
-      step <= make_step(c, next_id);
+      step <= calm ? hot_step(c, next_id) : make_step(c, next_id);
       pending_bytes = step_bytes;
       next_id = (next_id + 1) % 65536;
     end
@@ -376,7 +414,7 @@ module tb_chr_tex_cache;
   task automatic drive_control();
     tex_pass_valid <= 1'b0;
     out_ready <= chance(85);
-    if (traffic_on && solo < 0 && chance(1) && chance(20)) begin
+    if (traffic_on && !calm && solo < 0 && chance(1) && chance(20)) begin
       int c;
       c = draw(0, NumContexts - 1);
       tex_pass_valid <= 1'b1;
@@ -385,8 +423,12 @@ module tb_chr_tex_cache;
       passes++;
     end
     for (int c = 0; c < NumContexts; c++) begin
-      if (err_mode[c] ? chance(1) : (traffic_on && chance(1) && chance(4))) begin
+      if (err_mode[c] ? chance(1) : (traffic_on && !calm && chance(1) && chance(4))) begin
         err_mode[c] = !err_mode[c];
+      end
+      if (chance(1) && chance(10)) begin
+        ctx_exempt[c] <= !ctx_exempt[c];
+        exempt_changed[c] = now;
       end
     end
   endtask
@@ -479,6 +521,111 @@ module tb_chr_tex_cache;
              last_at - first_at);
   endtask
 
+  // LONG LINE READ
+  // Context 0 starts a pass and sends one step, whose fills are held for
+  // LongWait clocks while the other contexts tag and read many times the age
+  // range. The step must then come out with its own data and soon after its
+  // fill, ahead of younger steps.
+  localparam int LongExit = 200;  // clocks from the released fill to the step's output
+
+  task automatic long_wait();
+    tex_step_t s;
+    longint released;
+    longint sent_at;
+    int others;
+    quiet = 0;
+    solo = -1;
+    traffic_on = 1'b1;
+    calm = 1'b1;
+    for (int c = 0; c < NumContexts; c++) err_mode[c] = 1'b0;
+    mem_hold[0] = 1'b1;
+    @(posedge clk_i);
+    now++;
+    tex_pass_valid <= 1'b1;
+    tex_pass_ctx <= '0;
+    gen[0]++;
+    passes++;
+    @(posedge clk_i);
+    now++;
+    tex_pass_valid <= 1'b0;
+    repeat (4) begin
+      @(posedge clk_i);
+      now++;
+    end
+    while (step_valid) begin
+      @(posedge clk_i);
+      now++;
+      observe_out();
+      observe_mem();
+      if (step_valid && step_ready) begin
+        accept_step();
+      end
+      drive_mem();
+    end
+    s = make_step(0, next_id);
+    s.zero = 1'b0;
+    for (int i = 0; i < TexTexels; i++) begin
+      s.texel[i] = texel_at(textures[3], i % 4, i / 4, i);
+    end
+    s.meta.byte_sel = step_sel;
+    step_valid <= 1'b1;
+    step <= s;
+    pending_bytes = step_bytes;
+    next_id = (next_id + 1) % 65536;
+    sent_at = now;
+    others = completed;
+    while (now - sent_at < LongWait) begin
+      @(posedge clk_i);
+      now++;
+      observe_out();
+      observe_mem();
+      drive_steps();
+      drive_control();
+      tex_pass_valid <= 1'b0;
+      drive_mem();
+      last_progress = now;
+    end
+    others = completed - others;
+    check(pending[0].size() == 1, $sformatf(
+          "context 0 has %0d steps pending at the end of its held read", pending[0].size()));
+    check(others > (1 << AgeWidth), $sformatf(
+          "only %0d steps of other contexts during the held read", others));
+    $display("tb_chr_tex_cache: %0d steps of other contexts during a %0d-clock line read",
+             others, LongWait);
+    mem_hold[0] = 1'b0;
+    released = now;
+    while (pending[0].size() != 0 && now - released < LongExit + 2000) begin
+      @(posedge clk_i);
+      now++;
+      observe_out();
+      observe_mem();
+      drive_steps();
+      drive_control();
+      tex_pass_valid <= 1'b0;
+      drive_mem();
+      last_progress = now;
+    end
+    check(pending[0].size() == 0 && now - released <= LongExit, $sformatf(
+          "held step of context 0 came out %0d clocks after its fill was released",
+          now - released));
+    traffic_on = 1'b0;
+    calm = 1'b0;
+    quiet = -1;
+    while (step_valid || completed != issued) begin
+      @(posedge clk_i);
+      now++;
+      observe_out();
+      observe_mem();
+      drive_steps();
+      drive_control();
+      drive_mem();
+      if (now - released > DrainLimit) begin
+        check(1'b0, "drain after the held read did not finish");
+        break;
+      end
+    end
+  endtask
+
   // MAIN
   initial begin
     int unsigned seed;
@@ -503,6 +650,11 @@ module tb_chr_tex_cache;
     end
     configure();
     ctx_halt = '0;
+    ctx_exempt = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      exempt_changed[c] = 0;
+      mem_hold[c] = 1'b0;
+    end
     tex_pass_valid = 1'b0;
     tex_pass_ctx = '0;
     step_valid = 1'b0;
@@ -550,6 +702,9 @@ module tb_chr_tex_cache;
     end
 
     last_progress = now;
+    long_wait();
+
+    last_progress = now;
     measure_rate();
 
     for (int c = 0; c < NumContexts; c++) begin
@@ -564,6 +719,7 @@ module tb_chr_tex_cache;
           "too few footprints of 1-byte (%0d), 2-byte (%0d) or 8-byte (%0d) texels",
           size_steps[1], size_steps[2], size_steps[8]));
     check(err_beats > 0, "no error fills");
+    check(exempt_reads > 0, "no exempt line reads");
     $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
              completed, relaxed, passes, err_beats, cfg[0].way_mask);
     $display("%0d passed, %0d failed", checks - errors, errors);
