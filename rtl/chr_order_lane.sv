@@ -64,6 +64,31 @@ module chr_order_lane
   typedef logic [TagBits-1:0] ltag_t;
   typedef logic [PosBits-1:0] pos_t;
 
+  // TAG SELECTS
+  // Queued tags carry the decodes of their two halves, so the writes of a
+  // pop to the per-entry flags start from one AND of registers instead of a
+  // full decode behind the tag's fan-out.
+  localparam int unsigned LoBits = TagBits / 2;
+  localparam int unsigned HiBits = TagBits - LoBits;
+
+  typedef struct packed {
+    logic [(1 << HiBits)-1:0] hi;
+    logic [(1 << LoBits)-1:0] lo;
+  } tag_sel_t;
+
+  function automatic tag_sel_t select_of(input ltag_t tag);
+    tag_sel_t result;
+    result.hi = '0;
+    result.lo = '0;
+    result.hi[tag[TagBits-1:LoBits]] = 1'b1;
+    result.lo[tag[LoBits-1:0]] = 1'b1;
+    return result;
+  endfunction
+
+  function automatic logic selects(input tag_sel_t sel, input int unsigned entry);
+    return sel.hi[entry>>LoBits] && sel.lo[entry%(1<<LoBits)];
+  endfunction
+
   typedef struct packed {
     slot_t       slot;
     ctx_t        ctx;
@@ -77,12 +102,15 @@ module chr_order_lane
 
   // A tag waiting to retire with the entry fields the retirement needs
   typedef struct packed {
-    ltag_t tag;
-    slot_t slot;
-    pos_t  pos;
-    ltag_t next;
-    logic  next_valid;
-    logic  noop;
+    ltag_t    tag;
+    tag_sel_t tag_sel;
+    slot_t    slot;
+    pos_t     pos;
+    ltag_t    next;
+    tag_sel_t next_sel;
+    logic     next_valid;
+    logic     noop;
+    logic [15:0] cov;  // coverage left by the early test
   } issue_t;
 
   typedef struct packed {
@@ -139,6 +167,7 @@ module chr_order_lane
   slot_t [Depth-1:0] entry_slot_q;
   logic [Depth-1:0][PosBits-1:0] entry_pos_d;
   logic [Depth-1:0][PosBits-1:0] entry_pos_q;
+  logic [Depth-1:0][15:0] cov_q;
 
   // SLOT COUNTS
   logic [NumSlots-1:0][EntryBits-1:0] entries_d;
@@ -194,12 +223,6 @@ module chr_order_lane
   ltag_t succ_tag;
   logic succ_linked;
 
-  // ALLOCATION OF THE PREVIOUS CLOCK
-  logic alloc_event_q;
-  ltag_t alloc_tag_q;
-  slot_t alloc_slot_q;
-  pos_t alloc_pos_q;
-
   // RETURNED SUCCESSOR, ONE CLOCK AFTER THE POP
   logic succ_valid_d;
   logic succ_valid_q;
@@ -213,6 +236,8 @@ module chr_order_lane
   ltag_t d1_tag_q;
   logic d1_noop_d;
   logic d1_noop_q;
+  logic [15:0] d1_cov_d;
+  logic [15:0] d1_cov_q;
   logic d2_valid_d;
   logic d2_valid_q;
   ltag_t d2_tag_d;
@@ -229,7 +254,6 @@ module chr_order_lane
   meta_t meta_rdata;
   result_t result_wdata;
   result_t result_rdata;
-  logic [15:0] cov_rdata;
   retire_t retire;
   logic [15:0] retire_cov;
   logic out_push_ready;
@@ -298,13 +322,17 @@ module chr_order_lane
   assign fetch_entry.tag = fetch_tag_q;
   assign fetch_entry.slot = entry_slot_q[fetch_tag_q];
   assign fetch_entry.pos = entry_pos_q[fetch_tag_q];
+  assign fetch_entry.tag_sel = select_of(fetch_tag_q);
   assign fetch_entry.next = next_q[fetch_tag_q];
+  assign fetch_entry.next_sel = select_of(next_q[fetch_tag_q]);
   assign fetch_entry.next_valid = next_valid_q[fetch_tag_q];
   assign fetch_entry.noop = noop_q[fetch_tag_q];
+  assign fetch_entry.cov = cov_q[fetch_tag_q];
 
   // A queued tag heads its list. While it is also the tail, an append to
-  // its list becomes its successor. Stored fields lag by one append, which
-  // comes from the registered allocation.
+  // its list becomes its successor. This clock's allocation is applied to
+  // the entries as they are stored, so the head register needs no fix-up
+  // and the pop starts from a register.
   function automatic issue_t with_append(input issue_t entry, input logic append_valid,
                                          input ltag_t append_tag, input slot_t append_slot,
                                          input pos_t append_pos);
@@ -313,29 +341,29 @@ module chr_order_lane
     if (append_valid && !entry.next_valid && (entry.slot == append_slot) &&
         (entry.pos == append_pos)) begin
       result.next = append_tag;
+      result.next_sel = select_of(append_tag);
       result.next_valid = 1'b1;
     end
     return result;
   endfunction
 
   assign issue_valid = (issue_count_q != '0);
-  assign issue_head = with_append(
-      issue_q[0], alloc_event_q, alloc_tag_q, alloc_slot_q, alloc_pos_q
-  );
+  assign issue_head = issue_q[0];
   assign pop = issue_valid && ((32'(out_count) + 32'(d1_valid_q) + 32'(d2_valid_q)) < OutDepth);
   assign issue_kept = issue_count_q - IssueCountBits'(pop);
 
   always_comb begin
-    for (int unsigned i = 0; i < IssueDepth; i++) begin
-      issue_d[i] = with_append(issue_q[i], alloc_event_q, alloc_tag_q, alloc_slot_q, alloc_pos_q);
-    end
+    issue_d = issue_q;
     if (pop) begin
       for (int unsigned i = 0; i + 1 < IssueDepth; i++) begin
-        issue_d[i] = issue_d[i+1];
+        issue_d[i] = issue_q[i+1];
       end
     end
     if (fetch_valid_q) begin
       issue_d[issue_kept[$clog2(IssueDepth)-1:0]] = fetch_entry;
+    end
+    for (int unsigned i = 0; i < IssueDepth; i++) begin
+      issue_d[i] = with_append(issue_d[i], alloc_valid_i, alloc_tag_i, alloc_slot, alloc_pos);
     end
   end
 
@@ -400,11 +428,19 @@ module chr_order_lane
     // Retiring the head hands the list to its successor. An allocation into
     // the same list in this clock becomes the successor of a retiring tail.
     if (pop) begin
-      listed_d[pop_tag]  = 1'b0;
-      is_head_d[pop_tag] = 1'b0;
+      for (int unsigned i = 0; i < Depth; i++) begin
+        if (selects(issue_head.tag_sel, i)) begin
+          listed_d[i]  = 1'b0;
+          is_head_d[i] = 1'b0;
+        end
+      end
       if (issue_head.next_valid) begin
         head_d[pop_slot][pop_pos] = succ_tag;
-        is_head_d[succ_tag] = 1'b1;
+        for (int unsigned i = 0; i < Depth; i++) begin
+          if (selects(issue_head.next_sel, i)) begin
+            is_head_d[i] = 1'b1;
+          end
+        end
       end else if (alloc_valid_i && (alloc_slot == pop_slot) && (alloc_pos == pop_pos)) begin
         head_d[pop_slot][pop_pos] = alloc_tag_i;
         is_head_d[alloc_tag_i] = 1'b1;
@@ -557,30 +593,27 @@ module chr_order_lane
       .wdata_i(result_wdata)
   );
 
-  chr_ram_1r1w #(
-      .Width(16),
-      .Depth(Depth)
-  ) u_cov (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .re_i   (pop),
-      .raddr_i(pop_tag),
-      .rdata_o(cov_rdata),
-      .we_i   (ezs_valid_i),
-      .waddr_i(ezs_tag_d),
-      .wdata_i(ezs_cov_i)
-  );
+  // The early test of a quad reports before the quad is dispatched, so its
+  // coverage is written before the tag can be fetched for retirement. It is
+  // read at the fetch rather than at the pop to keep the wide read off the
+  // pop tag.
+  always_ff @(posedge clk_i) begin
+    if (ezs_valid_i) begin
+      cov_q[ezs_tag_d] <= ezs_cov_i;
+    end
+  end
 
   // RETIREMENT PIPELINE
   assign d1_valid_d = pop;
   assign d1_tag_d = pop_tag;
   assign d1_noop_d = pop_noop;
+  assign d1_cov_d = issue_head.cov;
   assign d2_valid_d = d1_valid_q;
   assign d2_tag_d = d1_tag_q;
   assign d2_noop_d = d1_noop_q;
   assign d2_meta_d = d1_valid_q ? meta_rdata : d2_meta_q;
   assign d2_result_d = d1_valid_q ? result_rdata : d2_result_q;
-  assign d2_cov_d = d1_valid_q ? cov_rdata : d2_cov_q;
+  assign d2_cov_d = d1_valid_q ? d1_cov_q : d2_cov_q;
 
   // A no-op never returned, so its result entry holds stale data.
   always_comb begin
@@ -632,7 +665,6 @@ module chr_order_lane
       succ_valid_q <= 1'b0;
       fetch_valid_q <= 1'b0;
       issue_count_q <= '0;
-      alloc_event_q <= 1'b0;
       late_q <= '0;
       tested_q <= '0;
       entries_q <= '0;
@@ -655,7 +687,6 @@ module chr_order_lane
       succ_valid_q <= succ_valid_d;
       fetch_valid_q <= fetch_valid_d;
       issue_count_q <= issue_count_d;
-      alloc_event_q <= alloc_valid_i;
       late_q <= late_d;
       tested_q <= tested_d;
       entries_q <= entries_d;
@@ -680,13 +711,11 @@ module chr_order_lane
     succ_tag_q <= succ_tag_d;
     fetch_tag_q <= fetch_tag_d;
     issue_q <= issue_d;
-    alloc_tag_q <= alloc_tag_i;
-    alloc_slot_q <= alloc_slot;
-    alloc_pos_q <= alloc_pos;
     ezs_tag_q <= ezs_tag_d;
     ezs_noop_q <= ezs_noop_d;
     d1_tag_q <= d1_tag_d;
     d1_noop_q <= d1_noop_d;
+    d1_cov_q <= d1_cov_d;
     d2_tag_q <= d2_tag_d;
     d2_noop_q <= d2_noop_d;
     d2_meta_q <= d2_meta_d;
@@ -798,6 +827,9 @@ module chr_order_lane
       succ_valid_q |-> listed_q[succ_tag_q] && is_head_q[succ_tag_q] && returned_q[succ_tag_q])
   `CHR_ASSERT(issue_tag_listed, issue_valid |-> listed_q[pop_tag] && returned_q[pop_tag])
   `CHR_ASSERT(issue_head_heads_list, issue_valid |-> is_head_q[pop_tag])
+  `CHR_ASSERT(issue_selects_match,
+              issue_valid |-> (issue_head.tag_sel == select_of(pop_tag)) &&
+                  (!issue_head.next_valid || (issue_head.next_sel == select_of(succ_tag))))
   `CHR_ASSERT(
       issue_fields_current,
       issue_valid |-> (pop_slot == entry_slot_q[pop_tag]) && (pop_pos == entry_pos_q[pop_tag]) && (pop_noop == noop_q[pop_tag]) && (issue_head.next_valid == next_valid_q[pop_tag]) && (!issue_head.next_valid || (succ_tag == next_q[pop_tag])))

@@ -20,9 +20,10 @@ module chr_tex_addr
     input  tex_req_t req_i,
 
     // LEVEL STEPS
-    output logic      step_valid_o,
-    input  logic      step_ready_i,
-    output tex_step_t step_o,
+    output logic                   step_valid_o,
+    input  logic                   step_ready_i,
+    output tex_step_t              step_o,
+    input  logic [NumContexts-1:0] step_free_i,  // the cache took a step out of its queue
 
     // DESCRIPTOR READ CLIENT
     output logic        desc_rd_req_valid_o,
@@ -43,7 +44,7 @@ module chr_tex_addr
   localparam int unsigned ReqDepth = 16;  // requests per context ahead of the lookup
   localparam int unsigned ReqPtrWidth = $clog2(ReqDepth);
   localparam int unsigned ReqCountWidth = $clog2(ReqDepth + 1);
-  localparam int unsigned CoordDepth = 32;
+  localparam int unsigned CoordDepth = 32;  // requests per context waiting for their level
   localparam int unsigned CoordCountWidth = $clog2(CoordDepth + 1);
 
   // FP32 TO SIGNED 16.16, ROUNDED DOWN
@@ -213,20 +214,29 @@ module chr_tex_addr
   logic [NumContexts-1:0][DescIdxWidth-1:0] hit_entry;
   logic [NumContexts-1:0] issue_req;
   logic [NumContexts-1:0] issue_gnt;
-  logic credit;
-  logic [CoordCountWidth-1:0] coord_count;
+  logic [NumContexts-1:0] credit;
+  logic [NumContexts-1:0][CoordCountWidth-1:0] coord_count;
   logic f1_valid_q;
   logic f2_valid_q;
   logic f3_valid_q;
+  ctx_t f1_ctx_q;
+  tex_coord_t f2_coord_q;
+  tex_coord_t f3_coord_q;
 
-  assign credit = (32'(coord_count) + 32'(f1_valid_q) + 32'(f2_valid_q) + 32'(f3_valid_q)) <
-      CoordDepth;
-
+  // Each context has its own coordinate and level queues, and admission
+  // counts only its own requests, so a context whose steps wait in the cache
+  // holds back none of the others.
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
+      logic [CoordCountWidth+1:0] taken;
+      taken = (CoordCountWidth + 2)'(coord_count[c]) +
+          (CoordCountWidth + 2)'(f1_valid_q && (f1_ctx_q == ctx_t'(c))) +
+          (CoordCountWidth + 2)'(f2_valid_q && (f2_coord_q.ctx == ctx_t'(c))) +
+          (CoordCountWidth + 2)'(f3_valid_q && (f3_coord_q.ctx == ctx_t'(c)));
+      credit[c] = taken < (CoordCountWidth + 2)'(CoordDepth);
       lookup_valid[c] = head_valid[c] && !ctx_halt_i[c];
       lookup_index[c] = head_index[c];
-      issue_req[c] = credit && head_valid[c] && (ctx_halt_i[c] || hit[c]);
+      issue_req[c] = credit[c] && head_valid[c] && (ctx_halt_i[c] || hit[c]);
     end
   end
 
@@ -252,10 +262,9 @@ module chr_tex_addr
   logic [DescIdxWidth+LevelWidth-1:0] level_raddr;
   logic [LevelOffWidth-1:0] level_rdata;
   logic release_entry;
+  logic [DescIdxWidth-1:0] release_index;
   logic bad;
   tex_desc_t desc;
-  logic coord_valid;
-  tex_coord_t coord_head;
 
   // F1: ISSUED REQUEST, READ FROM THE QUEUE MEMORY
   logic f1_halted_q;
@@ -265,6 +274,7 @@ module chr_tex_addr
     if (issue) begin
       f1_halted_q <= ctx_halt_i[issue_ctx];
       f1_entry_q  <= hit_entry[issue_ctx];
+      f1_ctx_q    <= ctx_t'(issue_ctx);
     end
   end
 
@@ -283,7 +293,7 @@ module chr_tex_addr
       .issue_i         (issue && !ctx_halt_i[issue_ctx]),
       .issue_entry_i   (hit_entry[issue_ctx]),
       .release_i       (release_entry),
-      .release_entry_i (coord_head.entry),
+      .release_entry_i (release_index),
       .read_entry_i    (f1_entry_q),
       .bad_o           (bad),
       .desc_o          (desc),
@@ -317,7 +327,6 @@ module chr_tex_addr
 
   // F2: FIXED-POINT COORDINATES
   tex_coord_t f2_coord_d;
-  tex_coord_t f2_coord_q;
   logic f2_explicit_q;
   logic signed [15:0] f2_lod_q;
 
@@ -338,7 +347,6 @@ module chr_tex_addr
 
   // F3: QUAD DIFFERENCES FOR THE PROBES
   tex_coord_t f3_coord_d;
-  tex_coord_t f3_coord_q;
   logic f3_explicit_q;
   logic signed [15:0] f3_lod_q;
 
@@ -379,6 +387,7 @@ module chr_tex_addr
 
   // LOD PIPELINE
   logic lod_valid;
+  ctx_t lod_ctx;
   tex_lod_t lod;
 
   chr_tex_addr_lod u_lod (
@@ -393,67 +402,86 @@ module chr_tex_addr
       .ds_i       (f3_coord_q.ds),
       .dt_i       (f3_coord_q.dt),
       .valid_o    (lod_valid),
+      .ctx_o      (lod_ctx),
       .lod_o      (lod),
       .cnt_valid_o(texel_cnt_valid_o),
       .cnt_ctx_o  (texel_cnt_ctx_o),
       .cnt_o      (texel_cnt_o)
   );
 
-  // QUEUES
+  // QUEUES PER CONTEXT
   // A request's coordinates wait while its level is chosen. Admission counts
   // the coordinate queue, so neither queue can overflow.
-  logic coord_push_ready;
-  logic lod_push_ready;
-  logic lod_head_valid;
-  tex_lod_t lod_head;
-  logic head_done;
-  /* verilator lint_off UNUSEDSIGNAL */  // occupancy and fullness are covered by credit
-  logic coord_full;
-  logic [CoordCountWidth-1:0] lod_count;
-  logic lod_full;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumContexts-1:0] coord_push_ready;
+  logic [NumContexts-1:0] coord_valid;
+  tex_coord_t [NumContexts-1:0] coord_head;
+  logic [NumContexts-1:0] lod_push_ready;
+  logic [NumContexts-1:0] lod_head_valid;
+  tex_lod_t [NumContexts-1:0] lod_head;
+  logic [NumContexts-1:0] head_done;
 
-  chr_fifo #(
-      .Width ($bits(tex_coord_t)),
-      .Depth (CoordDepth),
-      .UseRam(1'b1)
-  ) u_coord (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(f3_valid_q),
-      .push_ready_o(coord_push_ready),
-      .push_data_i (f3_coord_q),
-      .pop_valid_o (coord_valid),
-      .pop_ready_i (head_done),
-      .pop_data_o  (coord_head),
-      .count_o     (coord_count),
-      .full_o      (coord_full)
-  );
+  for (genvar c = 0; c < NumContexts; c++) begin : g_queue
+    /* verilator lint_off UNUSEDSIGNAL */  // occupancy and fullness are covered by credit
+    logic coord_full;
+    logic [CoordCountWidth-1:0] lod_count;
+    logic lod_full;
+    /* verilator lint_on UNUSEDSIGNAL */
 
-  chr_fifo #(
-      .Width ($bits(tex_lod_t)),
-      .Depth (CoordDepth),
-      .UseRam(1'b0)
-  ) u_lod_queue (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(lod_valid),
-      .push_ready_o(lod_push_ready),
-      .push_data_i (lod),
-      .pop_valid_o (lod_head_valid),
-      .pop_ready_i (head_done),
-      .pop_data_o  (lod_head),
-      .count_o     (lod_count),
-      .full_o      (lod_full)
-  );
+    chr_fifo #(
+        .Width ($bits(tex_coord_t)),
+        .Depth (CoordDepth),
+        .UseRam(1'b1)
+    ) u_coord (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(f3_valid_q && (f3_coord_q.ctx == ctx_t'(c))),
+        .push_ready_o(coord_push_ready[c]),
+        .push_data_i (f3_coord_q),
+        .pop_valid_o (coord_valid[c]),
+        .pop_ready_i (head_done[c]),
+        .pop_data_o  (coord_head[c]),
+        .count_o     (coord_count[c]),
+        .full_o      (coord_full)
+    );
 
-  assign release_entry = head_done && coord_head.holds_entry;
+    chr_fifo #(
+        .Width ($bits(tex_lod_t)),
+        .Depth (CoordDepth),
+        .UseRam(1'b0)
+    ) u_lod_queue (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(lod_valid && (lod_ctx == ctx_t'(c))),
+        .push_ready_o(lod_push_ready[c]),
+        .push_data_i (lod),
+        .pop_valid_o (lod_head_valid[c]),
+        .pop_ready_i (head_done[c]),
+        .pop_data_o  (lod_head[c]),
+        .count_o     (lod_count),
+        .full_o      (lod_full)
+    );
+
+    `CHR_ASSERT(coord_push_has_room, f3_valid_q && (f3_coord_q.ctx == ctx_t'(c)) |-> coord_push_ready[c])
+    `CHR_ASSERT(lod_push_has_room, lod_valid && (lod_ctx == ctx_t'(c)) |-> lod_push_ready[c])
+    `CHR_ASSERT(lod_follows_coord, lod_head_valid[c] |-> coord_valid[c])
+  end
+
+  always_comb begin
+    release_entry = 1'b0;
+    release_index = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      if (head_done[c]) begin
+        release_entry = coord_head[c].holds_entry;
+        release_index = coord_head[c].entry;
+      end
+    end
+  end
 
   // TEXEL SELECTION
   chr_tex_addr_texel u_texel (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .head_valid_i (coord_valid && lod_head_valid),
+      .head_valid_i (coord_valid & lod_head_valid),
       .coord_i      (coord_head),
       .lod_i        (lod_head),
       .head_pop_o   (head_done),
@@ -462,15 +490,15 @@ module chr_tex_addr
       .level_rdata_i(level_rdata),
       .step_valid_o (step_valid_o),
       .step_ready_i (step_ready_i),
-      .step_o       (step_o)
+      .step_o       (step_o),
+      .step_free_i  (step_free_i)
   );
 
   // ASSERTIONS
-  `CHR_ASSERT(coord_push_has_room, f3_valid_q |-> coord_push_ready)
   `CHR_ASSERT(one_issue, $onehot0(issue_gnt))
   `CHR_ASSERT(input_to_own_queue, f0_move |-> queue_push_ready[f0_req_q.ctx])
-  `CHR_ASSERT(lod_push_has_room, lod_valid |-> lod_push_ready)
-  `CHR_ASSERT(lod_follows_coord, lod_head_valid |-> coord_valid)
+  `CHR_ASSERT(one_head_done, $onehot0(head_done))
+  `CHR_ASSERT(step_always_taken, step_valid_o |-> step_ready_i)
   `CHR_ASSERT(request_stable, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
   `CHR_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `CHR_ASSERT_KNOWN(step_valid_known, step_valid_o)

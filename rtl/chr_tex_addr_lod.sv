@@ -22,6 +22,7 @@ module chr_tex_addr_lod
     input logic [1:0][DiffWidth-1:0] dt_i,
 
     output logic           valid_o,
+    output ctx_t           ctx_o,
     output tex_lod_t       lod_o,
     output logic           cnt_valid_o,
     output ctx_t           cnt_ctx_o,
@@ -402,6 +403,7 @@ module chr_tex_addr_lod
   end
 
   assign valid_o = valid_q[Latency];
+  assign ctx_o = side_q[Latency].ctx;
   assign lod_o = s15_lod_q;
   assign cnt_valid_o = valid_q[Latency] && !side_q[Latency].zero;
   assign cnt_ctx_o = side_q[Latency].ctx;

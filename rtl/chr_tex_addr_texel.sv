@@ -8,13 +8,13 @@ module chr_tex_addr_texel
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // REQUEST AND ITS LEVEL CHOICE, POPPED TOGETHER
-    input  logic       head_valid_i,
+    // REQUEST AND ITS LEVEL CHOICE PER CONTEXT, POPPED TOGETHER
+    input  logic       [NumContexts-1:0] head_valid_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the entry's use count is kept outside
-    input  tex_coord_t coord_i,
+    input  tex_coord_t [NumContexts-1:0] coord_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  tex_lod_t   lod_i,
-    output logic       head_pop_o,
+    input  tex_lod_t   [NumContexts-1:0] lod_i,
+    output logic       [NumContexts-1:0] head_pop_o,
 
     // LEVEL TABLE
     output logic                               level_re_o,
@@ -22,9 +22,10 @@ module chr_tex_addr_texel
     input  logic [          LevelOffWidth-1:0] level_rdata_i,
 
     // LEVEL STEPS
-    output logic      step_valid_o,
-    input  logic      step_ready_i,
-    output tex_step_t step_o
+    output logic                   step_valid_o,
+    input  logic                   step_ready_i,
+    output tex_step_t              step_o,
+    input  logic [NumContexts-1:0] step_free_i
 );
 
   `include "chr_assert.svh"
@@ -32,6 +33,7 @@ module chr_tex_addr_texel
   localparam int unsigned Stages = 8;
   localparam int unsigned ProductWidth = DiffWidth + 6;
   localparam int unsigned ProbeWidth = 4;
+  localparam int unsigned OwedWidth = $clog2(TexStepInDepth + 1);
 
   typedef struct packed {
     ctx_t                     ctx;
@@ -96,6 +98,7 @@ module chr_tex_addr_texel
   endfunction
 
   // PIPELINE CONTROL
+  logic [NumContexts-1:0] eligible;  // heads with a step's credit
   logic [Stages:1] valid_q;
   logic [Stages:1] valid_d;
   logic [Stages:1] load;
@@ -105,7 +108,7 @@ module chr_tex_addr_texel
     for (int k = Stages - 1; k >= 1; k--) begin
       load[k] = !valid_q[k] || load[k+1];
     end
-    valid_d[1] = load[1] ? head_valid_i : valid_q[1];
+    valid_d[1] = load[1] ? (eligible != '0) : valid_q[1];
     for (int k = 2; k <= Stages; k++) begin
       valid_d[k] = load[k] ? valid_q[k-1] : valid_q[k];
     end
@@ -119,14 +122,35 @@ module chr_tex_addr_texel
     end
   end
 
-  // P0: PROBE AND LEVEL OF THE HEAD
-  // A request stays at the head for one step per probe and level, probe by
-  // probe, the two levels of a probe back to back.
-  logic [ProbeWidth-1:0] probe_d;
-  logic [ProbeWidth-1:0] probe_q;
-  logic second_d;
-  logic second_q;
+  // STEP CREDIT
+  // A context's steps in this pipeline and in its queue at the cache never
+  // outnumber the queue's entries, so a step is always taken at the end and
+  // one context's stall in the cache never holds the pipeline.
+  logic [NumContexts-1:0][OwedWidth-1:0] owed_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the index is enough
+  logic [NumContexts-1:0] gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxWidth-1:0] sel;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      eligible[c] = head_valid_i[c] && (owed_q[c] != OwedWidth'(TexStepInDepth));
+    end
+  end
+
+  // P0: PROBE AND LEVEL OF THE CHOSEN HEAD
+  // A request stays at its context's head for one step per probe and level,
+  // probe by probe, the two levels of a probe back to back. The contexts
+  // take turns step by step, so each keeps its own place in its request.
+  logic [NumContexts-1:0][ProbeWidth-1:0] probe_q;
+  logic [NumContexts-1:0] second_q;
   logic take;
+  /* verilator lint_off UNUSEDSIGNAL */  // the entry's use count is kept outside
+  tex_coord_t coord;
+  /* verilator lint_on UNUSEDSIGNAL */
+  tex_lod_t lod;
+  logic [ProbeWidth-1:0] probe;
+  logic second;
   logic two_level;
   logic [ProbeLogWidth-1:0] probe_log;
   logic [ProbeWidth-1:0] last_probe;
@@ -136,56 +160,73 @@ module chr_tex_addr_texel
   logic [DiffWidth-1:0] major_dt;
   info_t p0_info;
 
-  assign take = load[1] && head_valid_i;
-  assign two_level = lod_i.two_level && !coord_i.zero;
-  assign probe_log = coord_i.zero ? '0 : lod_i.probe_log;
+  chr_rr_arb #(
+      .N(NumContexts)
+  ) u_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (eligible),
+      .accept_i (take),
+      .gnt_o    (gnt),
+      .gnt_idx_o(sel)
+  );
+
+  assign take = load[1] && (eligible != '0);
+  assign coord = coord_i[sel];
+  assign lod = lod_i[sel];
+  assign probe = probe_q[sel];
+  assign second = second_q[sel];
+  assign two_level = lod.two_level && !coord.zero;
+  assign probe_log = coord.zero ? '0 : lod.probe_log;
   assign last_probe = ProbeWidth'((5'd1 << probe_log) - 5'd1);
-  assign step_last = (probe_q == last_probe) && (!two_level || second_q);
-  assign head_pop_o = take && step_last;
-  assign multiple = {1'b0, probe_q, 1'b1} - 6'(6'd1 << probe_log);
-  assign major_ds = lod_i.major_y ? coord_i.ds[1] : coord_i.ds[0];
-  assign major_dt = lod_i.major_y ? coord_i.dt[1] : coord_i.dt[0];
+  assign step_last = (probe == last_probe) && (!two_level || second);
+  assign multiple = {1'b0, probe, 1'b1} - 6'(6'd1 << probe_log);
+  assign major_ds = lod.major_y ? coord.ds[1] : coord.ds[0];
+  assign major_dt = lod.major_y ? coord.dt[1] : coord.dt[0];
 
   always_comb begin
-    probe_d  = probe_q;
-    second_d = second_q;
-    if (take) begin
-      if (two_level && !second_q) begin
-        second_d = 1'b1;
-      end else begin
-        second_d = 1'b0;
-        probe_d  = step_last ? '0 : probe_q + 1'b1;
-      end
-    end
+    head_pop_o = '0;
+    head_pop_o[sel] = take && step_last;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       probe_q  <= '0;
-      second_q <= 1'b0;
+      second_q <= '0;
+      owed_q   <= '0;
     end else begin
-      probe_q  <= probe_d;
-      second_q <= second_d;
+      if (take) begin
+        if (two_level && !second) begin
+          second_q[sel] <= 1'b1;
+        end else begin
+          second_q[sel] <= 1'b0;
+          probe_q[sel]  <= step_last ? '0 : probe + 1'b1;
+        end
+      end
+      for (int c = 0; c < NumContexts; c++) begin
+        owed_q[c] <= owed_q[c] + OwedWidth'(take && (sel == CtxWidth'(c))) -
+            OwedWidth'(step_free_i[c]);
+      end
     end
   end
 
   always_comb begin
-    p0_info.ctx = coord_i.ctx;
-    p0_info.tag = coord_i.tag;
-    p0_info.zero = coord_i.zero;
-    p0_info.linear = lod_i.linear;
+    p0_info.ctx = coord.ctx;
+    p0_info.tag = coord.tag;
+    p0_info.zero = coord.zero;
+    p0_info.linear = lod.linear;
     p0_info.two_level = two_level;
-    p0_info.second = second_q;
-    p0_info.first = (probe_q == '0) && !second_q;
+    p0_info.second = second;
+    p0_info.first = (probe == '0) && !second;
     p0_info.last = step_last;
-    p0_info.mip_w = lod_i.mip_w;
+    p0_info.mip_w = lod.mip_w;
     p0_info.probe_log = probe_log;
-    p0_info.base = coord_i.desc.base;
-    p0_info.fmt = coord_i.desc.fmt;
-    p0_info.wrap_s = coord_i.desc.wrap_s;
-    p0_info.wrap_t = coord_i.desc.wrap_t;
-    p0_info.w = coord_i.desc.width;
-    p0_info.h = coord_i.desc.height;
+    p0_info.base = coord.desc.base;
+    p0_info.fmt = coord.desc.fmt;
+    p0_info.wrap_s = coord.desc.wrap_s;
+    p0_info.wrap_t = coord.desc.wrap_t;
+    p0_info.w = coord.desc.width;
+    p0_info.h = coord.desc.height;
   end
 
   // P1: PROBE OFFSETS
@@ -201,10 +242,10 @@ module chr_tex_addr_texel
   always_ff @(posedge clk_i) begin
     if (load[1]) begin
       p1_info_q     <= p0_info;
-      p1_entry_q    <= coord_i.entry;
-      p1_level_q    <= second_q ? lod_i.l1 : lod_i.l0;
-      p1_s_q        <= coord_i.s;
-      p1_t_q        <= coord_i.t;
+      p1_entry_q    <= coord.entry;
+      p1_level_q    <= second ? lod.l1 : lod.l0;
+      p1_s_q        <= coord.s;
+      p1_t_q        <= coord.t;
       p1_ds_q       <= major_ds;
       p1_dt_q       <= major_dt;
       p1_multiple_q <= multiple;
@@ -217,29 +258,37 @@ module chr_tex_addr_texel
   assign product_s = ProductWidth'($signed(p1_ds_q) * $signed(p1_multiple_q));
   assign product_t = ProductWidth'($signed(p1_dt_q) * $signed(p1_multiple_q));
 
-  // P2: PROBE COORDINATES
-  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate.
+  // P2: PROBE PRODUCTS
+  // The product is scaled by the probe count in the next clock, beside the
+  // add, to keep the shift out of the multiply's clock.
   info_t p2_info_q;
   logic [DescIdxWidth-1:0] p2_entry_q;
   logic [LevelWidth-1:0] p2_level_q;
   logic [3:0][31:0] p2_s_q;
   logic [3:0][31:0] p2_t_q;
-  logic [33:0] p2_offset_s_q;
-  logic [33:0] p2_offset_t_q;
+  logic signed [ProductWidth-1:0] p2_product_s_q;
+  logic signed [ProductWidth-1:0] p2_product_t_q;
 
   always_ff @(posedge clk_i) begin
     if (load[2]) begin
-      p2_info_q     <= p1_info_q;
-      p2_entry_q    <= p1_entry_q;
-      p2_level_q    <= p1_level_q;
-      p2_s_q        <= p1_s_q;
-      p2_t_q        <= p1_t_q;
-      p2_offset_s_q <= 34'(product_s >>> (p1_info_q.probe_log + 1'b1));
-      p2_offset_t_q <= 34'(product_t >>> (p1_info_q.probe_log + 1'b1));
+      p2_info_q      <= p1_info_q;
+      p2_entry_q     <= p1_entry_q;
+      p2_level_q     <= p1_level_q;
+      p2_s_q         <= p1_s_q;
+      p2_t_q         <= p1_t_q;
+      p2_product_s_q <= product_s;
+      p2_product_t_q <= product_t;
     end
   end
 
-  // P3: LEVEL SIZES AND WRAPPED FRACTIONS
+  // P3: PROBE COORDINATES, LEVEL SIZES AND WRAPPED FRACTIONS
+  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate.
+  logic [33:0] p2_offset_s;
+  logic [33:0] p2_offset_t;
+
+  assign p2_offset_s = 34'(p2_product_s_q >>> (p2_info_q.probe_log + 1'b1));
+  assign p2_offset_t = 34'(p2_product_t_q >>> (p2_info_q.probe_log + 1'b1));
+
   info_t p3_info_q;
   logic [DescIdxWidth-1:0] p3_entry_q;
   logic [LevelWidth-1:0] p3_level_q;
@@ -252,8 +301,8 @@ module chr_tex_addr_texel
       p3_entry_q <= p2_entry_q;
       p3_level_q <= p2_level_q;
       for (int p = 0; p < 4; p++) begin
-        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_s_q;
-        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_t_q;
+        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_s;
+        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_t;
       end
     end
   end
@@ -445,9 +494,20 @@ module chr_tex_addr_texel
   assign step_o = b5_step_q;
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  logic [NumContexts-1:0] free_unowed;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      free_unowed[c] = step_free_i[c] && (owed_q[c] == '0);
+    end
+  end
+`endif
+
   `CHR_ASSERT(step_stable, step_valid_o && !step_ready_i |=> step_valid_o && $stable(step_o))
-  `CHR_ASSERT(pop_after_last_step, head_pop_o |-> head_valid_i)
-  `CHR_ASSERT(probe_in_count, head_valid_i |-> (probe_q <= last_probe))
+  `CHR_ASSERT(pop_after_last_step, (head_pop_o & ~head_valid_i) == '0)
+  `CHR_ASSERT(probe_in_count, take |-> (probe <= last_probe))
+  `CHR_ASSERT(free_of_owed_step, free_unowed == '0)
   `CHR_ASSERT(eight_byte_texels_aligned, step_valid_o && (format_bytes_log(step_o.meta.fmt) == 2'd3)
                                          |-> (step_o.texel[0].offset[0] == 1'b0))
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)

@@ -20,6 +20,7 @@ module chr_tex_cache
     input  logic      step_valid_i,
     output logic      step_ready_o,
     input  tex_step_t step_i,
+    output logic      [NumContexts-1:0] step_free_o,  // a step left its context's queue
 
     // TEXELS
     output logic      out_valid_o,
@@ -83,8 +84,10 @@ module chr_tex_cache
 
   // SPLIT AND QUEUES AHEAD OF THE TAG STAGE
   // Each context has its own step queue and split register, so a context
-  // whose queue is full holds back only its own steps. The step queue's
-  // ready is a register, which keeps the split's own ready off the port.
+  // whose queue is full holds back only its own steps. The address unit
+  // counts the steps it sends against each queue's free entries, so a step
+  // on the port always finds room. The step queue's ready is a register,
+  // which keeps the split's own ready off the port.
   logic [NumContexts-1:0] step_room_in;
   logic [NumContexts-1:0] split_in_ready;
   logic [NumContexts-1:0] split_valid;
@@ -107,10 +110,12 @@ module chr_tex_cache
     logic step_valid;
     tex_step_t step;
 
+    assign step_free_o[c] = step_valid && split_in_ready[c];
+
     chr_fifo #(
         .Width ($bits(tex_step_t)),
         .Depth (TexStepInDepth),
-        .UseRam(1'b0)
+        .UseRam(1'b1)
     ) u_step_queue (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),

@@ -21,7 +21,7 @@ package chr_tex_pkg;
   localparam int unsigned BeatWidth = (BeatsPerLine > 1) ? $clog2(BeatsPerLine) : 1;
 
   // QUEUES
-  localparam int unsigned TexStepInDepth = 2;  // level steps per context ahead of the split
+  localparam int unsigned TexStepInDepth = 16;  // level steps per context ahead of the split
   localparam int unsigned TexInDepth = 4;  // split steps per context ahead of the tag stage
   localparam int unsigned TexStepDepth = 64;  // tagged steps per context ahead of the data stage
   localparam int unsigned TexOutDepth = 4;

@@ -46,6 +46,7 @@ module chr_tex_unit
   logic step_valid;
   logic step_ready;
   tex_step_t step;
+  logic [NumContexts-1:0] step_free;
   logic data_valid;
   logic data_ready;
   tex_data_t data;
@@ -64,6 +65,7 @@ module chr_tex_unit
       .step_valid_o       (step_valid),
       .step_ready_i       (step_ready),
       .step_o             (step),
+      .step_free_i        (step_free),
       .desc_rd_req_valid_o(desc_rd_req_valid_o),
       .desc_rd_req_ready_i(desc_rd_req_ready_i),
       .desc_rd_req_o      (desc_rd_req_o),
@@ -87,6 +89,7 @@ module chr_tex_unit
       .step_valid_i       (step_valid),
       .step_ready_o       (step_ready),
       .step_i             (step),
+      .step_free_o        (step_free),
       .out_valid_o        (data_valid),
       .out_ready_i        (data_ready),
       .out_o              (data),

@@ -20,7 +20,7 @@ memory_map
 opt -full
 # Payload storage starts at zero so that the unused payload bits fold away.
 # Pointers, tags and flags keep arbitrary or reset start values.
-setundef -init -zero w:*u_meta* w:*u_result* w:*u_cov* w:*u_early* w:*u_out* w:*u_in.* w:*d2_meta_q* w:*d2_result_q* w:*d2_cov_q*
+setundef -init -zero w:*u_meta* w:*u_result* w:*cov_q* w:*u_early* w:*u_out* w:*u_in.* w:*d2_meta_q* w:*d2_result_q*
 opt -full
 opt_clean -purge
 

@@ -26,6 +26,7 @@ module tb_chr_tex_cache;
   logic step_valid;
   logic step_ready;
   tex_step_t step;
+  logic [NumContexts-1:0] step_free;
   logic out_valid;
   logic out_ready;
   tex_data_t out;
@@ -47,6 +48,7 @@ module tb_chr_tex_cache;
       .step_valid_i       (step_valid),
       .step_ready_o       (step_ready),
       .step_i             (step),
+      .step_free_o        (step_free),
       .out_valid_o        (out_valid),
       .out_ready_i        (out_ready),
       .out_o              (out),
@@ -261,6 +263,23 @@ module tb_chr_tex_cache;
     s.meta.byte_sel = step_sel;
     return s;
   endfunction
+
+  // STEP QUEUE RELEASES
+  // Every step taken leaves its context's queue once, and no queue holds
+  // more than its depth.
+  int owed[NumContexts];
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (step_valid && step_ready && int'(step.ctx) == c) owed[c]++;
+        if (step_free[c]) owed[c]--;
+        if (owed[c] < 0 || owed[c] > TexStepInDepth) begin
+          check(1'b0, $sformatf("context %0d: %0d steps in its queue", c, owed[c]));
+        end
+      end
+    end
+  end
 
   // OUTPUT CHECK
   task automatic observe_out();
@@ -720,6 +739,9 @@ module tb_chr_tex_cache;
           size_steps[1], size_steps[2], size_steps[8]));
     check(err_beats > 0, "no error fills");
     check(exempt_reads > 0, "no exempt line reads");
+    for (int c = 0; c < NumContexts; c++) begin
+      check(owed[c] == 0, $sformatf("context %0d: %0d steps never left its queue", c, owed[c]));
+    end
     $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
              completed, relaxed, passes, err_beats, cfg[0].way_mask);
     $display("%0d passed, %0d failed", checks - errors, errors);
