@@ -21,12 +21,12 @@ package chr_tex_pkg;
   localparam int unsigned BeatWidth = (BeatsPerLine > 1) ? $clog2(BeatsPerLine) : 1;
 
   // QUEUES
-  localparam int unsigned TexStepInDepth = 2;  // level steps per context ahead of the split
+  localparam int unsigned TexStepInDepth = 16;  // level steps per context ahead of the split
   localparam int unsigned TexInDepth = 4;  // split steps per context ahead of the tag stage
   localparam int unsigned TexStepDepth = 64;  // tagged steps per context ahead of the data stage
   localparam int unsigned TexOutDepth = 4;
   localparam int unsigned PinWidth = $clog2(NumContexts * TexStepDepth + 4) + 1;
-  localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 2;
+  localparam int unsigned AgeWidth = $clog2(NumContexts * TexStepDepth + 4) + 3;
 
   // MISS TRACKER
   localparam int unsigned MissPerBank = TexMissEntries / TexBanks;

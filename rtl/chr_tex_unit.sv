@@ -11,9 +11,7 @@ module chr_tex_unit
     input logic                       tex_pass_valid_i,
     input ctx_t                       tex_pass_ctx_i,
     input addr_t                      tex_pass_desc_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic     [NumContexts-1:0] ctx_exempt_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // REQUEST AND RETURN
     input  logic     req_valid_i,
@@ -48,6 +46,7 @@ module chr_tex_unit
   logic step_valid;
   logic step_ready;
   tex_step_t step;
+  logic [NumContexts-1:0] step_free;
   logic data_valid;
   logic data_ready;
   tex_data_t data;
@@ -56,6 +55,7 @@ module chr_tex_unit
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .ctx_halt_i         (ctx_halt_i),
+      .ctx_exempt_i       (ctx_exempt_i),
       .tex_pass_valid_i   (tex_pass_valid_i),
       .tex_pass_ctx_i     (tex_pass_ctx_i),
       .tex_pass_desc_i    (tex_pass_desc_i),
@@ -65,6 +65,7 @@ module chr_tex_unit
       .step_valid_o       (step_valid),
       .step_ready_i       (step_ready),
       .step_o             (step),
+      .step_free_i        (step_free),
       .desc_rd_req_valid_o(desc_rd_req_valid_o),
       .desc_rd_req_ready_i(desc_rd_req_ready_i),
       .desc_rd_req_o      (desc_rd_req_o),
@@ -82,11 +83,13 @@ module chr_tex_unit
       .rst_ni             (rst_ni),
       .cfg_i              (cfg_i),
       .ctx_halt_i         (ctx_halt_i),
+      .ctx_exempt_i       (ctx_exempt_i),
       .tex_pass_valid_i   (tex_pass_valid_i),
       .tex_pass_ctx_i     (tex_pass_ctx_i),
       .step_valid_i       (step_valid),
       .step_ready_o       (step_ready),
       .step_i             (step),
+      .step_free_o        (step_free),
       .out_valid_o        (data_valid),
       .out_ready_i        (data_ready),
       .out_o              (data),
