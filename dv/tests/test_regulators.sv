@@ -9,14 +9,36 @@
 
 localparam longint BucketFloor = -64'sd65536 * 256;
 localparam int unsigned BucketGrace = 8;  // clocks after a write for it to apply, with margin
+localparam int unsigned ApplyDelay = 6;   // 4 clocks after the response, plus the refill margin
+localparam longint unsigned Never = 64'hFFFF_FFFF_FFFF_FFFF;
 
 // BUCKET MODEL
+// Every burst without its tokens is recorded, and bucket_report decides against the halt
+// window of its context. A field change waiting in bucket_*_pending applies at bucket_*_at.
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     ctx;
+  bit              write;
+  addr_t           addr;
+  longint          cost;   // 1/256 byte
+  longint          level;
+} untokened_t;
+
 bit              bucket_check;
 longint          bucket_level [NumContexts];  // 1/256 byte
 longint          bucket_rate [NumContexts];   // REG_RATE
 longint          bucket_size [NumContexts];   // REG_BURST, bytes
 longint unsigned bucket_grace_until [NumContexts];
+longint          bucket_rate_pending [NumContexts];
+longint unsigned bucket_rate_at [NumContexts];
+longint          bucket_size_pending [NumContexts];
+longint unsigned bucket_size_at [NumContexts];
+longint unsigned bucket_halt_from [NumContexts];
+longint unsigned bucket_halt_until [NumContexts];
+untokened_t      bucket_untokened_q[$];
 int unsigned     bucket_violations;
+int unsigned     bucket_halted [NumContexts];     // untokened bursts inside the halt
+longint unsigned bucket_halted_bytes [NumContexts];
 int unsigned     bucket_over_size [NumContexts];  // bursts costlier than REG_BURST
 
 task automatic bucket_reset();
@@ -25,8 +47,15 @@ task automatic bucket_reset();
     bucket_rate[c] = 0;
     bucket_size[c] = 0;
     bucket_grace_until[c] = 0;
+    bucket_rate_at[c] = Never;
+    bucket_size_at[c] = Never;
+    bucket_halt_from[c] = Never;
+    bucket_halt_until[c] = Never;
+    bucket_halted[c] = 0;
+    bucket_halted_bytes[c] = 0;
     bucket_over_size[c] = 0;
   end
+  bucket_untokened_q.delete();
   bucket_violations = 0;
   bucket_check = 1'b1;
 endtask
@@ -36,16 +65,23 @@ function automatic void bucket_issue(input int unsigned c, input longint cost,
                                      input logic [AddrWidth-1:0] addr);
   longint full;
   longint slack;
+  untokened_t entry;
   full = 256 * bucket_size[c];
   slack = 2 * bucket_rate[c] + 1;
   if (cost > full) bucket_over_size[c]++;
   if (cycle >= bucket_grace_until[c] && level + slack < cost &&
       !(full < cost && level + slack >= full)) begin
-    bucket_violations++;
-    if (bucket_violations <= 8) begin
-      $display("[%0t] bucket model: ctx %0d %s burst at %08h of %0d bytes issued with %0d.%02d bytes in the bucket (REG_RATE 0x%04h, REG_BURST %0d)",
+    entry.cycle = cycle;
+    entry.ctx = c;
+    entry.write = write;
+    entry.addr = addr;
+    entry.cost = cost;
+    entry.level = level;
+    bucket_untokened_q.push_back(entry);
+    if (bucket_untokened_q.size() <= 12) begin
+      $display("[%0t] bucket model: ctx %0d %s burst at %08h of %0d bytes issued with %0d.%02d bytes in the bucket (REG_RATE 0x%04h, REG_BURST %0d) at clock %0d",
                $time, c, write ? "write" : "read", addr, cost / 256, level / 256,
-               ((level % 256 + 256) % 256) * 100 / 256, bucket_rate[c], bucket_size[c]);
+               ((level % 256 + 256) % 256) * 100 / 256, bucket_rate[c], bucket_size[c], cycle);
     end
   end
 endfunction
@@ -54,6 +90,18 @@ always @(posedge clk) begin
   if (rst_n && bucket_check) begin
     longint level[NumContexts];
     for (int c = 0; c < NumContexts; c++) begin
+      // Field changes due this clock
+      if (cycle >= bucket_size_at[c]) begin
+        bucket_size[c] = bucket_size_pending[c];
+        if (bucket_level[c] > 256 * bucket_size[c]) bucket_level[c] = 256 * bucket_size[c];
+        bucket_size_at[c] = Never;
+      end
+      if (cycle >= bucket_rate_at[c]) begin
+        if (bucket_rate[c] == 0) bucket_level[c] = 256 * bucket_size[c];
+        bucket_rate[c] = bucket_rate_pending[c];
+        bucket_rate_at[c] = Never;
+      end
+
       if (bucket_rate[c] == 0) bucket_level[c] = 256 * bucket_size[c];
       else if (bucket_level[c] + bucket_rate[c] > 256 * bucket_size[c]) begin
         if (bucket_level[c] < 256 * bucket_size[c]) bucket_level[c] = 256 * bucket_size[c];
@@ -78,11 +126,27 @@ always @(posedge clk) begin
   end
 end
 
+// REGISTER BUS EVENTS
+// The clock of the last write response, and of the last CTRL write of each context.
+longint unsigned axil_response_cycle;
+longint unsigned ctrl_write_cycle [NumContexts];
+
+always @(posedge clk) begin
+  if (s_axil_bvalid && s_axil_bready) axil_response_cycle = cycle;
+  if (s_axil_awvalid && s_axil_awready) begin
+    for (int c = 0; c < NumContexts; c++) begin
+      if (s_axil_awaddr == ctx_reg(c, CTRL)) ctrl_write_cycle[c] = cycle;
+    end
+  end
+end
+
 // Writes both registers and follows them in the model. A rate turned on from zero starts with
 // a full bucket, and a lowered REG_BURST cuts the bucket.
 task automatic regulator_set(input int unsigned c, input int unsigned rate,
                              input int unsigned burst);
-  bucket_grace_until[c] = 64'hFFFF_FFFF_FFFF_FFFF;
+  bucket_grace_until[c] = Never;
+  bucket_rate_at[c] = Never;
+  bucket_size_at[c] = Never;
   write_reg(ctx_reg(c, REG_BURST), burst);
   write_reg(ctx_reg(c, REG_RATE), rate);
   if (bucket_rate[c] == 0 && rate != 0) bucket_level[c] = 256 * longint'(burst);
@@ -90,6 +154,37 @@ task automatic regulator_set(input int unsigned c, input int unsigned rate,
   bucket_rate[c] = rate;
   bucket_size[c] = burst;
   bucket_grace_until[c] = cycle + BucketGrace;
+endtask
+
+// Writes REG_BURST, then REG_RATE, and follows each in the model at the clock that allows
+// the most: a raised field and a rate turned off apply at once, a lowered field and a rate
+// turned on from zero apply ApplyDelay clocks after the write response. Any burst the model
+// then refuses was issued against the rule whenever the design applied the write.
+task automatic regulator_change(input int unsigned c, input int unsigned rate,
+                                input int unsigned burst);
+  longint unsigned response;
+
+  if (burst >= bucket_size[c]) begin
+    bucket_size[c] = burst;
+    bucket_size_at[c] = Never;
+    write_reg(ctx_reg(c, REG_BURST), burst);
+  end else begin
+    write_reg(ctx_reg(c, REG_BURST), burst);
+    response = axil_response_cycle;
+    bucket_size_pending[c] = burst;
+    bucket_size_at[c] = response + ApplyDelay;
+  end
+
+  if (rate == 0 || (bucket_rate[c] != 0 && rate >= bucket_rate[c])) begin
+    bucket_rate[c] = rate;
+    bucket_rate_at[c] = Never;
+    write_reg(ctx_reg(c, REG_RATE), rate);
+  end else begin
+    write_reg(ctx_reg(c, REG_RATE), rate);
+    response = axil_response_cycle;
+    bucket_rate_pending[c] = rate;
+    bucket_rate_at[c] = response + ApplyDelay;
+  end
 endtask
 
 // After a context reset the bucket is full.
@@ -103,7 +198,52 @@ task automatic regulator_hw_reset();
   bucket_reset();
 endtask
 
+// A context halts from the clock given, and the halt ends now, when its reset has completed.
+// Bursts without tokens inside the halt are allowed and were charged.
+task automatic regulator_halt(input int unsigned c, input longint unsigned from);
+  bucket_halt_from[c] = from;
+  bucket_halt_until[c] = cycle;
+endtask
+
+task automatic bucket_classify();
+  bucket_violations = 0;
+  for (int c = 0; c < NumContexts; c++) begin
+    bucket_halted[c] = 0;
+    bucket_halted_bytes[c] = 0;
+  end
+  foreach (bucket_untokened_q[i]) begin
+    untokened_t entry;
+    entry = bucket_untokened_q[i];
+    if (entry.cycle >= bucket_halt_from[entry.ctx] && entry.cycle <= bucket_halt_until[entry.ctx]) begin
+      bucket_halted[entry.ctx]++;
+      bucket_halted_bytes[entry.ctx] += entry.cost / 256;
+    end else begin
+      bucket_violations++;
+      if (bucket_violations <= 8) begin
+        note($sformatf("ctx %0d %s burst at %08h of %0d bytes at clock %0d, %0d bytes in the bucket and no halt",
+                       entry.ctx, entry.write ? "write" : "read", entry.addr, entry.cost / 256,
+                       entry.cycle, entry.level / 256));
+      end
+    end
+  end
+endtask
+
+// Tokens needed to issue a context's halted bursts under the rule, less the level at the halt.
+function automatic longint bucket_halted_need(input int unsigned c, input longint level);
+  longint need;
+  need = -level;
+  foreach (bucket_untokened_q[i]) begin
+    if (bucket_untokened_q[i].ctx == c && bucket_untokened_q[i].cycle >= bucket_halt_from[c] &&
+        bucket_untokened_q[i].cycle <= bucket_halt_until[c]) begin
+      need += (bucket_untokened_q[i].cost < 256 * bucket_size[c]) ? bucket_untokened_q[i].cost
+                                                                 : 256 * bucket_size[c];
+    end
+  end
+  return need;
+endfunction
+
 task automatic bucket_report();
+  bucket_classify();
   if (bucket_violations != 0) begin
     fail($sformatf("%0d bursts were issued without the tokens for them", bucket_violations));
   end
@@ -140,6 +280,7 @@ endtask
 // A context's DONE interrupt marks the end of each pass. The waiter clears it again.
 longint unsigned pass_done_count [NumContexts];
 longint unsigned pass_done_cycle [NumContexts];
+longint          pass_irq_level [NumContexts];  // bucket at the last rise
 logic [NumContexts-1:0] pass_irq_q;
 
 always @(posedge clk) begin
@@ -149,6 +290,7 @@ always @(posedge clk) begin
       if (irq[c] && !pass_irq_q[c]) begin
         pass_done_count[c]++;
         pass_done_cycle[c] = cycle;
+        pass_irq_level[c] = bucket_level[c];
       end
     end
     pass_irq_q <= irq;
@@ -442,9 +584,147 @@ task automatic regulator_off(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// RATE CHANGES
+// A pass under four changes, each written in mid-pass: a rate lowered while requests wait, a
+// rate raised from starvation with REG_BURST raised, REG_BURST cut below a full bucket before
+// the rate is lowered, and a rate turned on from zero. The bucket model applies each lowered
+// field ApplyDelay clocks after its response, so a design that applied it later issues a burst
+// the model refuses. The raise and the start from zero are checked by the bursts that follow.
+localparam longint unsigned RaiseBound = 12;  // response to the first burst after a raise
+
+// First burst of a context at or after clock from, or 0.
+function automatic longint unsigned regulator_first_burst(input int unsigned c,
+                                                          input longint unsigned from);
+  foreach (u_mem.log_q[i]) begin
+    if (int'(u_mem.log_q[i].id) == c && u_mem.log_q[i].cycle >= from) return u_mem.log_q[i].cycle;
+  end
+  return 0;
+endfunction
+
+task automatic regulator_rate_change(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  reg_ctx_t work;
+  render_target_t targets[$];
+  longint unsigned start;
+  longint unsigned response;
+  longint unsigned first;
+  longint unsigned finish;
+  longint unsigned bytes;
+  real measured;
+  bit ok;
+
+  set_budget(400_000);
+  bucket_reset();
+  passes.push_back(chr_scene_iso_pkg::store_pass(128, 128, 351));
+  reg_build(0, passes, RenderHeapOffset, image, expected, work);
+  work.result = chr_ref_pkg::run_context(expected, work.ring);
+  reg_targets(0, work, targets);
+  u_mem.set_latency(20, 120, 20, 120);
+  u_mem.set_backpressure(0, 10, 0, 10, 10);
+  u_shader.set_latency(0, 200);
+  reg_load(image, '{work}, '{0});
+  u_mem.clear_log();
+
+  // One byte per clock from the start
+  regulator_change(0, 32'h0100, 512);
+  reg_program(0, work.ring, 32'h1, 1'b1);
+  start = cycle;
+  wait_cycles(6000);
+  regulator_window(0, 32'h0100, 512, start + ApplyDelay, cycle, 1'b0, "1 byte per clock",
+                   measured);
+
+  // Lowered to 1/32 while requests wait
+  regulator_change(0, 32'h0008, 512);
+  start = axil_response_cycle + ApplyDelay;
+  wait_cycles(6000);
+  regulator_window(0, 32'h0008, 512, start, cycle, 1'b0, "lowered to 1/32", measured);
+
+  // Raised from starvation, with REG_BURST raised first
+  regulator_change(0, 32'h8000, 2048);
+  response = axil_response_cycle;
+  wait_cycles(300);
+  first = regulator_first_burst(0, response);
+  note($sformatf("first burst %0d clocks after the response of the raise", first - response));
+  check(first != 0 && first <= response + RaiseBound,
+        $sformatf("after REG_RATE was raised from 1/32 to 128 bytes per clock the first burst came %0d clocks after the response",
+                  first - response));
+
+  // REG_BURST cut below the full bucket, then the rate lowered
+  regulator_change(0, 32'h8000, 128);
+  regulator_change(0, 32'h0040, 128);
+  start = axil_response_cycle + ApplyDelay;
+  wait_cycles(3000);
+  regulator_window(0, 32'h0040, 128, start, cycle, 1'b0, "cut to 128 bytes at 1/4", measured);
+
+  // Off for 100 clocks with REG_BURST 1024, then on at 1/16 from a full bucket
+  regulator_change(0, 32'h0000, 1024);
+  wait_cycles(100);
+  regulator_change(0, 32'h0010, 1024);
+  response = axil_response_cycle;
+  wait_cycles(600);
+  bytes = u_mem.bytes_issued(0, response, response + 4 + 512);
+  note($sformatf("%0d bytes in the 516 clocks after REG_RATE went from 0 to 1/16", bytes));
+  check(bytes >= 512,
+        $sformatf("only %0d bytes were issued in the 516 clocks after REG_RATE went from 0 to 1/16 with REG_BURST 1024, so the bucket did not start full",
+                  bytes));
+  wait_cycles(1000);
+
+  regulator_change(0, 32'h0000, 1024);
+  check(pass_done_count[0] == 0, "the pass ended before the last change, so it did not see them all");
+  pass_done_wait(0, 1, 150_000, finish, ok);
+  bucket_report();
+  reg_check_context(0, work.ring, work.result);
+  reg_texel_report();
+  reg_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// HALTS
+// Every burst of a halted context must leave within HaltBound clocks of the halt's start, far
+// sooner than its tokens allow. The interrupt of a fault follows the fault by a few clocks, so
+// the halt is taken to start FaultIrqLag clocks before it.
+localparam longint unsigned HaltBound = 4_000;
+localparam longint unsigned FaultIrqLag = 16;
+
+// Last burst of a context issued at or after clock from, and the count of them.
+function automatic void regulator_bursts_after(input int unsigned c, input longint unsigned from,
+                                               output longint unsigned last,
+                                               output int unsigned count);
+  last = 0;
+  count = 0;
+  foreach (u_mem.log_q[i]) begin
+    if (int'(u_mem.log_q[i].id) == c && u_mem.log_q[i].cycle >= from) begin
+      count++;
+      if (u_mem.log_q[i].cycle > last) last = u_mem.log_q[i].cycle;
+    end
+  end
+endfunction
+
+// Checks a halt that started at clock from with the bucket at level: some bursts went out
+// without tokens inside it, and their tokens would have taken longer than HaltBound.
+task automatic regulator_halt_check(input int unsigned c, input longint unsigned from,
+                                    input longint level, input string what);
+  longint need;
+  longint unsigned token_clocks;
+  bucket_classify();
+  need = bucket_halted_need(c, level);
+  token_clocks = (need > 0 && bucket_rate[c] != 0) ? need / bucket_rate[c] : 0;
+  note($sformatf("%s: ctx %0d halted at clock %0d with %0d bytes in the bucket, %0d bursts of %0d bytes left without tokens, which at REG_RATE 0x%04h need %0d clocks",
+                 what, c, from, level / 256, bucket_halted[c], bucket_halted_bytes[c],
+                 bucket_rate[c], token_clocks));
+  check(bucket_halted[c] != 0,
+        $sformatf("%s: ctx %0d had no request waiting for tokens at its halt, so the case was not run",
+                  what, c));
+  check(bucket_halted[c] == 0 || token_clocks > HaltBound,
+        $sformatf("%s: the halted bursts of ctx %0d need only %0d clocks of tokens, within the bound of %0d",
+                  what, c, token_clocks, HaltBound));
+endtask
+
 // Context 1, regulated at a quarter byte per clock, stores a row of tile 0 outside its windows
-// while its later rows and other requests wait for tokens. Context 0 renders beside it. After
-// a context reset, context 1 renders again under its regulator.
+// while its later rows and other requests wait for tokens. Context 0 renders beside it under a
+// regulator of its own. After a context reset, context 1 renders again under its regulator.
 task automatic regulator_fault(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -457,8 +737,12 @@ task automatic regulator_fault(output bit passed);
   render_target_t targets[$];
   addr_t row_start;
   logic [31:0] fault_addr;
+  longint unsigned fault_irq;
+  longint unsigned halt_start;
+  longint unsigned last;
   longint unsigned reset_start;
   longint unsigned finish;
+  int unsigned count;
   bit ok;
 
   set_budget(600_000);
@@ -489,16 +773,22 @@ task automatic regulator_fault(output bit passed);
   // Row r of tile 0's color store lies outside context 1's windows
   row_start = bad.color_base + bad.color_pitch * addr_t'(tb_random(4, 28));
   note($sformatf("color store row at 0x%08h of tile 0 outside the windows", row_start));
-  regulator_set(1, 32'h0040, 256);
+  regulator_change(0, 32'h0200, 1024);
+  regulator_change(1, 32'h0040, 256);
   reg_program(1, faulty.ring, 32'h1, 1'b0);
   ctx_window(1, 0, region(1), row_start - 1, 1'b1, 1'b1);
   ctx_window(1, 1, row_start + 128, region(1) + RegionSize - 1, 1'b1, 1'b1);
   reg_program(0, other.ring, 32'h1, 1'b1);
   ring_doorbell(1, faulty.ring.ring_head);
 
+  // Context 1's only interrupt is its fault
   wait_reg(ctx_reg(1, IRQ_STATUS), 32'h2, 32'h2, 300_000, ok);
   if (!ok) fail("ctx 1: no fault reported");
+  fault_irq = pass_done_cycle[1];
+  halt_start = fault_irq - FaultIrqLag;
   wait_ring_tail(0, other.ring.ring_head, 200_000, ok);
+  regulator_bursts_after(0, fault_irq, last, count);
+  check(count != 0, "ctx 0 issued no burst after ctx 1's fault, so it did not run beside the halt");
   expect_reg(ctx_reg(1, FAULT_CAUSE), 32'(FAULT_WIN_WRITE), 32'hF);
   expect_reg(ctx_reg(1, RING_TAIL), 32'h0, 32'hFFFF);
   read_reg(ctx_reg(1, FAULT_ADDR), fault_addr);
@@ -509,16 +799,28 @@ task automatic regulator_fault(output bit passed);
   review_remove_target(expected, bad);
   reg_compare(expected, targets, $sformatf("%s before the reset", test_name));
 
+  // The halt ends in bounded time before any reset
+  regulator_bursts_after(1, halt_start, last, count);
+  note($sformatf("fault interrupt of ctx 1 at clock %0d, %0d bursts after it, the last at clock %0d",
+                 fault_irq, count, last));
+  check(count == 0 || last <= fault_irq + HaltBound,
+        $sformatf("ctx 1 issued a burst at clock %0d, %0d clocks after its fault", last,
+                  last - fault_irq));
+  check(u_mem.outstanding_reads(1) == 0 && u_mem.outstanding_writes(1) == 0,
+        "ctx 1 has bursts outstanding long after its fault");
+
   // Context reset, then a pass under the same regulator
   reset_start = cycle;
   ctx_reset(1, 100_000, ok);
+  regulator_halt(1, halt_start);
   regulator_refill(1);
   note($sformatf("context reset took %0d clocks", cycle - reset_start));
+  regulator_halt_check(1, halt_start, pass_irq_level[1], "fault");
   expect_reg(ctx_reg(1, REG_RATE), 32'h0040, 32'hFFFF);
   expect_reg(ctx_reg(1, REG_BURST), 32'd256, 32'hFFFF);
   check(u_mem.outstanding_reads(1) == 0 && u_mem.outstanding_writes(1) == 0,
         "ctx 1 has bursts outstanding after its reset");
-  regulator_set(1, 32'h0100, 256);
+  regulator_change(1, 32'h0100, 256);
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
   ctx_window(1, 0, region(1), region(1) + RegionSize - 1, 1'b1, 1'b1);
   ctx_window(1, 1, '0, '0, 1'b0, 1'b0);
@@ -537,9 +839,7 @@ task automatic regulator_fault(output bit passed);
 endtask
 
 // Context 1 at 1/16 byte per clock is reset while its requests wait for tokens, and context 0
-// renders beside it unregulated. Context 1 then renders again.
-localparam longint unsigned RegulatorResetBound = 50_000;
-
+// renders beside it under a regulator of its own. Context 1 then renders again.
 task automatic regulator_reset(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -549,6 +849,7 @@ task automatic regulator_reset(output bit passed);
   reg_ctx_t slow;
   reg_ctx_t recovery;
   render_target_t targets[$];
+  longint level;
   longint unsigned reset_start;
   longint unsigned reset_clocks;
   longint unsigned finish;
@@ -578,7 +879,8 @@ task automatic regulator_reset(output bit passed);
   reg_load(image, '{other}, '{0});
   u_mem.clear_log();
 
-  regulator_set(1, 32'h0010, 128);
+  regulator_change(0, 32'h0200, 1024);
+  regulator_change(1, 32'h0010, 128);
   reg_program(1, slow.ring, 32'h1, 1'b1);
   reg_program(0, other.ring, 32'h1, 1'b1);
 
@@ -592,12 +894,15 @@ task automatic regulator_reset(output bit passed);
   check(bursts >= 4, "context 1 issued fewer than 4 bursts");
   wait_cycles(1500);
   check(pass_done_count[0] == 0, "context 0 ended before the reset, so it did not overlap");
+  level = bucket_level[1];
   reset_start = cycle;
-  ctx_reset(1, RegulatorResetBound, ok);
-  reset_clocks = cycle - reset_start;
+  ctx_reset(1, HaltBound, ok);
+  reset_clocks = cycle - ctrl_write_cycle[1];
+  regulator_halt(1, ctrl_write_cycle[1]);
   regulator_refill(1);
-  note($sformatf("context 1 issued %0d bytes before its reset, which took %0d clocks",
+  note($sformatf("context 1 issued %0d bytes before its reset, which took %0d clocks from the CTRL write",
                  u_mem.bytes_issued(1, 0, reset_start), reset_clocks));
+  regulator_halt_check(1, ctrl_write_cycle[1], level, "reset");
   render_expect_list('{ctx_reg(1, RING_TAIL), ctx_reg(1, RING_HEAD), ctx_reg(1, CTRL),
                        ctx_reg(1, IRQ_STATUS), ctx_reg(1, TILE_COUNT), ctx_reg(1, REG_RATE),
                        ctx_reg(1, REG_BURST)},
@@ -612,7 +917,7 @@ task automatic regulator_reset(output bit passed);
   reg_compare(expected, targets, $sformatf("%s context 0", test_name));
 
   // Context 1 renders afresh at two bytes per clock
-  regulator_set(1, 32'h0200, 128);
+  regulator_change(1, 32'h0200, 128);
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
   u_mem.clear_log();
   u_shader.clear_stats();
@@ -633,6 +938,7 @@ task automatic regulator_test_names(output string names[$]);
     "regulator_rates",
     "regulator_burst",
     "regulator_off",
+    "regulator_rate_change",
     "regulator_fault",
     "regulator_reset"
   };
@@ -646,6 +952,7 @@ task automatic run_regulator_test(input string name, output bit found, output bi
     "regulator_rates": regulator_rates(passed);
     "regulator_burst": regulator_burst(passed);
     "regulator_off": regulator_off(passed);
+    "regulator_rate_change": regulator_rate_change(passed);
     "regulator_fault": regulator_fault(passed);
     "regulator_reset": regulator_reset(passed);
     default: found = 1'b0;

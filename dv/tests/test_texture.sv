@@ -7,6 +7,7 @@
 /* verilator lint_off BLKSEQ */
 
 localparam logic [23:0] TextureLaterPass = 24'h80_0000;  // prim_id mark of a second pass
+localparam int unsigned TextureOverlapRequests = 64;  // per context, while both texture
 
 typedef struct {
   tex_req_t         request;
@@ -149,22 +150,51 @@ task automatic texture_check_pairs(input int unsigned ctx, input addr_t desc_bas
                                   errors, count));
 endtask
 
-// Overlap in time of the texture requests of two contexts.
-function automatic bit texture_contexts_overlap(input int unsigned first, input int unsigned second);
+// Clocks of the first and last texture request of a context, or 0 and 0 when it has none.
+function automatic void texture_request_span(input int unsigned ctx, output longint unsigned first,
+                                             output longint unsigned last);
+  first = 64'hFFFF_FFFF_FFFF_FFFF;
+  last = 0;
+  foreach (texture_pairs[i]) begin
+    if (int'(texture_pairs[i].request.ctx) != ctx) continue;
+    if (texture_pairs[i].cycle < first) first = texture_pairs[i].cycle;
+    if (texture_pairs[i].cycle > last) last = texture_pairs[i].cycle;
+  end
+  if (last == 0) first = 0;
+endfunction
+
+// Clocks in which both contexts had texture requests behind them and ahead of them.
+function automatic longint unsigned texture_overlap_clocks(input int unsigned first,
+                                                           input int unsigned second);
   longint unsigned start[2];
   longint unsigned stop[2];
-  int unsigned ctxs[2];
-  ctxs = '{first, second};
-  for (int k = 0; k < 2; k++) begin
-    start[k] = 64'hFFFF_FFFF_FFFF_FFFF;
-    stop[k] = 0;
-    foreach (texture_pairs[i]) begin
-      if (int'(texture_pairs[i].request.ctx) != ctxs[k]) continue;
-      if (texture_pairs[i].cycle < start[k]) start[k] = texture_pairs[i].cycle;
-      if (texture_pairs[i].cycle > stop[k]) stop[k] = texture_pairs[i].cycle;
-    end
+  longint unsigned from;
+  longint unsigned to;
+  texture_request_span(first, start[0], stop[0]);
+  texture_request_span(second, start[1], stop[1]);
+  from = (start[0] > start[1]) ? start[0] : start[1];
+  to = (stop[0] < stop[1]) ? stop[0] : stop[1];
+  return (to > from) ? to - from : 0;
+endfunction
+
+// Texture requests of a context accepted inside the overlap of both contexts' spans.
+function automatic int unsigned texture_requests_in_overlap(input int unsigned ctx,
+                                                            input int unsigned other);
+  longint unsigned start[2];
+  longint unsigned stop[2];
+  int unsigned count;
+  texture_request_span(ctx, start[0], stop[0]);
+  texture_request_span(other, start[1], stop[1]);
+  count = 0;
+  foreach (texture_pairs[i]) begin
+    if (int'(texture_pairs[i].request.ctx) != ctx) continue;
+    if (texture_pairs[i].cycle >= start[1] && texture_pairs[i].cycle <= stop[1]) count++;
   end
-  return start[0] < stop[1] && start[1] < stop[0];
+  return count;
+endfunction
+
+function automatic bit texture_contexts_overlap(input int unsigned first, input int unsigned second);
+  return texture_overlap_clocks(first, second) != 0;
 endfunction
 
 // SCENES
@@ -304,6 +334,8 @@ endfunction
 task automatic texture_multi_context(output bit passed);
   render_setup_t setup;
   int unsigned checked[2];
+  int unsigned inside[2];
+  longint unsigned overlap;
   setup = render_setup_new();
   texture_scene_multi(setup, 61);
   setup.budget = 1_500_000;
@@ -318,7 +350,20 @@ task automatic texture_multi_context(output bit passed);
   end
   note($sformatf("texel returns: ctx 0 %0d, ctx 1 %0d", checked[0], checked[1]));
   check(checked[0] != 0 && checked[1] != 0, "a context issued no texture request");
-  check(texture_contexts_overlap(0, 1), "the two contexts' texture requests did not overlap");
+  for (int c = 0; c < 2; c++) begin
+    longint unsigned first;
+    longint unsigned last;
+    texture_request_span(c, first, last);
+    note($sformatf("ctx %0d texture requests from clock %0d to %0d", c, first, last));
+  end
+  overlap = texture_overlap_clocks(0, 1);
+  inside[0] = texture_requests_in_overlap(0, 1);
+  inside[1] = texture_requests_in_overlap(1, 0);
+  note($sformatf("texture requests of both contexts overlap for %0d clocks, with %0d requests of ctx 0 and %0d of ctx 1 in that time",
+                 overlap, inside[0], inside[1]));
+  check(inside[0] >= TextureOverlapRequests && inside[1] >= TextureOverlapRequests,
+        $sformatf("the two contexts' texture requests overlapped for %0d clocks only, with %0d and %0d requests in that time",
+                  overlap, inside[0], inside[1]));
   passed = (test_failures == 0);
 endtask
 
