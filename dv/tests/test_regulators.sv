@@ -702,6 +702,21 @@ function automatic void regulator_bursts_after(input int unsigned c, input longi
   end
 endfunction
 
+// Prints the first bursts of a context from clock from on.
+task automatic regulator_list_bursts(input int unsigned c, input longint unsigned from,
+                                     input int unsigned count);
+  int unsigned shown;
+  shown = 0;
+  foreach (u_mem.log_q[i]) begin
+    if (int'(u_mem.log_q[i].id) != c || u_mem.log_q[i].cycle < from) continue;
+    if (shown == count) break;
+    shown++;
+    note($sformatf("ctx %0d %s burst at %08h of %0d beats at clock %0d", c,
+                   u_mem.log_q[i].write ? "write" : "read", u_mem.log_q[i].addr,
+                   u_mem.log_q[i].len + 1, u_mem.log_q[i].cycle));
+  end
+endtask
+
 // Checks a halt that started at clock from with the bucket at level: some bursts went out
 // without tokens inside it, and their tokens would have taken longer than HaltBound.
 task automatic regulator_halt_check(input int unsigned c, input longint unsigned from,
@@ -773,7 +788,7 @@ task automatic regulator_fault(output bit passed);
   // Row r of tile 0's color store lies outside context 1's windows
   row_start = bad.color_base + bad.color_pitch * addr_t'(tb_random(4, 28));
   note($sformatf("color store row at 0x%08h of tile 0 outside the windows", row_start));
-  regulator_change(0, 32'h0200, 1024);
+  regulator_change(0, 32'h0800, 4096);
   regulator_change(1, 32'h0040, 256);
   reg_program(1, faulty.ring, 32'h1, 1'b0);
   ctx_window(1, 0, region(1), row_start - 1, 1'b1, 1'b1);
@@ -803,6 +818,7 @@ task automatic regulator_fault(output bit passed);
   regulator_bursts_after(1, halt_start, last, count);
   note($sformatf("fault interrupt of ctx 1 at clock %0d, %0d bursts after it, the last at clock %0d",
                  fault_irq, count, last));
+  regulator_list_bursts(1, halt_start, 6);
   check(count == 0 || last <= fault_irq + HaltBound,
         $sformatf("ctx 1 issued a burst at clock %0d, %0d clocks after its fault", last,
                   last - fault_irq));

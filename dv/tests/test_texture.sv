@@ -334,7 +334,7 @@ endfunction
 task automatic texture_multi_context(output bit passed);
   render_setup_t setup;
   int unsigned checked[2];
-  int unsigned inside[2];
+  int unsigned counted[2];
   longint unsigned overlap;
   setup = render_setup_new();
   texture_scene_multi(setup, 61);
@@ -357,13 +357,13 @@ task automatic texture_multi_context(output bit passed);
     note($sformatf("ctx %0d texture requests from clock %0d to %0d", c, first, last));
   end
   overlap = texture_overlap_clocks(0, 1);
-  inside[0] = texture_requests_in_overlap(0, 1);
-  inside[1] = texture_requests_in_overlap(1, 0);
+  counted[0] = texture_requests_in_overlap(0, 1);
+  counted[1] = texture_requests_in_overlap(1, 0);
   note($sformatf("texture requests of both contexts overlap for %0d clocks, with %0d requests of ctx 0 and %0d of ctx 1 in that time",
-                 overlap, inside[0], inside[1]));
-  check(inside[0] >= TextureOverlapRequests && inside[1] >= TextureOverlapRequests,
+                 overlap, counted[0], counted[1]));
+  check(counted[0] >= TextureOverlapRequests && counted[1] >= TextureOverlapRequests,
         $sformatf("the two contexts' texture requests overlapped for %0d clocks only, with %0d and %0d requests in that time",
-                  overlap, inside[0], inside[1]));
+                  overlap, counted[0], counted[1]));
   passed = (test_failures == 0);
 endtask
 
