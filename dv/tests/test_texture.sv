@@ -200,12 +200,13 @@ endfunction
 // SCENES
 // Context 0 samples mipmapped and plain textures over a grid of cells. Context 1 walks one
 // block column of a 1024-texel-wide level (256 KiB), 1, 2 or 4 rows per pixel and both ways.
+// Context 0 has twelve tiles against two, so that it still textures while context 1 does.
 function automatic void texture_scene_multi(inout render_setup_t setup, input int unsigned seed);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
 
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(96, 128);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_default(64, 64);
   texture.levels = 0;
@@ -222,7 +223,7 @@ function automatic void texture_scene_multi(inout render_setup_t setup, input in
   texture.wrap_t = WRAP_CLAMP;
   texture.seed = seed + 3;
   pass.textures.push_back(texture);
-  for (int s = 0; s < 24; s++) begin
+  for (int s = 0; s < 48; s++) begin
     pass.states.push_back(texture_state(texture_constant(s % 3, 1 + s % 5, 2 + (s / 3) % 4,
                                                          6 * (s % 4) - 4, 1'b0, s % 7 == 3,
                                                          s % 5 == 2)));
