@@ -4,7 +4,7 @@ module chr_mem_port_wr
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth  = 64,
-    parameter int unsigned QueueDepth  = 2,
+    parameter int unsigned QueueDepth  = MaxBursts + 4,
     parameter int unsigned ExpectDepth = 4,
     parameter int unsigned DataDepth   = PageBeats,
     parameter int unsigned SendDepth   = 4,
@@ -25,6 +25,7 @@ module chr_mem_port_wr
     output logic          [NumWrClients-1:0] wr_rsp_valid_o,
     input  logic          [NumWrClients-1:0] wr_rsp_ready_i,
     output mem_wr_rsp_t   [NumWrClients-1:0] wr_rsp_o,
+    output logic [NumWrClients-1:0][NumContexts-1:0] wr_room_o,
     input  bucket_state_t [ NumContexts-1:0] bucket_i,
     input  logic          [ NumContexts-1:0] other_want_i,
     output logic          [ NumContexts-1:0] want_o,
@@ -54,13 +55,17 @@ module chr_mem_port_wr
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
   localparam int unsigned AvailWidth = $clog2(DataDepth + 1);
+  localparam int unsigned ReserveWidth = $clog2((1 << MemLenWidth) + DataDepth) + 1;
   localparam int unsigned DropWidth = $clog2(RouteDepth + 1);
 
   // CLIENT QUEUES
   logic [NumWrClients-1:0] expect_push_ready;
-  logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
+  logic [NumWrClients-1:0] data_room;
+  logic [NumWrClients-1:0][NumContexts-1:0] queue_room;
   logic [NumWrClients-1:0][NumContexts-1:0] head_pop;
   mem_burst_t [NumWrClients-1:0][NumContexts-1:0] head;
+  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
+  logic [NumWrClients-1:0][NumContexts-1:0] head_valid;
   logic [NumWrClients-1:0][NumContexts-1:0] head_urgent;
 
   for (genvar k = 0; k < NumWrClients; k++) begin : g_client
@@ -72,7 +77,7 @@ module chr_mem_port_wr
         .rst_ni      (rst_ni),
         .cfg_i       (cfg_i),
         .active_i    (active_i),
-        .allow_i     (expect_push_ready[k]),
+        .allow_i     (expect_push_ready[k] && data_room[k]),
         .req_valid_i (wr_req_valid_i[k]),
         .req_ready_o (wr_req_ready_o[k]),
         .req_ctx_i   (wr_req_i[k].ctx),
@@ -84,8 +89,64 @@ module chr_mem_port_wr
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
         .head_urgent_o(head_urgent[k]),
+        .room_o      (queue_room[k]),
         .fault_o     (win_fault_o[k])
     );
+  end
+
+  // DATA ROOM
+  // A request is accepted only while its context's buffer has room for all
+  // of its data besides the data of its bursts not yet issued. Issued data
+  // leaves on W without waiting for tokens, so the data that follows never
+  // waits for a context that waits for tokens. A request longer than the
+  // buffer, which only the large build allows, is taken when the buffer
+  // holds nothing unissued and pushes the count below zero. Its data beyond
+  // the buffer then waits for its own first burst to issue.
+  typedef logic signed [ReserveWidth-1:0] reserve_t;
+
+  localparam reserve_t DataCapacity = reserve_t'(DataDepth);
+  localparam reserve_t RoomBeats = reserve_t'(PageBeats);
+
+  reserve_t [NumWrClients-1:0][NumContexts-1:0] free_d, free_q;  // beats not promised
+
+  for (genvar k = 0; k < NumWrClients; k++) begin : g_room
+    logic [NumContexts-1:0] fits;
+
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      logic reserve;
+      reserve_t taken;
+      reserve_t given;
+
+      assign fits[c] = (free_q[k][c] > reserve_t'(wr_req_i[k].len)) ||
+          (free_q[k][c] == DataCapacity);
+      assign reserve = wr_req_valid_i[k] && wr_req_ready_o[k] && (wr_req_i[k].ctx == ctx_t'(c));
+      assign taken = free_q[k][c] + ~reserve_t'(wr_req_i[k].len);
+      assign given = free_q[k][c] + reserve_t'(head[k][c].len) + reserve_t'(1);
+
+      always_comb begin
+        case ({reserve, head_pop[k][c]})
+          2'b10:   free_d[k][c] = taken;
+          2'b01:   free_d[k][c] = given;
+          2'b11:   free_d[k][c] = free_q[k][c] + reserve_t'(head[k][c].len) -
+                                  reserve_t'(wr_req_i[k].len);
+          default: free_d[k][c] = free_q[k][c];
+        endcase
+      end
+
+      assign wr_room_o[k][c] = queue_room[k][c] && (free_q[k][c] >= RoomBeats);
+
+      `CHR_ASSERT(free_bounded, (free_q[k][c] <= DataCapacity) &&
+                  (free_q[k][c] >= DataCapacity - reserve_t'(1 << MemLenWidth)))
+    end
+
+    always_comb begin
+      data_room[k] = 1'b0;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        if (wr_req_i[k].ctx == ctx_t'(c)) begin
+          data_room[k] = fits[c];
+        end
+      end
+    end
   end
 
   // CLIENT DATA
@@ -94,7 +155,6 @@ module chr_mem_port_wr
   // all of its data is in the port and W never waits for a client.
   logic [NumWrClients-1:0][NumContexts-1:0] buf_push;
   logic [NumWrClients-1:0][NumContexts-1:0] buf_push_ready;
-  logic [NumWrClients-1:0][NumContexts-1:0] buf_pop;
   logic [NumWrClients-1:0][NumContexts-1:0] buf_valid;
   wr_beat_t [NumWrClients-1:0][NumContexts-1:0] buf_head;
   logic [NumWrClients-1:0][NumContexts-1:0][AvailWidth-1:0] avail_d, avail_q;  // beats not yet issued
@@ -173,12 +233,17 @@ module chr_mem_port_wr
   logic [NumContexts-1:0] route_push_ready;
   logic [NumWrClients-1:0][NumContexts-1:0] room;
 
+  // Both counts of a buffer, with and without the head's issue, are formed
+  // alongside the arbitration, which then only selects.
   always_comb begin
     for (int unsigned k = 0; k < NumWrClients; k++) begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
+        logic [AvailWidth-1:0] kept;
+        logic [AvailWidth-1:0] issued;
+        kept = avail_q[k][c] + AvailWidth'(buf_push[k][c]);
+        issued = avail_q[k][c] + ~AvailWidth'(head[k][c].len) + AvailWidth'(buf_push[k][c]);
         room[k][c] = send_push_ready && (AvailWidth'(head[k][c].len) < avail_q[k][c]);
-        avail_d[k][c] = avail_q[k][c] + (head_pop[k][c] ? ~AvailWidth'(head[k][c].len) : '0) +
-            AvailWidth'(buf_push[k][c]);
+        avail_d[k][c] = head_pop[k][c] ? issued : kept;
       end
     end
   end
@@ -526,6 +591,7 @@ module chr_mem_port_wr
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       avail_q <= '0;
+      free_q <= {(NumWrClients * NumContexts){DataCapacity}};
       dcount_q <= '0;
       wcount_q <= '0;
       drop_count_q <= '0;
@@ -533,6 +599,7 @@ module chr_mem_port_wr
       turn_q <= 1'b0;
     end else begin
       avail_q <= avail_d;
+      free_q <= free_d;
       dcount_q <= dcount_d;
       wcount_q <= wcount_d;
       drop_count_q <= drop_count_d;
