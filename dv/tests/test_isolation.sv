@@ -385,6 +385,8 @@ task automatic isolation(output bit passed);
   longint unsigned finish;
   longint unsigned solo_sum;
   longint unsigned shared_sum;
+  longint unsigned shared_least;
+  longint unsigned shared_most;
   longint unsigned origin;
   int unsigned rate;
   int unsigned index;
@@ -444,6 +446,8 @@ task automatic isolation(output bit passed);
   iso_feed = 1'b1;
   wait_cycles(8000);
   shared_sum = 0;
+  shared_least = 64'hFFFF_FFFF_FFFF_FFFF;
+  shared_most = 0;
   origin = cycle;
   for (int k = 0; k < IsolationSharedPasses; k++) begin
     while (cycle < origin + period * k) @(posedge clk);
@@ -452,6 +456,8 @@ task automatic isolation(output bit passed);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
     shared_sum += finish - start;
+    if (finish - start < shared_least) shared_least = finish - start;
+    if (finish - start > shared_most) shared_most = finish - start;
     note($sformatf("shared pass %0d: %0d clocks, ctx 1 has ended %0d passes", k,
                    finish - start, pass_done_count[1]));
   end
@@ -466,6 +472,9 @@ task automatic isolation(output bit passed);
   ratio = solo_mean / shared_mean;
   $display("isolation: build=%s solo_mean=%0.0f shared_mean=%0.0f ratio=%0.3f target=%0.2f",
            (NumLanes == 1) ? "small" : "large", solo_mean, shared_mean, ratio, IsolationTarget);
+  note($sformatf("shared passes from %0d to %0d clocks, a spread of %0.1f%% of their mean",
+                 shared_least, shared_most,
+                 100.0 * real'(shared_most - shared_least) / shared_mean));
   check(ratio >= IsolationTarget, $sformatf("isolation ratio %0.3f is below %0.2f", ratio,
                                             IsolationTarget));
 
