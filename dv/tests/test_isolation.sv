@@ -204,7 +204,7 @@ task automatic isolation_mem_port(output bit passed);
     // Context 0 takes its slot first
     if (run > 0) begin
       if (run == 1) iso_hold_ctx0 = 1'b1;
-      else regulator_set(0, 32'h0010, 64);
+      else regulator_change(0, 32'h0010, 64);
       reg_program(0, holder.ring, 32'h1, 1'b1);
       held = 0;
       while (held == 0 && cycle < test_start_cycle + 1_000_000) begin
@@ -230,7 +230,7 @@ task automatic isolation_mem_port(output bit passed);
     // Context 0 finishes unregulated
     if (run == 1) iso_release_ctx0();
     if (run == 2) begin
-      regulator_set(0, 0, 64);
+      regulator_change(0, 0, 64);
       pass_done_wait(0, 1, 200_000, finish, ok);
       reg_check_context(0, holder.ring, holder.result);
       reg_compare(expected, work_targets, $sformatf("%s %s", test_name, names[run]));

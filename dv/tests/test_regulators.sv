@@ -140,8 +140,9 @@ always @(posedge clk) begin
   end
 end
 
-// Writes both registers and follows them in the model. A rate turned on from zero starts with
-// a full bucket, and a lowered REG_BURST cuts the bucket.
+// Writes both registers and follows them in the model at once, leaving bursts unchecked for
+// BucketGrace clocks after. The isolation benchmark sets its regulators this way before it
+// rings any context.
 task automatic regulator_set(input int unsigned c, input int unsigned rate,
                              input int unsigned burst);
   bucket_grace_until[c] = Never;
@@ -436,14 +437,14 @@ task automatic regulator_rates(output bit passed);
   reg_load(image, '{work}, '{0});
   u_mem.clear_log();
 
-  regulator_set(0, rates[0], bursts[0]);
+  regulator_change(0, rates[0], bursts[0]);
   reg_program(0, work.ring, 32'h1, 1'b1);
   start = cycle;
   summary = "";
   for (int phase = 0; phase < 4; phase++) begin
     real measured;
     if (phase > 0) begin
-      regulator_set(0, rates[phase], bursts[phase]);
+      regulator_change(0, rates[phase], bursts[phase]);
       start = cycle;
     end
     wait_cycles(clocks[phase]);
@@ -454,7 +455,7 @@ task automatic regulator_rates(output bit passed);
   end
   note($sformatf("REG_RATE:bytes per clock%s", summary));
 
-  regulator_set(0, 0, 256);
+  regulator_change(0, 0, 256);
   start = cycle;
   pass_done_wait(0, 1, 100_000, finish, ok);
   if (ok && finish > start) note($sformatf("unregulated rest of the pass took %0d clocks", finish - start));
@@ -492,7 +493,7 @@ task automatic regulator_burst(output bit passed);
   reg_load(image, '{work}, '{0});
   u_mem.clear_log();
 
-  regulator_set(0, 32'h0100, 8);
+  regulator_change(0, 32'h0100, 8);
   reg_program(0, work.ring, 32'h1, 1'b1);
   start = cycle;
   pass_done_wait(0, 1, 150_000, finish, ok);
@@ -554,8 +555,8 @@ task automatic regulator_off(output bit passed);
     u_mem.clear_log();
     u_shader.clear_stats();
     case (run)
-      1: regulator_set(0, 0, 16);
-      2: regulator_set(0, 32'h0080, 64);
+      1: regulator_change(0, 0, 16);
+      2: regulator_change(0, 32'h0080, 64);
       default: ;
     endcase
     reg_program(0, work.ring, 32'h1, 1'b0);
@@ -564,7 +565,7 @@ task automatic regulator_off(output bit passed);
     if (run == 2) begin
       wait_cycles(4000);
       check(pass_done_count[0] == 0, "the regulated pass ended within 4000 clocks");
-      regulator_set(0, 0, 64);
+      regulator_change(0, 0, 64);
     end
     pass_done_wait(0, 1, 100_000, finish, ok);
     times[run] = finish - start;
