@@ -684,9 +684,11 @@ endtask
 
 // HALTS
 // Every burst of a halted context must leave within HaltBound clocks of the halt's start, far
-// sooner than its tokens allow. The interrupt of a fault follows the fault by a few clocks, so
-// the halt is taken to start FaultIrqLag clocks before it.
-localparam longint unsigned HaltBound = 4_000;
+// sooner than its tokens allow. The bound leaves room for the rest of a tile store, which a
+// halted context may still send at bus rate (about 2,400 clocks for 37 KiB on the small build).
+// The interrupt of a fault follows the fault by a few clocks, so the halt is taken to start
+// FaultIrqLag clocks before it.
+localparam longint unsigned HaltBound = 8_000;
 localparam longint unsigned FaultIrqLag = 16;
 
 // Last burst of a context issued at or after clock from, and the count of them.
