@@ -204,7 +204,7 @@ task automatic isolation_mem_port(output bit passed);
     // Context 0 takes its slot first
     if (run > 0) begin
       if (run == 1) iso_hold_ctx0 = 1'b1;
-      else regulator_set(0, 32'h0010, 64);
+      else regulator_change(0, 32'h0010, 64);
       reg_program(0, holder.ring, 32'h1, 1'b1);
       held = 0;
       while (held == 0 && cycle < test_start_cycle + 1_000_000) begin
@@ -230,7 +230,7 @@ task automatic isolation_mem_port(output bit passed);
     // Context 0 finishes unregulated
     if (run == 1) iso_release_ctx0();
     if (run == 2) begin
-      regulator_set(0, 0, 64);
+      regulator_change(0, 0, 64);
       pass_done_wait(0, 1, 200_000, finish, ok);
       reg_check_context(0, holder.ring, holder.result);
       reg_compare(expected, work_targets, $sformatf("%s %s", test_name, names[run]));
@@ -385,6 +385,8 @@ task automatic isolation(output bit passed);
   longint unsigned finish;
   longint unsigned solo_sum;
   longint unsigned shared_sum;
+  longint unsigned shared_least;
+  longint unsigned shared_most;
   longint unsigned origin;
   int unsigned rate;
   int unsigned index;
@@ -444,6 +446,8 @@ task automatic isolation(output bit passed);
   iso_feed = 1'b1;
   wait_cycles(8000);
   shared_sum = 0;
+  shared_least = 64'hFFFF_FFFF_FFFF_FFFF;
+  shared_most = 0;
   origin = cycle;
   for (int k = 0; k < IsolationSharedPasses; k++) begin
     while (cycle < origin + period * k) @(posedge clk);
@@ -452,6 +456,8 @@ task automatic isolation(output bit passed);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
     shared_sum += finish - start;
+    if (finish - start < shared_least) shared_least = finish - start;
+    if (finish - start > shared_most) shared_most = finish - start;
     note($sformatf("shared pass %0d: %0d clocks, ctx 1 has ended %0d passes", k,
                    finish - start, pass_done_count[1]));
   end
@@ -466,6 +472,9 @@ task automatic isolation(output bit passed);
   ratio = solo_mean / shared_mean;
   $display("isolation: build=%s solo_mean=%0.0f shared_mean=%0.0f ratio=%0.3f target=%0.2f",
            (NumLanes == 1) ? "small" : "large", solo_mean, shared_mean, ratio, IsolationTarget);
+  note($sformatf("shared passes from %0d to %0d clocks, a spread of %0.1f%% of their mean",
+                 shared_least, shared_most,
+                 100.0 * real'(shared_most - shared_least) / shared_mean));
   check(ratio >= IsolationTarget, $sformatf("isolation ratio %0.3f is below %0.2f", ratio,
                                             IsolationTarget));
 
