@@ -10,6 +10,8 @@
 `include "test_regulators.sv"
 `include "test_isolation.sv"
 `include "test_formats.sv"
+`include "test_handover.sv"
+`include "test_preempt_err.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -74,6 +76,8 @@ initial begin
     if (!review_found) run_regulator_test(review_request, review_found, review_passed);
     if (!review_found) run_isolation_test(review_request, review_found, review_passed);
     if (!review_found) run_format_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_err_test(review_request, review_found, review_passed);
+    if (!review_found) run_handover_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -120,6 +124,10 @@ task automatic all_test_names(output string names[$]);
   isolation_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   format_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  preempt_err_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  handover_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
