@@ -75,6 +75,8 @@ int unsigned         preempt_beat_index[$];  // ... and that burst's place in pr
 longint unsigned     preempt_victim_aw;
 longint unsigned     preempt_victim_b;
 bit                  preempt_record_due;
+slot_state_e         preempt_state_q [NumSlots];
+longint unsigned     preempt_enter [NumSlots];   // clock the slot last entered RASTER
 int unsigned         preempt_client_saves;   // save requests at the write client
 int unsigned         preempt_client_plain;   // of them without the exempt bit
 
@@ -99,6 +101,10 @@ task automatic preempt_watch_start(input int unsigned victim, input addr_t save_
   preempt_victim_aw = 0;
   preempt_victim_b = 0;
   preempt_record_due = 1'b0;
+  for (int slot = 0; slot < NumSlots; slot++) begin
+    preempt_state_q[slot] = SLOT_FREE;
+    preempt_enter[slot] = 0;
+  end
   preempt_client_saves = 0;
   preempt_client_plain = 0;
   preempt_watch = 1'b1;
@@ -107,6 +113,13 @@ endtask
 always @(posedge clk) begin
   if (rst_n && preempt_watch) begin
     // Scheduler ports
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (u_dut.u_ctx_sched.slot_state_o[slot] == SLOT_RASTER &&
+          preempt_state_q[slot] != SLOT_RASTER) begin
+        preempt_enter[slot] = cycle;
+      end
+      preempt_state_q[slot] = u_dut.u_ctx_sched.slot_state_o[slot];
+    end
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       int unsigned slot;
       slot = u_dut.u_ctx_sched.preempt_slot_o;
@@ -242,13 +255,18 @@ function automatic bit preempt_slot_held(input int unsigned slot, input int unsi
          u_dut.u_ctx_sched.slot_job_o[slot].pass.ctx == ctx_t'(ctx);
 endfunction
 
-// A victim tile is fed in RASTER and the other slot is the victim's as well, so that a
-// priority tile finds no free slot.
-function automatic bit preempt_victim_fed(input int unsigned victim);
+// A victim tile, not the last of its pass and not a restore, is fed in RASTER and entered it
+// at most fresh clocks ago, and the other slot is the victim's as well, so that a priority tile finds no free slot
+// and the fed tile has most of its stream still to send.
+function automatic bit preempt_victim_fed(input int unsigned victim, input longint unsigned fresh);
   int unsigned fed;
+  tile_job_t job;
   if (!u_dut.u_ctx_sched.raster_go_o) return 1'b0;
   fed = u_dut.u_ctx_sched.raster_slot_o;
-  if (u_dut.u_ctx_sched.slot_state_o[fed] != SLOT_RASTER || !preempt_slot_held(fed, victim)) begin
+  job = u_dut.u_ctx_sched.slot_job_o[fed];
+  if (u_dut.u_ctx_sched.slot_state_o[fed] != SLOT_RASTER || !preempt_slot_held(fed, victim) ||
+      job.restore || cycle - preempt_enter[fed] > fresh ||
+      handover_job_tile(job) + 1 >= int'(job.pass.tiles_x) * int'(job.pass.tiles_y)) begin
     return 1'b0;
   end
   for (int slot = 0; slot < NumSlots; slot++) begin
@@ -257,25 +275,26 @@ function automatic bit preempt_victim_fed(input int unsigned victim);
   return 1'b1;
 endfunction
 
-task automatic preempt_wait_fed(input int unsigned victim, input longint unsigned timeout,
-                                output bit ok);
+task automatic preempt_wait_fed(input int unsigned victim, input longint unsigned fresh,
+                                input longint unsigned timeout, output bit ok);
   longint unsigned start;
   start = cycle;
   ok = 1'b0;
   while (!ok && cycle - start <= timeout) begin
     @(posedge clk);
-    ok = preempt_victim_fed(victim);
+    ok = preempt_victim_fed(victim, fresh);
   end
   if (!ok) fail($sformatf("ctx %0d never held both slots with a tile fed in RASTER", victim));
 endtask
 
 // Rings the priority doorbell a random number of clocks after the victim is found fed, and
 // waits for a stop and its cut.
-task automatic preempt_ring(input int unsigned head, input int unsigned delay_max, output bit ok);
+task automatic preempt_ring(input int unsigned head, input int unsigned delay_max,
+                            input longint unsigned fresh, output bit ok);
   int unsigned stops;
   int unsigned cuts;
   longint unsigned start;
-  preempt_wait_fed(preempt_victim, 200_000, ok);
+  preempt_wait_fed(preempt_victim, fresh, 200_000, ok);
   if (!ok) return;
   wait_cycles(tb_random(0, delay_max));
   stops = preempt_stops.size();
@@ -624,6 +643,7 @@ task automatic preempt_recover(inout preempt_setup_t setup, input int unsigned c
   check(irq[ctx] === 1'b0, $sformatf("ctx %0d: irq_o high after its reset", ctx));
   check(u_mem.outstanding_reads(ctx) == 0 && u_mem.outstanding_writes(ctx) == 0,
         $sformatf("ctx %0d has bursts outstanding after its reset", ctx));
+  u_mem.clear_log();
 
   passes.push_back(preempt_priority_pass(seed, 64, 64));
   reg_build(ctx, passes, PreemptRecoveryOffset, image, setup.expected, recovery);
@@ -640,8 +660,9 @@ task automatic preempt_recover(inout preempt_setup_t setup, input int unsigned c
 endtask
 
 // TESTS
-// The victim's window ends inside its save area, a whole number of 4 KiB pages in, so the
-// save's first write past it faults with WIN_WRITE.
+// The victim's window ends inside its save area, 8 to 28 KiB in, so the save's first write
+// past it faults with WIN_WRITE. A write request is at most 256 beats, so the faulting one
+// starts no lower than that below the end of the window.
 task automatic preempt_victim_fault(output bit passed);
   preempt_setup_t setup;
   chr_scene_pkg::scene_pass_t victim_passes[$];
@@ -655,16 +676,16 @@ task automatic preempt_victim_fault(output bit passed);
   u_mem.set_latency(10, 200, 10, 200);
   u_mem.set_backpressure(0, 10, 0, 10, 10);
   u_shader.set_latency(100, 600);
-  victim_passes.push_back(preempt_victim_pass(501 + test_seed % 1000, 64, 64, 10, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(501 + test_seed % 1000, 64, 64, 16, 1'b0));
   priority_passes.push_back(preempt_priority_pass(502, 64, 32));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b0);
-  writable_end = setup.save_base + addr_t'(4096 * tb_random(1, 7));
+  writable_end = setup.save_base + addr_t'(4096 * tb_random(2, 7));
   note($sformatf("save area 0x%08h, writable up to 0x%08h", setup.save_base, writable_end));
   ctx_window(PreemptVictim, 0, region(PreemptVictim), writable_end - 1, 1'b1, 1'b1);
   ctx_window(PreemptVictim, 1, writable_end, region(PreemptVictim) + RegionSize - 1, 1'b1, 1'b0);
   ring_doorbell(PreemptVictim, setup.victim.ring.ring_head);
 
-  preempt_ring(setup.preemptor.ring.ring_head, 400, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
   wait_reg(ctx_reg(PreemptVictim, IRQ_STATUS), 32'h2, 32'h2, 100_000, ok);
   if (!ok) fail("victim: no fault reported");
   preempt_wait_released(PreemptVictim, 20_000, ok);
@@ -673,7 +694,8 @@ task automatic preempt_victim_fault(output bit passed);
   // The fault and the save up to it
   preempt_expect_fault(setup, PreemptVictim, setup.victim, FAULT_WIN_WRITE);
   read_reg(ctx_reg(PreemptVictim, FAULT_ADDR), fault_addr);
-  check(fault_addr >= writable_end - 4096 && fault_addr < setup.save_base + SaveAreaBytes,
+  check(fault_addr >= writable_end - 256 * AxiBeatBytes &&
+        fault_addr < setup.save_base + SaveAreaBytes,
         $sformatf("FAULT_ADDR 0x%08h, the save area is writable up to 0x%08h", fault_addr,
                   writable_end));
   save_bytes = 0;
@@ -705,17 +727,19 @@ task automatic preempt_victim_reset(output bit passed);
   longint unsigned reset_start;
   longint unsigned save_bytes;
   longint unsigned aw_first;
+  bit reset_done;
   bit ok;
 
   set_budget(600_000);
   u_mem.set_latency(10, 200, 10, 200);
   u_mem.set_backpressure(0, 10, 0, 10, 10);
   u_shader.set_latency(100, 600);
-  victim_passes.push_back(preempt_victim_pass(511 + test_seed % 1000, 64, 64, 10, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(511 + test_seed % 1000, 64, 64, 16, 1'b0));
   priority_passes.push_back(preempt_priority_pass(512, 64, 64));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
-  preempt_ring(setup.preemptor.ring.ring_head, 400, ok);
+  reset_done = 1'b0;
+  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
   if (ok) begin
     stop_cycle = preempt_stops[$].cycle;
     u_mem.set_id_latency(PreemptVictim, 0, 3000);
@@ -727,7 +751,7 @@ task automatic preempt_victim_reset(output bit passed);
     note($sformatf("save ended %0d clocks after the stop, context reset follows",
                    beat_last - stop_cycle));
     reset_start = cycle;
-    ctx_reset(PreemptVictim, 100_000, ok);
+    ctx_reset(PreemptVictim, 100_000, reset_done);
     note($sformatf("context reset took %0d clocks", cycle - reset_start));
   end
   u_mem.set_id_latency(PreemptVictim, 0, 0);
@@ -744,7 +768,7 @@ task automatic preempt_victim_reset(output bit passed);
                                                        test_name));
 
   // The next pass starts from a cleared state and never reads the discarded save
-  preempt_recover(setup, PreemptVictim, 513, 1'b0);
+  preempt_recover(setup, PreemptVictim, 513, !reset_done);
   check(preempt_read_bytes(0, cycle) == 0,
         $sformatf("%0d bytes of the discarded save were read back",
                   preempt_read_bytes(0, cycle)));
@@ -769,13 +793,13 @@ task automatic preempt_prio_fault(output bit passed);
   u_mem.set_latency(10, 150, 10, 150);
   u_mem.set_backpressure(0, 10, 0, 10, 10);
   u_shader.set_latency(600, 1500);
-  victim_passes.push_back(preempt_victim_pass(521 + test_seed % 1000, 64, 64, 10, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(521 + test_seed % 1000, 64, 64, 12, 1'b0));
   priority_passes.push_back(preempt_bad_pass());
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
   check(setup.preemptor.result.fault_cause == FAULT_BAD_RECORD,
         "the priority pass does not fault with BAD_RECORD in the model");
 
-  preempt_ring(setup.preemptor.ring.ring_head, 400, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
   stop_cycle = ok ? preempt_stops[$].cycle : cycle;
   fault_cycle = 0;
   while (fault_cycle == 0 && cycle - stop_cycle <= 50_000) begin
@@ -822,13 +846,13 @@ task automatic preempt_late_z(output bit passed);
   u_mem.set_latency(10, 200, 10, 200);
   u_mem.set_backpressure(0, 10, 0, 10, 10);
   u_shader.set_latency(50, 500);
-  victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 10, 1'b1));
+  victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 14, 1'b1));
   priority_passes.push_back(preempt_priority_pass(532, 64, 32));
   priority_passes.push_back(preempt_priority_pass(533, 32, 32));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   for (int round = 0; round < 2; round++) begin
-    preempt_ring(round + 1, 600, ok);
+    preempt_ring(round + 1, 300, 50, ok);
     wait_ring_tail(PreemptPriority, round + 1, 200_000, ok);
   end
   preempt_finish(setup.victim, PreemptVictim, 400_000);
@@ -873,7 +897,7 @@ task automatic preempt_save_regulated(output bit passed);
   u_mem.set_backpressure(0, 0, 0, 0, 0);
   u_shader.set_latency(50, 300);
   bucket_reset();
-  victim_passes.push_back(preempt_victim_pass(541 + test_seed % 1000, 64, 64, 6, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(541 + test_seed % 1000, 64, 64, 12, 1'b0));
   victim_passes[0].depth_store = 1'b0;
   priority_passes.push_back(preempt_priority_pass(542, 32, 32));
   regulator_set(PreemptVictim, PreemptRateQuarter, PreemptSmallBucket);
@@ -882,11 +906,11 @@ task automatic preempt_save_regulated(output bit passed);
   // Fed and out of tokens
   start = cycle;
   while (cycle - start < 200_000 &&
-         !(preempt_victim_fed(PreemptVictim) && bucket_level[PreemptVictim] <= 0)) begin
+         !(preempt_victim_fed(PreemptVictim, 200) && bucket_level[PreemptVictim] <= 0)) begin
     @(posedge clk);
   end
   check(bucket_level[PreemptVictim] <= 0, "the victim's bucket never ran empty while it was fed");
-  preempt_ring(setup.preemptor.ring.ring_head, 0, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 0, 200, ok);
   stop_cycle = ok ? preempt_stops[$].cycle : cycle;
   beat_last = cycle;
   level_after = 0;
