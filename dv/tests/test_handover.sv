@@ -23,6 +23,11 @@ longint unsigned handover_late [int unsigned]; // clocks with no slot in RASTER 
 longint unsigned handover_run;
 longint unsigned handover_longest [int unsigned];  // longest run of such clocks
 longint unsigned handover_idle_inside;         // clocks without a quad once a tile has begun
+// Where the gap clocks stood: a triangle offered to the rasterizer, a primitive offered to
+// setup only, or neither
+longint unsigned handover_at_raster;
+longint unsigned handover_at_setup;
+longint unsigned handover_at_fetch;
 
 task automatic handover_start();
   for (int slot = 0; slot < NumSlots; slot++) begin
@@ -38,6 +43,9 @@ task automatic handover_start();
   handover_run = 0;
   handover_longest.delete();
   handover_idle_inside = 0;
+  handover_at_raster = 0;
+  handover_at_setup = 0;
+  handover_at_fetch = 0;
   handover_watch = 1'b1;
 endtask
 
@@ -50,6 +58,7 @@ always @(posedge clk) begin
   if (rst_n && handover_watch) begin
     bit any;
     bit waiting;
+    bit counted;
     bit busy;
     any = 1'b0;
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -89,6 +98,7 @@ always @(posedge clk) begin
 
     // A clock without a quad while a ready tile waits for its first one
     waiting = 1'b0;
+    counted = 1'b0;
     busy = 1'b0;
     if (!any) begin
       for (int slot = 0; slot < NumSlots; slot++) begin
@@ -97,6 +107,7 @@ always @(posedge clk) begin
           int unsigned tile;
           tile = handover_tile[slot];
           waiting = 1'b1;
+          if (tile >= HandoverSkipTiles) counted = 1'b1;
           handover_gap[tile]++;
           if (handover_run + 1 > handover_longest[tile]) handover_longest[tile] = handover_run + 1;
         end else begin
@@ -105,6 +116,11 @@ always @(posedge clk) begin
       end
     end
     if (busy && !waiting) handover_idle_inside++;
+    if (counted) begin
+      if (u_dut.u_setup.tri_valid_o) handover_at_raster++;
+      else if (u_dut.u_tile_fetch.prim_valid_o) handover_at_setup++;
+      else handover_at_fetch++;
+    end
     handover_run = waiting ? handover_run + 1 : 0;
   end
 end
@@ -144,6 +160,10 @@ task automatic handover_report(input int unsigned tiles);
   note($sformatf("%0d hand-overs measured: %0d gap clocks in %0d of them, longest gap %0d clocks, %0d late (entered RASTER after the previous tile left it)%s; %0d clocks without a quad inside tiles",
                  measured, gap_total, gap_tiles, longest, late_tiles,
                  (late_tiles != 0) ? {", tile:clocks", lates} : "", handover_idle_inside));
+  if (gap_total != 0) begin
+    note($sformatf("in the gap clocks setup offered a triangle %0d times, tile fetch a primitive only %0d times, neither %0d times",
+                   handover_at_raster, handover_at_setup, handover_at_fetch));
+  end
   check(measured == tiles - HandoverSkipTiles, "not every hand-over was measured");
   check(gap_tiles == 0, $sformatf("%0d hand-overs left %0d clocks without a quad while the next tile was in RASTER",
                                   gap_tiles, gap_total));

@@ -32,6 +32,7 @@ typedef struct {
 typedef struct {
   longint unsigned cycle;
   int unsigned     slot;
+  int unsigned     tile;  // of the last stop of the slot
   resume_t         resume;
 } preempt_cut_t;
 
@@ -41,7 +42,6 @@ typedef struct {
   addr_t           addr;
   int unsigned     bytes;
   longint unsigned serial;      // write bursts of the victim so far, this one included
-  bit              exempt;      // ctx_exempt_o of the victim at the AW handshake
 } preempt_save_burst_t;
 
 typedef struct {
@@ -54,7 +54,6 @@ typedef struct {
 typedef struct {
   longint unsigned cycle;
   logic [31:0]     words[64];
-  preempt_stop_t   stop;
   preempt_cut_t    cut;
 } preempt_record_t;
 
@@ -74,11 +73,16 @@ longint unsigned     preempt_beat_ends[$];   // W beat count that ends a save bu
 int unsigned         preempt_beat_index[$];  // ... and that burst's place in preempt_saves
 longint unsigned     preempt_victim_aw;
 longint unsigned     preempt_victim_b;
-bit                  preempt_record_due;
+longint unsigned     preempt_save_total;     // save bytes announced on AW
+longint unsigned     preempt_save_landed;    // of them with every data beat accepted
+longint unsigned     preempt_restore_total;  // save-area bytes read
+int unsigned         preempt_restores;       // restores begun
+int unsigned         preempt_overlaps;       // saves begun before the previous was restored
 slot_state_e         preempt_state_q [NumSlots];
 longint unsigned     preempt_enter [NumSlots];   // clock the slot last entered RASTER
 int unsigned         preempt_client_saves;   // save requests at the write client
 int unsigned         preempt_client_plain;   // of them without the exempt bit
+int unsigned         preempt_client_quiet;   // of them while ctx_exempt_o was low
 
 function automatic bit preempt_in_save(input addr_t addr, input int unsigned bytes);
   return addr >= preempt_save_base && addr + addr_t'(bytes) <= preempt_save_base + SaveAreaBytes;
@@ -100,13 +104,18 @@ task automatic preempt_watch_start(input int unsigned victim, input addr_t save_
   preempt_beat_index.delete();
   preempt_victim_aw = 0;
   preempt_victim_b = 0;
-  preempt_record_due = 1'b0;
+  preempt_save_total = 0;
+  preempt_save_landed = 0;
+  preempt_restore_total = 0;
+  preempt_restores = 0;
+  preempt_overlaps = 0;
   for (int slot = 0; slot < NumSlots; slot++) begin
     preempt_state_q[slot] = SLOT_FREE;
     preempt_enter[slot] = 0;
   end
   preempt_client_saves = 0;
   preempt_client_plain = 0;
+  preempt_client_quiet = 0;
   preempt_watch = 1'b1;
 endtask
 
@@ -133,8 +142,11 @@ always @(posedge clk) begin
           stop.restore = u_dut.u_ctx_sched.slot_job_o[slot].restore;
           stop.bucket = bucket_level[preempt_victim];
           preempt_stops.push_back(stop);
+          note($sformatf("stop: slot %0d tile %0d%s", slot, stop.tile,
+                         stop.restore ? " (restore job)" : ""));
         end else if (u_dut.u_ctx_sched.slot_state_o[slot] == SLOT_PREPARE) begin
           preempt_drops++;
+          note($sformatf("drop: slot %0d in PREPARE", slot));
         end
       end
     end
@@ -144,14 +156,19 @@ always @(posedge clk) begin
       preempt_cut_t cut;
       cut.cycle = cycle;
       cut.slot = u_dut.u_ctx_sched.raster_done_slot_i;
+      cut.tile = 0;
+      foreach (preempt_stops[i]) if (preempt_stops[i].slot == cut.slot) cut.tile = preempt_stops[i].tile;
       cut.resume = u_dut.u_ctx_sched.raster_done_resume_i;
       preempt_cuts.push_back(cut);
+      note($sformatf("cut: slot %0d resume record %0d block %0d state %0d", cut.slot,
+                     cut.resume.rec, cut.resume.block, cut.resume.state));
     end
     if (u_dut.u_mem_port.wr_req_valid_i[WrTileBuf] && u_dut.u_mem_port.wr_req_ready_o[WrTileBuf] &&
         u_dut.u_mem_port.wr_req_i[WrTileBuf].ctx == ctx_t'(preempt_victim) &&
         preempt_in_save(u_dut.u_mem_port.wr_req_i[WrTileBuf].addr, 1)) begin
       preempt_client_saves++;
       if (!u_dut.u_mem_port.wr_req_i[WrTileBuf].exempt) preempt_client_plain++;
+      if (!u_dut.u_ctx_sched.ctx_exempt_o[preempt_victim]) preempt_client_quiet++;
     end
 
     // Memory bus
@@ -162,12 +179,17 @@ always @(posedge clk) begin
         preempt_victim_aw++;
         if (preempt_in_save(m_axi_awaddr, (int'(m_axi_awlen) + 1) * AxiBeatBytes)) begin
           preempt_save_burst_t burst;
+          if (preempt_save_total % SaveAreaBytes == 0 &&
+              preempt_restore_total < preempt_save_total) begin
+            preempt_overlaps++;
+            note("save: begins while the previous save has not been read back");
+          end
+          preempt_save_total += (longint'(m_axi_awlen) + 1) * AxiBeatBytes;
           burst.aw_cycle = cycle;
           burst.beat_cycle = 0;
           burst.addr = m_axi_awaddr;
           burst.bytes = (int'(m_axi_awlen) + 1) * AxiBeatBytes;
           burst.serial = preempt_victim_aw;
-          burst.exempt = u_dut.u_ctx_sched.ctx_exempt_o[preempt_victim];
           preempt_saves.push_back(burst);
           preempt_beat_ends.push_back(preempt_aw_beats);
           preempt_beat_index.push_back(preempt_saves.size() - 1);
@@ -177,9 +199,12 @@ always @(posedge clk) begin
     if (m_axi_wvalid && m_axi_wready) preempt_w_beats++;
     while (preempt_beat_ends.size() != 0 && preempt_w_beats >= preempt_beat_ends[0]) begin
       preempt_saves[preempt_beat_index[0]].beat_cycle = cycle;
+      preempt_save_landed += preempt_saves[preempt_beat_index[0]].bytes;
+      if (preempt_save_landed % SaveAreaBytes == 0) begin
+        note($sformatf("save: last beat of save %0d accepted", preempt_save_landed / SaveAreaBytes));
+      end
       void'(preempt_beat_ends.pop_front());
       void'(preempt_beat_index.pop_front());
-      preempt_record_due = 1'b1;
     end
     if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == preempt_victim &&
         preempt_in_save(m_axi_araddr, (int'(m_axi_arlen) + 1) * AxiBeatBytes)) begin
@@ -193,26 +218,24 @@ always @(posedge clk) begin
       read.answered = preempt_victim_b >= newest;
       preempt_reads.push_back(read);
 
-      // The record as memory holds it when the restore begins
-      if (preempt_record_due) begin
+      // The record as memory holds it when a restore begins, paired with the cut of its save
+      if (preempt_restore_total % SaveAreaBytes == 0) begin
         preempt_record_t record;
         record.cycle = cycle;
         for (int w = 0; w < 64; w++) begin
           record.words[w] = u_mem.read_word(preempt_save_base + SaveRecordOffset + addr_t'(4 * w));
         end
-        record.stop.cycle = 0;
-        record.stop.slot = 0;
-        record.stop.tile = 0;
-        record.stop.restore = 1'b0;
-        record.stop.bucket = 0;
         record.cut.cycle = 0;
         record.cut.slot = 0;
+        record.cut.tile = 0;
         record.cut.resume = '0;
-        if (preempt_stops.size() != 0) record.stop = preempt_stops[$];
-        if (preempt_cuts.size() != 0) record.cut = preempt_cuts[$];
+        if (preempt_restores < preempt_cuts.size()) record.cut = preempt_cuts[preempt_restores];
         preempt_records.push_back(record);
-        preempt_record_due = 1'b0;
+        preempt_restores++;
+        note($sformatf("restore: read %0d of the save area begins at 0x%08h", preempt_restores,
+                       m_axi_araddr));
       end
+      preempt_restore_total += read.bytes;
     end
   end
 end
@@ -360,7 +383,7 @@ task automatic preempt_check_record(input preempt_record_t record, input addr_t 
   int unsigned kind;
   string what;
   what = $sformatf("save record read back at clock %0d", record.cycle);
-  check_eq({what, " tile"}, {16'h0, record.words[0][15:0]}, 32'(record.stop.tile));
+  check_eq({what, " tile"}, {16'h0, record.words[0][15:0]}, 32'(record.cut.tile));
   check_eq({what, " half"}, {31'h0, record.words[0][16]}, 32'h0);
   check_eq({what, " resume record"}, {16'h0, record.words[1][15:0]}, 32'(record.cut.resume.rec));
   check_eq({what, " resume block"}, {28'h0, record.words[2][3:0]},
@@ -374,8 +397,8 @@ task automatic preempt_check_record(input preempt_record_t record, input addr_t 
   for (int w = 56; w < 64; w++) check_eq($sformatf("%s word %0d", what, w), record.words[w], 32'h0);
 
   // The state in force at the resume record, from the stream in memory
-  stream = u_mem.read_word(tile_table + addr_t'(8 * record.stop.tile));
-  count = u_mem.read_word(tile_table + addr_t'(8 * record.stop.tile + 4)) & 32'hFFFF;
+  stream = u_mem.read_word(tile_table + addr_t'(8 * record.cut.tile));
+  count = u_mem.read_word(tile_table + addr_t'(8 * record.cut.tile + 4)) & 32'hFFFF;
   if (record.cut.resume.rec >= count) begin
     fail($sformatf("%s: resume record %0d of a stream of %0d records", what,
                    record.cut.resume.rec, count));
@@ -389,7 +412,7 @@ task automatic preempt_check_record(input preempt_record_t record, input addr_t 
   end
   kind = u_mem.read_word(stream + addr_t'(64 * record.cut.resume.rec)) & 32'hF;
   check(kind == 1 || kind == 2, $sformatf("%s: record %0d of tile %0d is of type %0d", what,
-                                          record.cut.resume.rec, record.stop.tile, kind));
+                                          record.cut.resume.rec, record.cut.tile, kind));
   check(32'(record.cut.resume.state) == 32'(state),
         $sformatf("%s: resume state %0d, the stream has state %0d in force at record %0d", what,
                   record.cut.resume.state, state, record.cut.resume.rec));
@@ -399,15 +422,10 @@ endtask
 // A stop in RASTER, its cut and a complete save at SAVE_BASE, all written to the log. Saves
 // cut short by a fault are checked by their test.
 task automatic preempt_report(input string what, input bit complete_saves);
-  int unsigned plain;
   longint unsigned save_bytes;
   longint unsigned read_bytes;
-  plain = 0;
   save_bytes = 0;
-  foreach (preempt_saves[i]) begin
-    save_bytes += preempt_saves[i].bytes;
-    if (!preempt_saves[i].exempt) plain++;
-  end
+  foreach (preempt_saves[i]) save_bytes += preempt_saves[i].bytes;
   read_bytes = preempt_read_bytes(0, cycle);
   note($sformatf("%s: %0d preempt pulses, %0d stops in RASTER, %0d cuts, %0d drops in PREPARE, %0d save bytes in %0d bursts, %0d restore bytes, %0d records read back",
                  what, preempt_pulses, preempt_stops.size(), preempt_cuts.size(), preempt_drops,
@@ -415,7 +433,11 @@ task automatic preempt_report(input string what, input bit complete_saves);
   check(preempt_stops.size() != 0, "no victim tile was stopped in RASTER");
   check(preempt_cuts.size() != 0, "the rasterizer cut no victim tile");
   check(preempt_saves.size() != 0, "no save write of the victim reached SAVE_BASE");
-  check(plain == 0, $sformatf("%0d save bursts were issued while ctx_exempt was low", plain));
+  check(preempt_overlaps == 0,
+        $sformatf("%0d saves began while an earlier save had not been read back", preempt_overlaps));
+  check(preempt_client_quiet == 0,
+        $sformatf("%0d of %0d save requests reached the memory port while ctx_exempt was low",
+                  preempt_client_quiet, preempt_client_saves));
   check(preempt_client_plain == 0,
         $sformatf("%0d of %0d save requests reached the memory port without the exempt bit",
                   preempt_client_plain, preempt_client_saves));
