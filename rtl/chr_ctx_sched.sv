@@ -33,26 +33,14 @@ module chr_ctx_sched
     output slot_t     raster_slot_o,
     input  logic      raster_done_i,
     input  slot_t     raster_done_slot_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      raster_done_cut_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  resume_t   raster_done_resume_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      raster_block_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t     raster_block_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic      preempt_valid_o,
     output slot_t     preempt_slot_o,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic      fetch_done_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t     fetch_done_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // TILE BUFFER
     output logic                       prep_valid_o,
@@ -85,10 +73,12 @@ module chr_ctx_sched
 
   `include "chr_assert.svh"
 
+
   localparam int unsigned OpenWidth = 2;
   localparam int unsigned MaxOpen = 3;  // passes accepted and not ended, per context
   localparam int unsigned SeqWidth = 2;
   localparam int unsigned StoreCountWidth = 4;
+  localparam int unsigned Waiting = 2;  // dropped or saved tiles per context
 
   // Ready outputs stay low until the first clock after reset.
   logic active_d, active_q;
@@ -102,6 +92,10 @@ module chr_ctx_sched
   logic [NumSlots-1:0] prep_sent_d, prep_sent_q;
   logic [NumSlots-1:0] prepared_d, prepared_q;
   logic [NumSlots-1:0] store_asked_d, store_asked_q;  // store loaded into the output
+  logic [NumSlots-1:0] guard_d, guard_q;  // protected until its first block
+  logic [NumSlots-1:0] stopped_d, stopped_q;  // preempted in RASTER
+  logic [NumSlots-1:0] cut_d, cut_q;  // stopped with work left, store is a save
+  resume_t [NumSlots-1:0] resume_d, resume_q;
   slot_t last_grant_d, last_grant_q;  // youngest granted slot
   ctx_t [NumSlots-1:0] slot_ctx;
 
@@ -109,11 +103,16 @@ module chr_ctx_sched
     assign slot_ctx[s] = job_q[s].pass.ctx;
   end
 
+  // Fed slot
+  logic fed_d, fed_q;
+  slot_t fed_slot_d, fed_slot_q;
+
   // CONTEXT STATE
   logic [NumContexts-1:0] iter_valid_d, iter_valid_q;
   pass_t [NumContexts-1:0] iter_pass_d, iter_pass_q;
   logic [NumContexts-1:0][7:0] tx_d, tx_q;
   logic [NumContexts-1:0][7:0] ty_d, ty_q;
+  logic [NumContexts-1:0][15:0] index_d, index_q;  // tile index k of the next tile
   logic [NumContexts-1:0] half_d, half_q;  // second half of an RGBA16F tile next
   logic [NumContexts-1:0][SeqWidth-1:0] iter_seq_d, iter_seq_q;
   logic [NumContexts-1:0][OpenWidth-1:0] open_d, open_q;  // passes accepted, not ended
@@ -125,6 +124,12 @@ module chr_ctx_sched
   logic [NumContexts-1:0] reset_done_d, reset_done_q;
   logic [NumContexts-1:0] halt_d, halt_q;
 
+  // Tiles taken back from their slots, granted again before the context's other tiles.
+  // Entry 0 is granted first.
+  logic [NumContexts-1:0][Waiting-1:0] wait_valid_d, wait_valid_q;
+  tile_job_t [NumContexts-1:0][Waiting-1:0] wait_job_d, wait_job_q;
+  logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] wait_seq_d, wait_seq_q;
+
   // OUTPUT REGISTERS
   logic fetch_valid_d, fetch_valid_q;
   slot_t fetch_slot_d, fetch_slot_q;
@@ -133,6 +138,7 @@ module chr_ctx_sched
   logic store_valid_d, store_valid_q;
   slot_t store_slot_d, store_slot_q;
   logic store_discard_d, store_discard_q;
+  logic store_save_d, store_save_q;
   logic tex_valid_d, tex_valid_q;
   ctx_t tex_ctx_d, tex_ctx_q;
   addr_t tex_desc_d, tex_desc_q;
@@ -141,33 +147,98 @@ module chr_ctx_sched
   logic [NumContexts-1:0] tile_cnt_d, tile_cnt_q;
   fault_evt_t [NumContexts-1:0] fault_rec_d, fault_rec_q;
 
-  // RASTER SLOT
-  logic  raster_any;
-  slot_t raster_slot;
+  // RASTER SLOTS
+  logic [NumSlots-1:0] in_raster;
+  logic [NumContexts-1:0] raster_mask;
+  logic fed_end;
 
   always_comb begin
-    raster_any  = 1'b0;
-    raster_slot = '0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (state_q[s] == SLOT_RASTER) begin
-        raster_any  = 1'b1;
-        raster_slot = slot_t'(s);
+    raster_mask = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      in_raster[s] = state_q[s] == SLOT_RASTER;
+      if (in_raster[s]) begin
+        raster_mask[slot_ctx[s]] = 1'b1;
       end
     end
   end
 
-  assign raster_go_o   = raster_any;
-  assign raster_slot_o = raster_slot;
+  // Feeding ends once the slot's PRIM_END has left tile fetch.
+  assign fed_end = fed_q && ((fetch_done_i && (fetch_done_slot_i == fed_slot_q)) ||
+      (raster_done_i && (raster_done_slot_i == fed_slot_q)));
+
+  assign raster_go_o   = fed_q;
+  assign raster_slot_o = fed_slot_q;
+
+  // REGISTERED CONFIGURATION
+  // The register file drives these fields from far away. A write takes
+  // effect one clock later.
+  ctx_cfg_t [NumContexts-1:0] grant_cfg_d;
+  /* verilator lint_off UNUSEDSIGNAL */  // weight, priority and burst fields only
+  ctx_cfg_t [NumContexts-1:0] grant_cfg_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumContexts-1:0] prio_d, prio_q;
+  logic [NumContexts-1:0] can_save_d, can_save_q;  // SAVE_SIZE holds a saved tile
+  addr_t [NumContexts-1:0] save_base_d, save_base_q;
+
+  always_comb begin
+    grant_cfg_d = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      grant_cfg_d[c].enable = cfg_i[c].enable;
+      grant_cfg_d[c].priority_ctx = cfg_i[c].priority_ctx;
+      grant_cfg_d[c].weight = cfg_i[c].weight;
+      grant_cfg_d[c].prio_burst = cfg_i[c].prio_burst;
+      prio_d[c] = cfg_i[c].priority_ctx;
+      can_save_d[c] = cfg_i[c].save_size >= addr_t'(SaveAreaBytes);
+      save_base_d[c] = cfg_i[c].save_base;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_cfg_q <= '0;
+      prio_q <= '0;
+      can_save_q <= '0;
+      save_base_q <= '0;
+    end else begin
+      grant_cfg_q <= grant_cfg_d;
+      prio_q <= prio_d;
+      can_save_q <= can_save_d;
+      save_base_q <= save_base_d;
+    end
+  end
 
   // GRANT
+  logic [NumContexts-1:0] stopping;  // a preempted tile has not finished its save
+  logic [NumContexts-1:0] wait_ready;
   logic [NumContexts-1:0] eligible;
+  logic [NumContexts-1:0] prio_ready;
+  logic [NumContexts-1:0] grant_set;
+  logic owed_d, owed_q;  // the next grant goes to a priority context
   logic grant_valid;
   ctx_t grant_ctx;
   logic free_any;
   slot_t free_slot;
   logic take;
+  logic take_wait;
 
-  assign eligible = iter_valid_q & ~halt_q & ~ctx_reset_i;
+  always_comb begin
+    stopping = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (stopped_q[s] && (state_q[s] != SLOT_FREE)) begin
+        stopping[slot_ctx[s]] = 1'b1;
+      end
+    end
+  end
+
+  // A restore waits for every write response of its save.
+  for (genvar c = 0; c < NumContexts; c++) begin : g_eligible
+    assign wait_ready[c] = !wait_job_q[c][0].restore || (stores_q[c] == '0);
+    assign eligible[c] = !halt_q[c] && !ctx_reset_i[c] && !stopping[c] &&
+        (wait_valid_q[c][0] ? wait_ready[c] : iter_valid_q[c]);
+  end
+
+  assign prio_ready = eligible & prio_q;
+  assign grant_set = (owed_q && (prio_ready != '0)) ? prio_ready : eligible;
 
   always_comb begin
     free_any  = 1'b0;
@@ -181,39 +252,14 @@ module chr_ctx_sched
   end
 
   assign take = active_q && grant_valid && free_any && !fetch_valid_q;
-
-  // Register the grant's configuration fields, because the register file
-  // drives them from far away. A write takes effect one clock later.
-  ctx_cfg_t [NumContexts-1:0] grant_cfg_d;
-  /* verilator lint_off UNUSEDSIGNAL */  // weight, priority and burst fields only
-  ctx_cfg_t [NumContexts-1:0] grant_cfg_q;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always_comb begin
-    grant_cfg_d = '0;
-    for (int c = 0; c < NumContexts; c++) begin
-      grant_cfg_d[c].enable = cfg_i[c].enable;
-      grant_cfg_d[c].priority_ctx = cfg_i[c].priority_ctx;
-      grant_cfg_d[c].weight = cfg_i[c].weight;
-      grant_cfg_d[c].prio_burst = cfg_i[c].prio_burst;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      grant_cfg_q <= '0;
-    end else begin
-      grant_cfg_q <= grant_cfg_d;
-    end
-  end
+  assign take_wait = wait_valid_q[grant_ctx][0];
 
   chr_ctx_sched_grant u_grant (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .cfg_i         (grant_cfg_q),
-      .eligible_i    (eligible),
-      .raster_valid_i(raster_any),
-      .raster_ctx_i  (slot_ctx[raster_slot]),
+      .eligible_i    (grant_set),
+      .raster_mask_i (raster_mask),
       .grant_valid_o (grant_valid),
       .grant_ctx_o   (grant_ctx),
       .take_i        (take)
@@ -234,14 +280,19 @@ module chr_ctx_sched
 
   always_comb begin
     grant_job = '0;
-    grant_job.slot = free_slot;
     grant_job.tx = tx_q[grant_ctx];
     grant_job.ty = ty_q[grant_ctx];
+    grant_job.index = index_q[grant_ctx];
     grant_job.half = half_q[grant_ctx];
     grant_job.first_of_pass = (tx_q[grant_ctx] == '0) && (ty_q[grant_ctx] == '0) &&
         !half_q[grant_ctx];
     grant_job.last_of_pass = grant_last;
+    grant_job.save_base = save_base_q[grant_ctx];
     grant_job.pass = iter_pass_q[grant_ctx];
+    if (take_wait) begin
+      grant_job = wait_job_q[grant_ctx][0];
+    end
+    grant_job.slot = free_slot;
   end
 
   // PREPARE ORDER
@@ -256,6 +307,55 @@ module chr_ctx_sched
         (!in_prepare[NumSlots-1-s] || (slot_t'(s) != last_grant_q));
   end
 
+  // PREEMPTION
+  // The need of a priority context is registered, so a victim is chosen one
+  // clock after it arises. A slot is dropped only once its job has been
+  // handed to tile fetch and no preparation request for it is waiting.
+  logic need_slot_d, need_slot_q;  // a priority tile is ready and no slot is free
+  logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
+  logic [NumSlots-1:0] exposed;
+  logic [NumSlots-1:0] drop_ok;
+  logic [NumSlots-1:0] stop_ok;
+  logic drop_now;
+  logic stop_now;
+  slot_t victim;
+
+  always_comb begin
+    need_feed_d = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (in_prepare[s] && prio_q[slot_ctx[s]] && !halt_q[slot_ctx[s]]) begin
+        need_feed_d = 1'b1;
+      end
+    end
+  end
+
+  assign need_slot_d = (prio_ready != '0) && !free_any;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_victim
+    assign exposed[s] = !prio_q[slot_ctx[s]] && !halt_q[slot_ctx[s]] && !ctx_reset_i[slot_ctx[s]] &&
+        !guard_q[s];
+    assign drop_ok[s] = exposed[s] && in_prepare[s] && !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
+        !(prep_valid_q && (prep_slot_q == slot_t'(s))) &&
+        ((need_slot_q && !free_any) || (need_feed_q && oldest_prepare[s]));
+    assign stop_ok[s] = exposed[s] && in_raster[s] && fed_q && (fed_slot_q == slot_t'(s)) &&
+        !fed_end && !stopped_q[s] && can_save_q[slot_ctx[s]] &&
+        ((need_slot_q && !free_any) || need_feed_q);
+  end
+
+  assign drop_now = active_q && (drop_ok != '0);
+  assign stop_now = active_q && !drop_now && (stop_ok != '0);
+  assign victim = drop_now ? (drop_ok[0] ? slot_t'(0) : slot_t'(1)) : fed_slot_q;
+
+  always_comb begin
+    owed_d = owed_q;
+    if ((drop_now || stop_now) && need_slot_q) begin
+      owed_d = 1'b1;
+    end
+    if ((take && prio_q[grant_ctx]) || (prio_ready == '0)) begin
+      owed_d = 1'b0;
+    end
+  end
+
   // A tile may be prepared once its pass is the oldest open pass of its
   // context and the texture units have been told of that pass.
   logic [NumSlots-1:0] prep_want;
@@ -265,7 +365,7 @@ module chr_ctx_sched
   for (genvar s = 0; s < NumSlots; s++) begin : g_prep_want
     assign prep_want[s] = in_prepare[s] && !prep_sent_q[s] && !halt_q[slot_ctx[s]] &&
         (open_q[slot_ctx[s]] != '0) && (seq_q[s] == old_seq_q[slot_ctx[s]]) &&
-        !tex_pend_q[slot_ctx[s]];
+        !tex_pend_q[slot_ctx[s]] && !(drop_now && (victim == slot_t'(s)));
   end
 
   assign prep_load = active_q && (|prep_want) && !prep_valid_q;
@@ -288,9 +388,9 @@ module chr_ctx_sched
 
   // PASS END
   // The oldest open pass ends once all its tiles are granted, none of them
-  // is still ahead of its store handshake, and every store of the context
-  // has been acknowledged. Tiles of a younger pass wait in PREPARE, so they
-  // cannot have stored yet.
+  // is still ahead of its store handshake or waiting to be granted again,
+  // and every store of the context has been acknowledged. Tiles of a
+  // younger pass wait in PREPARE, so they cannot have stored yet.
   logic [NumContexts-1:0] pass_end;
   logic [NumContexts-1:0] slot_holds;  // a slot holds a tile of the context
   logic [NumContexts-1:0] old_tile_open;
@@ -304,6 +404,13 @@ module chr_ctx_sched
         if ((seq_q[s] == old_seq_q[slot_ctx[s]]) && !((state_q[s] == SLOT_STORE) &&
             store_asked_q[s] && !(store_valid_q && (store_slot_q == slot_t'(s))))) begin
           old_tile_open[slot_ctx[s]] = 1'b1;
+        end
+      end
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int w = 0; w < Waiting; w++) begin
+        if (wait_valid_q[c][w] && (wait_seq_q[c][w] == old_seq_q[c])) begin
+          old_tile_open[c] = 1'b1;
         end
       end
     end
@@ -356,11 +463,25 @@ module chr_ctx_sched
   end
 
   // CONTEXT UPDATE
+  logic save_push;  // a stopped tile left work, so it will be restored
+  ctx_t save_ctx;
+  tile_job_t save_job;
+
+  assign save_push = raster_done_i && raster_done_cut_i && !halt_q[slot_ctx[raster_done_slot_i]];
+  assign save_ctx = slot_ctx[raster_done_slot_i];
+
+  always_comb begin
+    save_job = job_q[raster_done_slot_i];
+    save_job.restore = 1'b1;
+    save_job.resume = raster_done_resume_i;
+  end
+
   always_comb begin
     iter_valid_d = iter_valid_q;
     iter_pass_d = iter_pass_q;
     tx_d = tx_q;
     ty_d = ty_q;
+    index_d = index_q;
     half_d = half_q;
     iter_seq_d = iter_seq_q;
     open_d = open_q;
@@ -370,6 +491,9 @@ module chr_ctx_sched
     stores_d = stores_q;
     faulted_d = faulted_q | fault_new;
     reset_done_d = reset_done_q;
+    wait_valid_d = wait_valid_q;
+    wait_job_d = wait_job_q;
+    wait_seq_d = wait_seq_q;
     pass_done_d = '0;
     reset_pulse_d = '0;
     tile_cnt_d = '0;
@@ -386,11 +510,12 @@ module chr_ctx_sched
     end
 
     // tile iterator
-    if (take) begin
+    if (take && !take_wait) begin
       half_d[grant_ctx] = !grant_tile_done;
       if (grant_last) begin
         iter_valid_d[grant_ctx] = 1'b0;
       end else if (grant_tile_done) begin
+        index_d[grant_ctx] = index_q[grant_ctx] + 1'b1;
         if (tx_q[grant_ctx] == iter_pass_q[grant_ctx].tiles_x - 1'b1) begin
           tx_d[grant_ctx] = '0;
           ty_d[grant_ctx] = ty_q[grant_ctx] + 1'b1;
@@ -400,11 +525,38 @@ module chr_ctx_sched
       end
     end
 
+    // waiting tiles
+    if (take && take_wait) begin
+      wait_valid_d[grant_ctx][0] = wait_valid_q[grant_ctx][1];
+      wait_job_d[grant_ctx][0] = wait_job_q[grant_ctx][1];
+      wait_seq_d[grant_ctx][0] = wait_seq_q[grant_ctx][1];
+      wait_valid_d[grant_ctx][1] = 1'b0;
+    end
+    if (save_push) begin
+      wait_valid_d[save_ctx][1] = wait_valid_d[save_ctx][0];
+      wait_job_d[save_ctx][1] = wait_job_d[save_ctx][0];
+      wait_seq_d[save_ctx][1] = wait_seq_d[save_ctx][0];
+      wait_valid_d[save_ctx][0] = 1'b1;
+      wait_job_d[save_ctx][0] = save_job;
+      wait_seq_d[save_ctx][0] = seq_q[raster_done_slot_i];
+    end
+    if (drop_now) begin
+      if (wait_valid_d[slot_ctx[victim]][0]) begin
+        wait_valid_d[slot_ctx[victim]][1] = 1'b1;
+        wait_job_d[slot_ctx[victim]][1] = job_q[victim];
+        wait_seq_d[slot_ctx[victim]][1] = seq_q[victim];
+      end else begin
+        wait_valid_d[slot_ctx[victim]][0] = 1'b1;
+        wait_job_d[slot_ctx[victim]][0] = job_q[victim];
+        wait_seq_d[slot_ctx[victim]][0] = seq_q[victim];
+      end
+    end
+
     // store counts
     // Every store handshake, a discarding one included, is acknowledged once.
     if (store_take) begin
       stores_d[slot_ctx[store_slot_q]]   = stores_d[slot_ctx[store_slot_q]] + 1'b1;
-      tile_cnt_d[slot_ctx[store_slot_q]] = !store_discard_q;
+      tile_cnt_d[slot_ctx[store_slot_q]] = !store_discard_q && !store_save_q;
     end
     if (store_acked_i) begin
       stores_d[store_acked_ctx_i] = stores_d[store_acked_ctx_i] - 1'b1;
@@ -433,6 +585,7 @@ module chr_ctx_sched
         iter_pass_d[c] = pass_i[c];
         tx_d[c] = '0;
         ty_d[c] = '0;
+        index_d[c] = '0;
         half_d[c] = 1'b0;
         iter_seq_d[c] = new_seq;
         desc_d[c][new_seq] = pass_i[c].tex_desc_base;
@@ -440,6 +593,11 @@ module chr_ctx_sched
         if (open_left == '0) begin
           tex_pend_d[c] = 1'b1;
         end
+      end
+
+      // A fault or reset forgets the context's dropped and saved tiles.
+      if (halt_q[c] || ctx_reset_i[c]) begin
+        wait_valid_d[c] = '0;
       end
 
       // context reset
@@ -465,7 +623,7 @@ module chr_ctx_sched
   for (genvar c = 0; c < NumContexts; c++) begin : g_pass_ready
     assign pass_ready_o[c] = active_q && (open_q[c] < OpenWidth'(MaxOpen)) && !halt_q[c] &&
         !ctx_reset_i[c] &&
-        (!iter_valid_q[c] || (take && (grant_ctx == ctx_t'(c)) && grant_last));
+        (!iter_valid_q[c] || (take && !take_wait && (grant_ctx == ctx_t'(c)) && grant_last));
   end
 
   // SLOT UPDATE
@@ -476,7 +634,13 @@ module chr_ctx_sched
     prep_sent_d = prep_sent_q;
     prepared_d = prepared_q;
     store_asked_d = store_asked_q;
+    guard_d = guard_q;
+    stopped_d = stopped_q;
+    cut_d = cut_q;
+    resume_d = resume_q;
     last_grant_d = last_grant_q;
+    fed_d = fed_q && !fed_end;
+    fed_slot_d = fed_slot_q;
     fetch_valid_d = fetch_valid_q && !fetch_job_ready_i;
     fetch_slot_d = fetch_slot_q;
     prep_valid_d = prep_valid_q && !prep_ready_i;
@@ -484,15 +648,19 @@ module chr_ctx_sched
     store_valid_d = store_valid_q && !store_ready_i;
     store_slot_d = store_slot_q;
     store_discard_d = store_discard_q;
+    store_save_d = store_save_q;
 
     // FREE to PREPARE
     if (take) begin
       state_d[free_slot] = SLOT_PREPARE;
       job_d[free_slot] = grant_job;
-      seq_d[free_slot] = iter_seq_q[grant_ctx];
+      seq_d[free_slot] = take_wait ? wait_seq_q[grant_ctx][0] : iter_seq_q[grant_ctx];
       prep_sent_d[free_slot] = 1'b0;
       prepared_d[free_slot] = 1'b0;
       store_asked_d[free_slot] = 1'b0;
+      guard_d[free_slot] = take_wait;
+      stopped_d[free_slot] = 1'b0;
+      cut_d[free_slot] = 1'b0;
       last_grant_d = free_slot;
       fetch_valid_d = 1'b1;
       fetch_slot_d = free_slot;
@@ -508,6 +676,11 @@ module chr_ctx_sched
       prepared_d[prep_done_slot_i] = 1'b1;
     end
 
+    // protection ends with the slot's first block
+    if (raster_block_i) begin
+      guard_d[raster_block_slot_i] = 1'b0;
+    end
+
     for (int s = 0; s < NumSlots; s++) begin
       // A halted context's tile skips its preparation.
       if (in_prepare[s] && !prep_sent_q[s] && halt_q[slot_ctx[s]]) begin
@@ -516,13 +689,21 @@ module chr_ctx_sched
       end
 
       // PREPARE to RASTER
-      if (in_prepare[s] && prepared_q[s] && oldest_prepare[s] && !raster_any) begin
+      // The job must have reached tile fetch, which may still be closing
+      // a dropped job of the same slot.
+      if (in_prepare[s] && prepared_q[s] && oldest_prepare[s] && (!fed_q || fed_end) &&
+          !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
+          !(drop_now && (victim == slot_t'(s)))) begin
         state_d[s] = SLOT_RASTER;
+        fed_d = 1'b1;
+        fed_slot_d = slot_t'(s);
       end
 
       // RASTER to DRAIN
       if (raster_done_i && (raster_done_slot_i == slot_t'(s)) && (state_q[s] == SLOT_RASTER)) begin
         state_d[s] = SLOT_DRAIN;
+        cut_d[s] = raster_done_cut_i;
+        resume_d[s] = raster_done_resume_i;
       end
 
       // DRAIN to STORE
@@ -534,7 +715,17 @@ module chr_ctx_sched
       if (store_sent_i && (store_sent_slot_i == slot_t'(s)) && (state_q[s] == SLOT_STORE) &&
           store_asked_q[s] && !(store_valid_q && (store_slot_q == slot_t'(s)))) begin
         state_d[s] = SLOT_FREE;
+        stopped_d[s] = 1'b0;
       end
+    end
+
+    // preemption
+    if (drop_now) begin
+      state_d[victim] = SLOT_FREE;
+      guard_d[victim] = 1'b0;
+    end
+    if (stop_now) begin
+      stopped_d[victim] = 1'b1;
     end
 
     // store request
@@ -542,11 +733,23 @@ module chr_ctx_sched
       store_valid_d = 1'b1;
       store_slot_d = store_pick;
       store_discard_d = halt_q[slot_ctx[store_pick]];
+      store_save_d = cut_q[store_pick] && !halt_q[slot_ctx[store_pick]];
       store_asked_d[store_pick] = 1'b1;
     end
   end
 
   // OUTPUTS
+  logic [NumContexts-1:0] exempt;
+
+  always_comb begin
+    exempt = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (stopped_q[s]) begin
+        exempt[slot_ctx[s]] = 1'b1;
+      end
+    end
+  end
+
   assign fetch_job_valid_o = fetch_valid_q;
   assign fetch_job_o = job_q[fetch_slot_q];
   assign prep_valid_o = prep_valid_q;
@@ -554,6 +757,8 @@ module chr_ctx_sched
   assign store_valid_o = store_valid_q;
   assign store_o = store_slot_q;
   assign store_discard_o = store_discard_q;
+  assign store_save_o = store_save_q;
+  assign store_resume_o = resume_q[store_slot_q];
   assign slot_state_o = state_q;
   assign slot_job_o = job_q;
   assign tex_pass_valid_o = tex_valid_q;
@@ -564,6 +769,11 @@ module chr_ctx_sched
   assign tile_cnt_o = tile_cnt_q;
   assign fault_rec_o = fault_rec_q;
   assign ctx_halt_o = halt_q;
+  assign preempt_valid_o = drop_now || stop_now;
+  assign preempt_slot_o = victim;
+  assign prep_drop_o = drop_now;
+  assign prep_drop_slot_o = victim;
+  assign ctx_exempt_o = exempt;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -574,10 +784,16 @@ module chr_ctx_sched
       prep_sent_q <= '0;
       prepared_q <= '0;
       store_asked_q <= '0;
+      guard_q <= '0;
+      stopped_q <= '0;
+      cut_q <= '0;
       last_grant_q <= '0;
+      fed_q <= 1'b0;
+      fed_slot_q <= '0;
       iter_valid_q <= '0;
       tx_q <= '0;
       ty_q <= '0;
+      index_q <= '0;
       half_q <= '0;
       iter_seq_q <= '0;
       open_q <= '0;
@@ -587,6 +803,11 @@ module chr_ctx_sched
       faulted_q <= '0;
       reset_done_q <= '0;
       halt_q <= '0;
+      wait_valid_q <= '0;
+      wait_seq_q <= '0;
+      owed_q <= 1'b0;
+      need_slot_q <= 1'b0;
+      need_feed_q <= 1'b0;
       fetch_valid_q <= 1'b0;
       fetch_slot_q <= '0;
       prep_valid_q <= 1'b0;
@@ -594,6 +815,7 @@ module chr_ctx_sched
       store_valid_q <= 1'b0;
       store_slot_q <= '0;
       store_discard_q <= 1'b0;
+      store_save_q <= 1'b0;
       tex_valid_q <= 1'b0;
       tex_ctx_q <= '0;
       tex_desc_q <= '0;
@@ -608,10 +830,16 @@ module chr_ctx_sched
       prep_sent_q <= prep_sent_d;
       prepared_q <= prepared_d;
       store_asked_q <= store_asked_d;
+      guard_q <= guard_d;
+      stopped_q <= stopped_d;
+      cut_q <= cut_d;
       last_grant_q <= last_grant_d;
+      fed_q <= fed_d;
+      fed_slot_q <= fed_slot_d;
       iter_valid_q <= iter_valid_d;
       tx_q <= tx_d;
       ty_q <= ty_d;
+      index_q <= index_d;
       half_q <= half_d;
       iter_seq_q <= iter_seq_d;
       open_q <= open_d;
@@ -621,6 +849,11 @@ module chr_ctx_sched
       faulted_q <= faulted_d;
       reset_done_q <= reset_done_d;
       halt_q <= halt_d;
+      wait_valid_q <= wait_valid_d;
+      wait_seq_q <= wait_seq_d;
+      owed_q <= owed_d;
+      need_slot_q <= need_slot_d;
+      need_feed_q <= need_feed_d;
       fetch_valid_q <= fetch_valid_d;
       fetch_slot_q <= fetch_slot_d;
       prep_valid_q <= prep_valid_d;
@@ -628,6 +861,7 @@ module chr_ctx_sched
       store_valid_q <= store_valid_d;
       store_slot_q <= store_slot_d;
       store_discard_q <= store_discard_d;
+      store_save_q <= store_save_d;
       tex_valid_q <= tex_valid_d;
       tex_ctx_q <= tex_ctx_d;
       tex_desc_q <= tex_desc_d;
@@ -641,22 +875,20 @@ module chr_ctx_sched
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     job_q <= job_d;
+    resume_q <= resume_d;
     iter_pass_q <= iter_pass_d;
     desc_q <= desc_d;
+    wait_job_q <= wait_job_d;
   end
 
   // ASSERTIONS
-  logic [NumSlots-1:0] in_raster;
-
-  for (genvar s = 0; s < NumSlots; s++) begin : g_in_raster
-    assign in_raster[s] = state_q[s] == SLOT_RASTER;
-  end
-
-  `CHR_ASSERT(one_raster, $onehot0(in_raster))
+  `CHR_ASSERT(fed_in_raster, fed_q |-> in_raster[fed_slot_q])
+  `CHR_ASSERT(fed_not_done, fed_q && raster_done_i |-> (raster_done_slot_i != fed_slot_q) || fed_end)
+  `CHR_ASSERT(fetch_done_fed, fetch_done_i |-> fed_q && (fetch_done_slot_i == fed_slot_q))
   `CHR_ASSERT(raster_done_in_raster, raster_done_i |-> (state_q[raster_done_slot_i] == SLOT_RASTER))
   `CHR_ASSERT(
       prep_done_expected,
-      prep_done_i |-> (in_prepare[prep_done_slot_i] && prep_sent_q[prep_done_slot_i] && !prepared_q[prep_done_slot_i]))
+      prep_done_i && !(drop_now && (victim == prep_done_slot_i)) |-> (in_prepare[prep_done_slot_i] && prep_sent_q[prep_done_slot_i] && !prepared_q[prep_done_slot_i]))
   `CHR_ASSERT(
       store_sent_expected,
       store_sent_i |-> ((state_q[store_sent_slot_i] == SLOT_STORE) && store_asked_q[store_sent_slot_i]))
@@ -665,7 +897,12 @@ module chr_ctx_sched
               fetch_job_valid_o && !fetch_job_ready_i |=> fetch_job_valid_o && $stable(fetch_job_o))
   `CHR_ASSERT(prep_stable, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))
   `CHR_ASSERT(store_stable, store_valid_o && !store_ready_i |=> store_valid_o && $stable
-                            ({store_o, store_discard_o}))
+                            ({store_o, store_discard_o, store_save_o, store_resume_o}))
+  `CHR_ASSERT(victim_exposed, preempt_valid_o |-> exposed[preempt_slot_o])
+  `CHR_ASSERT(stop_fed, stop_now |-> fed_q && (victim == fed_slot_q) && can_save_q[slot_ctx[victim]])
+  `CHR_ASSERT(restore_after_ack, take && take_wait && grant_job.restore |->
+              (stores_q[grant_ctx] == '0) && !stopping[grant_ctx])
+  `CHR_ASSERT(save_is_cut, store_valid_o && store_save_o |-> !store_discard_o)
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
     `CHR_ASSERT(state_legal,
                 state_q[s] inside {SLOT_FREE, SLOT_PREPARE, SLOT_RASTER, SLOT_DRAIN, SLOT_STORE})
@@ -676,7 +913,7 @@ module chr_ctx_sched
                     state_q[s]
                 ) == SLOT_FREE) && (state_q[s] == SLOT_PREPARE)) || (($past(
                     state_q[s]
-                ) == SLOT_PREPARE) && (state_q[s] == SLOT_RASTER)) || (($past(
+                ) == SLOT_PREPARE) && (state_q[s] inside {SLOT_RASTER, SLOT_FREE})) || (($past(
                     state_q[s]
                 ) == SLOT_RASTER) && (state_q[s] == SLOT_DRAIN)) || (($past(
                     state_q[s]
@@ -684,24 +921,25 @@ module chr_ctx_sched
                     state_q[s]
                 ) == SLOT_STORE) && (state_q[s] == SLOT_FREE))))
     `CHR_ASSERT(raster_prepared, (state_q[s] == SLOT_RASTER) |-> prepared_q[s])
+    `CHR_ASSERT(guard_held, guard_q[s] |-> !(preempt_valid_o && (preempt_slot_o == slot_t'(s))))
   end
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx_check
     `CHR_ASSERT(open_no_wrap, (open_q[c] == OpenWidth'(MaxOpen)) |=> (open_q[c] != '0))
     `CHR_ASSERT(stores_no_wrap, stores_q[c] != '1)
     `CHR_ASSERT(fault_once, fault_rec_o[c].valid |-> faulted_q[c])
+    `CHR_ASSERT(wait_in_order, wait_valid_q[c][1] |-> wait_valid_q[c][0])
+    `CHR_ASSERT(wait_room, !(wait_valid_q[c][1] && ((save_push && (save_ctx == ctx_t'(c))) ||
+                (drop_now && (slot_ctx[victim] == ctx_t'(c)))) && !(take && take_wait && (grant_ctx == ctx_t'(c)))))
   end
   `CHR_ASSERT_KNOWN(raster_done_known, raster_done_i)
   `CHR_ASSERT_KNOWN(store_sent_known, store_sent_i)
+  `CHR_ASSERT_KNOWN(fetch_done_known, fetch_done_i)
   `CHR_COVER(both_slots_busy, (state_q[0] != SLOT_FREE) && (state_q[NumSlots-1] != SLOT_FREE))
   `CHR_COVER(next_pass_waits, |(in_prepare & ~prep_sent_q))
-
-  // PREEMPTION
-  assign preempt_valid_o = 1'b0;
-  assign preempt_slot_o = '0;
-  assign prep_drop_o = 1'b0;
-  assign prep_drop_slot_o = '0;
-  assign store_save_o = 1'b0;
-  assign store_resume_o = '0;
-  assign ctx_exempt_o = '0;
+  `CHR_COVER(two_in_raster, in_raster == '1)
+  `CHR_COVER(slot_dropped, drop_now)
+  `CHR_COVER(slot_stopped, stop_now)
+  `CHR_COVER(tile_saved, store_take && store_save_q)
+  `CHR_COVER(tile_restored, take && take_wait && grant_job.restore)
 
 endmodule

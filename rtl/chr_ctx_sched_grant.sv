@@ -10,8 +10,7 @@ module chr_ctx_sched_grant
     input  ctx_cfg_t [NumContexts-1:0] cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic     [NumContexts-1:0] eligible_i,
-    input  logic                       raster_valid_i,  // a tile is in RASTER ...
-    input  ctx_t                       raster_ctx_i,    // ... of this context
+    input  logic     [NumContexts-1:0] raster_mask_i,  // contexts with a tile in RASTER
     output logic                       grant_valid_o,
     output ctx_t                       grant_ctx_o,
     input  logic                       take_i
@@ -120,7 +119,7 @@ module chr_ctx_sched_grant
       end
     end
 
-    assign charged = raster_valid_i && (raster_ctx_i == ctx_t'(c));
+    assign charged = raster_mask_i[c];
     assign bucket_d[c] = cfg_i[c].priority_ctx ? next[charged] : '0;
     assign bucket_positive[c] = cfg_i[c].priority_ctx && (bucket_q[c] > 0);
   end
