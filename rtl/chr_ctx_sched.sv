@@ -472,8 +472,18 @@ module chr_ctx_sched
 
   always_comb begin
     save_job = job_q[raster_done_slot_i];
+    save_job.first_of_pass = 1'b0;
     save_job.restore = 1'b1;
     save_job.resume = raster_done_resume_i;
+  end
+
+  // Tile fetch has seen the pass's first tile already, so a job granted
+  // again is never first of its pass.
+  tile_job_t drop_job;
+
+  always_comb begin
+    drop_job = job_q[victim];
+    drop_job.first_of_pass = 1'b0;
   end
 
   always_comb begin
@@ -543,11 +553,11 @@ module chr_ctx_sched
     if (drop_now) begin
       if (wait_valid_d[slot_ctx[victim]][0]) begin
         wait_valid_d[slot_ctx[victim]][1] = 1'b1;
-        wait_job_d[slot_ctx[victim]][1] = job_q[victim];
+        wait_job_d[slot_ctx[victim]][1] = drop_job;
         wait_seq_d[slot_ctx[victim]][1] = seq_q[victim];
       end else begin
         wait_valid_d[slot_ctx[victim]][0] = 1'b1;
-        wait_job_d[slot_ctx[victim]][0] = job_q[victim];
+        wait_job_d[slot_ctx[victim]][0] = drop_job;
         wait_seq_d[slot_ctx[victim]][0] = seq_q[victim];
       end
     end

@@ -16,12 +16,8 @@ module chr_tile_fetch
     // Slot in RASTER
     input logic  raster_go_i,
     input slot_t raster_slot_i,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  logic  preempt_valid_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-    /* verilator lint_off UNUSEDSIGNAL */
     input  slot_t preempt_slot_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic  fetch_done_o,
     output slot_t fetch_done_slot_o,
 
@@ -136,6 +132,18 @@ module chr_tile_fetch
   step_t [NumSlots-1:0] committed_q;
   logic [NumSlots-1:0][3:0] outstanding_d;  // stream reads in flight
   logic [NumSlots-1:0][3:0] outstanding_q;
+  logic [NumSlots-1:0] dropped_d;  // closes once its reads are back
+  logic [NumSlots-1:0] dropped_q;
+  logic [NumSlots-1:0] stop_d;  // ends with a cut PRIM_END
+  logic [NumSlots-1:0] stop_q;
+  logic [NumSlots-1:0] restore_d;
+  logic [NumSlots-1:0] restore_q;
+  resume_t [NumSlots-1:0] resume_d;
+  resume_t [NumSlots-1:0] resume_q;
+  logic [NumSlots-1:0][15:0] next_rec_d;  // first record not sent
+  logic [NumSlots-1:0][15:0] next_rec_q;
+  logic [NumSlots-1:0][7:0] state_idx_d;  // state index in force
+  logic [NumSlots-1:0][7:0] state_idx_q;
 
   logic job_take;
   logic table_job_ready;
@@ -212,11 +220,11 @@ module chr_tile_fetch
   step_t act_count;
 
   assign act = raster_slot_i;
-  assign act_on = raster_go_i && open_q[act] && known_q[act];
+  assign act_on = raster_go_i && open_q[act] && known_q[act] && !dropped_q[act];
   assign act_ctx = ctx_q[act];
   assign act_count = step_t'(count_q[act]);
   assign act_end = killed_q[act] || halt_q[act_ctx] || err_q[act] || bad_q[act] ||
-      (count_q[act] == '0);
+      (count_q[act] == '0) || stop_q[act];
 
   // Engine pipeline: issue, RAM read, decode
   step_t rd_step_d;
@@ -363,7 +371,7 @@ module chr_tile_fetch
       hint_ctx   = job_i.pass.ctx;
       hint_pass  = job_pass;
       hint_base  = job_i.pass.state_base[AddrWidth-1:6];
-      hint_idx   = '0;
+      hint_idx   = job_i.restore ? job_i.resume.state : 8'd0;
     end else if (stream_write && (rsp_bank == '0) && (rsp_q.data[3:0] == RecState)) begin
       hint_valid = 1'b1;
     end
@@ -381,7 +389,8 @@ module chr_tile_fetch
   assign rec_type = p2_rec_q[3:0];
   assign rec_last = (p2_step_q == act_count);
   assign state_step = (p2_step_q == '0) || (rec_type == RecState);
-  assign look_idx = (p2_step_q == '0) ? 8'd0 : p2_rec_q[15:8];
+  assign look_idx = (p2_step_q == '0) ? (restore_q[act] ? resume_q[act].state : 8'd0) :
+      p2_rec_q[15:8];
   assign p2_rec_index = p2_step_q - 1'b1;
 
   always_comb begin
@@ -427,6 +436,8 @@ module chr_tile_fetch
   logic [$clog2(OutDepth+1)-1:0] in_flight;
   fault_evt_t fault_d;
   fault_evt_t fault_q;
+  logic done_q;
+  slot_t done_slot_q;
 
   assign end_now = act_on && act_end && out_push_ready;
   assign decode_now = p2_valid_q && !end_now;
@@ -452,6 +463,9 @@ module chr_tile_fetch
     pin_entry_d = pin_entry_q;
     if (issue && !flush) begin
       rd_step_d = rd_step_q + 1'b1;
+      if ((rd_step_q == '0) && restore_q[act]) begin
+        rd_step_d = step_t'(resume_q[act].rec) + 1'b1;
+      end
     end
     if (close) begin
       rd_step_d = '0;
@@ -499,8 +513,16 @@ module chr_tile_fetch
     out_push_data.half = half_q[act];
     out_push_data.width = width_q[act];
     out_push_data.height = height_q[act];
+    out_push_data.rec = next_rec_q[act];
+    out_push_data.state_idx = state_idx_q[act];
+    out_push_data.cut = end_now && stop_q[act] && !killed_q[act] && !halt_q[act_ctx] &&
+        !err_q[act] && !bad_q[act] && (count_q[act] != '0);
     if (!end_now && (decode == DEC_TRI)) begin
       out_push_data.kind = PRIM_TRI;
+      out_push_data.rec = p2_rec_index[15:0];
+      if (restore_q[act] && (p2_rec_index[15:0] == resume_q[act].rec)) begin
+        out_push_data.first_block = resume_q[act].block;
+      end
       out_push_data.prim_id = p2_rec_q[31:8];
       for (int i = 0; i < 3; i++) begin
         out_push_data.v[i].x = p2_rec_q[32*(1+4*i)+:24];
@@ -511,6 +533,10 @@ module chr_tile_fetch
     end else if (!end_now && (decode == DEC_STATE)) begin
       out_push_data.kind  = PRIM_STATE;
       out_push_data.state = look_state;
+      out_push_data.state_idx = look_idx;
+      if (p2_step_q != '0) begin
+        out_push_data.rec = p2_rec_index[15:0];
+      end
     end
   end
 
@@ -643,6 +669,12 @@ module chr_tile_fetch
     arrived_d = arrived_q;
     committed_d = committed_q;
     outstanding_d = outstanding_q;
+    dropped_d = dropped_q;
+    stop_d = stop_q;
+    restore_d = restore_q;
+    resume_d = resume_q;
+    next_rec_d = next_rec_q;
+    state_idx_d = state_idx_q;
 
     for (int s = 0; s < NumSlots; s++) begin
       if (open_q[s] && halt_q[ctx_q[s]]) begin
@@ -680,9 +712,32 @@ module chr_tile_fetch
     // Commit and close
     if (decode_now && (decode inside {DEC_TRI, DEC_STATE}) && (p2_step_q != '0)) begin
       committed_d[act] = p2_step_q;
+      next_rec_d[act]  = p2_step_q[15:0];
+    end
+    if (decode_now && (decode == DEC_STATE)) begin
+      state_idx_d[act] = look_idx;
     end
     if (close) begin
       open_d[act] = 1'b0;
+    end
+
+    // Preemption
+    // The job being fed stops at its next record. Any other open job is
+    // dropped: it is killed, sends nothing, and closes once its stream
+    // reads have returned. A job already closed has sent its PRIM_END.
+    if (preempt_valid_i && open_q[preempt_slot_i]) begin
+      if (raster_go_i && (raster_slot_i == preempt_slot_i)) begin
+        stop_d[preempt_slot_i] = 1'b1;
+      end else begin
+        killed_d[preempt_slot_i]  = 1'b1;
+        dropped_d[preempt_slot_i] = 1'b1;
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (dropped_q[s] && known_q[s] && (outstanding_q[s] == '0) && !stream_grant[s]) begin
+        open_d[s]    = 1'b0;
+        dropped_d[s] = 1'b0;
+      end
     end
 
     // New job
@@ -706,6 +761,21 @@ module chr_tile_fetch
       chunks_d[job_i.slot] = '0;
       arrived_d[job_i.slot] = '0;
       committed_d[job_i.slot] = '0;
+      dropped_d[job_i.slot] = 1'b0;
+      stop_d[job_i.slot] = 1'b0;
+      restore_d[job_i.slot] = job_i.restore;
+      resume_d[job_i.slot] = job_i.resume;
+      next_rec_d[job_i.slot] = '0;
+      state_idx_d[job_i.slot] = '0;
+
+      // A restore reads its stream from the chunk of the resume record on.
+      if (job_i.restore) begin
+        chunks_d[job_i.slot] = ChunkWidth'(job_i.resume.rec >> ChunkShift);
+        arrived_d[job_i.slot] = step_t'({job_i.resume.rec[15:ChunkShift], {ChunkShift{1'b0}}});
+        committed_d[job_i.slot] = arrived_d[job_i.slot];
+        next_rec_d[job_i.slot] = job_i.resume.rec;
+        state_idx_d[job_i.slot] = job_i.resume.state;
+      end
     end
   end
 
@@ -743,6 +813,14 @@ module chr_tile_fetch
       arrived_q     <= '0;
       committed_q   <= '0;
       outstanding_q <= '0;
+      dropped_q     <= '0;
+      stop_q        <= '0;
+      restore_q     <= '0;
+      resume_q      <= '0;
+      next_rec_q    <= '0;
+      state_idx_q   <= '0;
+      done_q        <= 1'b0;
+      done_slot_q   <= '0;
       beat_q        <= '0;
       rsp_valid_q   <= 1'b0;
       rd_step_q     <= '0;
@@ -777,6 +855,14 @@ module chr_tile_fetch
       arrived_q     <= arrived_d;
       committed_q   <= committed_d;
       outstanding_q <= outstanding_d;
+      dropped_q     <= dropped_d;
+      stop_q        <= stop_d;
+      restore_q     <= restore_d;
+      resume_q      <= resume_d;
+      next_rec_q    <= next_rec_d;
+      state_idx_q   <= state_idx_d;
+      done_q        <= prim_valid_o && prim_ready_i && (prim_o.kind == PRIM_END);
+      done_slot_q   <= prim_o.slot;
       beat_q        <= beat_d;
       rsp_valid_q   <= rd_rsp_valid_i;
       rd_step_q     <= rd_step_d;
@@ -820,8 +906,17 @@ module chr_tile_fetch
     `CHR_ASSERT(committed_arrived, committed_q[s] <= arrived_q[s])
   end
 
-  // PREEMPTION
-  assign fetch_done_o = 1'b0;
-  assign fetch_done_slot_o = '0;
+  `CHR_ASSERT(dropped_silent, dropped_q[act] |-> !(p2_valid_q || end_now))
+  `CHR_ASSERT(cut_only_stopped, out_push_valid && out_push_data.cut |-> stop_q[act])
+  `CHR_ASSERT(restore_no_rewind, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI) |->
+              (out_push_data.rec >= resume_q[act].rec))
+  `CHR_COVER(job_dropped, preempt_valid_i && open_q[preempt_slot_i] &&
+             !(raster_go_i && (raster_slot_i == preempt_slot_i)))
+  `CHR_COVER(job_cut, out_push_valid && out_push_data.cut)
+  `CHR_COVER(restore_sent, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI))
+
+  // FETCH DONE
+  assign fetch_done_o = done_q;
+  assign fetch_done_slot_o = done_slot_q;
 
 endmodule
