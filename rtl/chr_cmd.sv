@@ -74,9 +74,17 @@ module chr_cmd
   mem_rd_req_t req_d, req_q;
   logic load;
 
+  // Entry address and next index per context
+  // Both are formed beside the arbiter rather than behind it, so that a
+  // late context reset only has to pass the arbiter and the request mux.
+  addr_t [NumContexts-1:0] ring_addr_d, ring_addr_q;
+  index_t [NumContexts-1:0] fetch_next;
+
   for (genvar c = 0; c < NumContexts; c++) begin : g_want
     assign want[c] = cfg_i[c].enable && (fetch_q[c] != cfg_i[c].ring_head) && !ctx_halt_i[c] &&
         !ctx_reset_i[c] && !busy_q[c] && !stop_q[c] && !pass_valid_q[c];
+    assign ring_addr_d[c] = cfg_i[c].ring_base + {10'd0, fetch_q[c], 6'd0};
+    assign fetch_next[c] = (fetch_q[c] + 1'b1) & ring_mask(cfg_i[c].ring_log2size);
   end
 
   assign load = active_q && (|want) && (!req_valid_q || rd_req_ready_i);
@@ -101,7 +109,7 @@ module chr_cmd
     if (load) begin
       req_valid_d = 1'b1;
       req_d.ctx   = ctx_t'(want_idx);
-      req_d.addr  = cfg_i[want_idx].ring_base + {10'd0, fetch_q[want_idx], 6'd0};
+      req_d.addr  = ring_addr_q[want_idx];
       req_d.len   = MemLenWidth'(EntryBeats - 1);
       req_d.tag   = fetch_q[want_idx][MemTagWidth-1:0];
       req_d.exempt = 1'b0;
@@ -280,9 +288,11 @@ module chr_cmd
     end
 
     // fetch issue
-    if (load) begin
-      busy_d[want_idx]  = 1'b1;
-      fetch_d[want_idx] = (fetch_q[want_idx] + 1'b1) & ring_mask(cfg_i[want_idx].ring_log2size);
+    for (int c = 0; c < NumContexts; c++) begin
+      if (load && (want_idx == CtxWidth'(c))) begin
+        busy_d[c]  = 1'b1;
+        fetch_d[c] = fetch_next[c];
+      end
     end
 
     // response beats
@@ -403,6 +413,7 @@ module chr_cmd
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
+    ring_addr_q <= ring_addr_d;
     req_q   <= req_d;
     pass_q  <= pass_d;
     tailq_q <= tailq_d;
