@@ -313,6 +313,7 @@ module chr_ctx_sched
   // handed to tile fetch and no preparation request for it is waiting.
   logic need_slot_d, need_slot_q;  // a priority tile is ready and no slot is free
   logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
+  logic [NumSlots-1:0] doomed_d, doomed_q;  // to be dropped once it can be
   logic [NumSlots-1:0] exposed;
   logic [NumSlots-1:0] drop_ok;
   logic [NumSlots-1:0] stop_ok;
@@ -336,7 +337,7 @@ module chr_ctx_sched
         !guard_q[s];
     assign drop_ok[s] = exposed[s] && in_prepare[s] && !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
         !(prep_valid_q && (prep_slot_q == slot_t'(s))) &&
-        ((need_slot_q && !free_any) || (need_feed_q && oldest_prepare[s]));
+        ((need_slot_q && !free_any) || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
     assign stop_ok[s] = exposed[s] && in_raster[s] && fed_q && (fed_slot_q == slot_t'(s)) &&
         !fed_end && !stopped_q[s] && can_save_q[slot_ctx[s]] &&
         ((need_slot_q && !free_any) || need_feed_q);
@@ -344,7 +345,24 @@ module chr_ctx_sched
 
   assign drop_now = active_q && (drop_ok != '0);
   assign stop_now = active_q && !drop_now && (stop_ok != '0);
-  assign victim = drop_now ? (drop_ok[0] ? slot_t'(0) : slot_t'(1)) : fed_slot_q;
+  // The older tile goes first, so a context's waiting tiles stay in grant order.
+  assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
+      slot_t'(1)) : fed_slot_q;
+
+  // A drop for a slot dooms every other exposed tile in PREPARE as well.
+  // Otherwise a context could keep a younger tile in a slot while its older
+  // one waits for a slot, and two such contexts would hold both slots.
+  always_comb begin
+    doomed_d = doomed_q;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (drop_now && need_slot_q && exposed[s] && in_prepare[s]) begin
+        doomed_d[s] = 1'b1;
+      end
+      if (!in_prepare[s] || !exposed[s] || (drop_now && (victim == slot_t'(s)))) begin
+        doomed_d[s] = 1'b0;
+      end
+    end
+  end
 
   always_comb begin
     owed_d = owed_q;
@@ -758,6 +776,9 @@ module chr_ctx_sched
         exempt[slot_ctx[s]] = 1'b1;
       end
     end
+    if (stop_now) begin
+      exempt[slot_ctx[victim]] = 1'b1;
+    end
   end
 
   assign fetch_job_valid_o = fetch_valid_q;
@@ -818,6 +839,7 @@ module chr_ctx_sched
       owed_q <= 1'b0;
       need_slot_q <= 1'b0;
       need_feed_q <= 1'b0;
+      doomed_q <= '0;
       fetch_valid_q <= 1'b0;
       fetch_slot_q <= '0;
       prep_valid_q <= 1'b0;
@@ -864,6 +886,7 @@ module chr_ctx_sched
       owed_q <= owed_d;
       need_slot_q <= need_slot_d;
       need_feed_q <= need_feed_d;
+      doomed_q <= doomed_d;
       fetch_valid_q <= fetch_valid_d;
       fetch_slot_q <= fetch_slot_d;
       prep_valid_q <= prep_valid_d;
