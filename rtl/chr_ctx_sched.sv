@@ -107,6 +107,19 @@ module chr_ctx_sched
   logic fed_d, fed_q;
   slot_t fed_slot_d, fed_slot_q;
 
+  // Next tile of a slot, granted once the slot's own PRIM_END has left tile
+  // fetch, so that its table entry and stream are read while the slot drains
+  // and stores. It enters PREPARE when the slot is free.
+  logic [NumSlots-1:0] pre_valid_d, pre_valid_q;
+  tile_job_t [NumSlots-1:0] pre_job_d, pre_job_q;
+  logic [NumSlots-1:0][SeqWidth-1:0] pre_seq_d, pre_seq_q;
+  logic [NumSlots-1:0] pre_guard_d, pre_guard_q;
+  ctx_t [NumSlots-1:0] pre_ctx;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_pre_ctx
+    assign pre_ctx[s] = pre_job_q[s].pass.ctx;
+  end
+
   // CONTEXT STATE
   logic [NumContexts-1:0] iter_valid_d, iter_valid_q;
   pass_t [NumContexts-1:0] iter_pass_d, iter_pass_q;
@@ -133,6 +146,7 @@ module chr_ctx_sched
   // OUTPUT REGISTERS
   logic fetch_valid_d, fetch_valid_q;
   slot_t fetch_slot_d, fetch_slot_q;
+  logic fetch_pre_d, fetch_pre_q;  // the job waiting for tile fetch is a next tile
   logic prep_valid_d, prep_valid_q;
   slot_t prep_slot_d, prep_slot_q;
   logic store_valid_d, store_valid_q;
@@ -240,18 +254,35 @@ module chr_ctx_sched
   assign prio_ready = eligible & prio_q;
   assign grant_set = (owed_q && (prio_ready != '0)) ? prio_ready : eligible;
 
+  logic [NumSlots-1:0] pre_open;  // can take a next tile
+  logic pre_any;
+  slot_t pre_slot;
+  slot_t target;
+
   always_comb begin
     free_any  = 1'b0;
     free_slot = '0;
+    pre_any   = 1'b0;
+    pre_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      if (state_q[s] == SLOT_FREE) begin
+      pre_open[s] = !pre_valid_q[s] && (((state_q[s] == SLOT_RASTER) &&
+          !(fed_q && (fed_slot_q == slot_t'(s)))) || (state_q[s] == SLOT_DRAIN) ||
+          (state_q[s] == SLOT_STORE));
+      if ((state_q[s] == SLOT_FREE) && !pre_valid_q[s]) begin
         free_any  = 1'b1;
         free_slot = slot_t'(s);
+      end
+      if (pre_open[s]) begin
+        pre_any  = 1'b1;
+        pre_slot = slot_t'(s);
       end
     end
   end
 
-  assign take = active_q && grant_valid && free_any && !fetch_valid_q;
+  assign target = free_any ? free_slot : pre_slot;
+  // The grant's choice is a clock old, so it is checked against the current set.
+  assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || pre_any) &&
+      !fetch_valid_q;
   assign take_wait = wait_valid_q[grant_ctx][0];
 
   chr_ctx_sched_grant u_grant (
@@ -292,7 +323,7 @@ module chr_ctx_sched
     if (take_wait) begin
       grant_job = wait_job_q[grant_ctx][0];
     end
-    grant_job.slot = free_slot;
+    grant_job.slot = target;
   end
 
   // PREPARE ORDER
@@ -316,10 +347,15 @@ module chr_ctx_sched
   logic [NumSlots-1:0] doomed_d, doomed_q;  // to be dropped once it can be
   logic [NumSlots-1:0] exposed;
   logic [NumSlots-1:0] drop_ok;
+  logic [NumSlots-1:0] pre_drop_ok;
   logic [NumSlots-1:0] stop_ok;
   logic drop_now;
+  logic pre_now;
   logic stop_now;
+  logic short;  // a priority tile needs a slot and none is free
   slot_t victim;
+
+  assign short = need_slot_q && !free_any && !pre_any;
 
   always_comb begin
     need_feed_d = 1'b0;
@@ -330,24 +366,32 @@ module chr_ctx_sched
     end
   end
 
-  assign need_slot_d = (prio_ready != '0) && !free_any;
+  assign need_slot_d = (prio_ready != '0) && !free_any && !pre_any;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_victim
     assign exposed[s] = !prio_q[slot_ctx[s]] && !halt_q[slot_ctx[s]] && !ctx_reset_i[slot_ctx[s]] &&
         !guard_q[s];
     assign drop_ok[s] = exposed[s] && in_prepare[s] && !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
         !(prep_valid_q && (prep_slot_q == slot_t'(s))) &&
-        ((need_slot_q && !free_any) || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
+        (short || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
     assign stop_ok[s] = exposed[s] && in_raster[s] && fed_q && (fed_slot_q == slot_t'(s)) &&
         !fed_end && !stopped_q[s] && can_save_q[slot_ctx[s]] &&
-        ((need_slot_q && !free_any) || need_feed_q);
+        (short || need_feed_q);
+
+    // A next tile is taken back only once the rasterizer is done with its
+    // slot, because the preempt pulse also reaches the rasterizer.
+    assign pre_drop_ok[s] = pre_valid_q[s] && !prio_q[pre_ctx[s]] && !halt_q[pre_ctx[s]] &&
+        !ctx_reset_i[pre_ctx[s]] && !pre_guard_q[s] &&
+        ((state_q[s] == SLOT_DRAIN) || (state_q[s] == SLOT_STORE)) &&
+        !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s))) && short;
   end
 
   assign drop_now = active_q && (drop_ok != '0);
-  assign stop_now = active_q && !drop_now && (stop_ok != '0);
+  assign pre_now = active_q && !drop_now && (pre_drop_ok != '0);
+  assign stop_now = active_q && !drop_now && !pre_now && (stop_ok != '0);
   // The older tile goes first, so a context's waiting tiles stay in grant order.
   assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
-      slot_t'(1)) : fed_slot_q;
+      slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) : fed_slot_q;
 
   // A drop for a slot dooms every other exposed tile in PREPARE as well.
   // Otherwise a context could keep a younger tile in a slot while its older
@@ -366,7 +410,7 @@ module chr_ctx_sched
 
   always_comb begin
     owed_d = owed_q;
-    if ((drop_now || stop_now) && need_slot_q) begin
+    if ((drop_now || pre_now || stop_now) && need_slot_q) begin
       owed_d = 1'b1;
     end
     if ((take && prio_q[grant_ctx]) || (prio_ready == '0)) begin
@@ -417,6 +461,12 @@ module chr_ctx_sched
     slot_holds = '0;
     old_tile_open = '0;
     for (int s = 0; s < NumSlots; s++) begin
+      if (pre_valid_q[s]) begin
+        slot_holds[pre_ctx[s]] = 1'b1;
+        if (pre_seq_q[s] == old_seq_q[pre_ctx[s]]) begin
+          old_tile_open[pre_ctx[s]] = 1'b1;
+        end
+      end
       if (state_q[s] != SLOT_FREE) begin
         slot_holds[slot_ctx[s]] = 1'b1;
         if ((seq_q[s] == old_seq_q[slot_ctx[s]]) && !((state_q[s] == SLOT_STORE) &&
@@ -498,11 +548,16 @@ module chr_ctx_sched
   // Tile fetch has seen the pass's first tile already, so a job granted
   // again is never first of its pass.
   tile_job_t drop_job;
+  ctx_t drop_ctx;
+  logic [SeqWidth-1:0] drop_seq;
 
   always_comb begin
-    drop_job = job_q[victim];
+    drop_job = pre_now ? pre_job_q[victim] : job_q[victim];
     drop_job.first_of_pass = 1'b0;
   end
+
+  assign drop_ctx = drop_job.pass.ctx;
+  assign drop_seq = pre_now ? pre_seq_q[victim] : seq_q[victim];
 
   always_comb begin
     iter_valid_d = iter_valid_q;
@@ -568,15 +623,15 @@ module chr_ctx_sched
       wait_job_d[save_ctx][0] = save_job;
       wait_seq_d[save_ctx][0] = seq_q[raster_done_slot_i];
     end
-    if (drop_now) begin
-      if (wait_valid_d[slot_ctx[victim]][0]) begin
-        wait_valid_d[slot_ctx[victim]][1] = 1'b1;
-        wait_job_d[slot_ctx[victim]][1] = drop_job;
-        wait_seq_d[slot_ctx[victim]][1] = seq_q[victim];
+    if (drop_now || pre_now) begin
+      if (wait_valid_d[drop_ctx][0]) begin
+        wait_valid_d[drop_ctx][1] = 1'b1;
+        wait_job_d[drop_ctx][1] = drop_job;
+        wait_seq_d[drop_ctx][1] = drop_seq;
       end else begin
-        wait_valid_d[slot_ctx[victim]][0] = 1'b1;
-        wait_job_d[slot_ctx[victim]][0] = drop_job;
-        wait_seq_d[slot_ctx[victim]][0] = seq_q[victim];
+        wait_valid_d[drop_ctx][0] = 1'b1;
+        wait_job_d[drop_ctx][0] = drop_job;
+        wait_seq_d[drop_ctx][0] = drop_seq;
       end
     end
 
@@ -671,6 +726,11 @@ module chr_ctx_sched
     fed_slot_d = fed_slot_q;
     fetch_valid_d = fetch_valid_q && !fetch_job_ready_i;
     fetch_slot_d = fetch_slot_q;
+    fetch_pre_d = fetch_pre_q;
+    pre_valid_d = pre_valid_q;
+    pre_job_d = pre_job_q;
+    pre_seq_d = pre_seq_q;
+    pre_guard_d = pre_guard_q;
     prep_valid_d = prep_valid_q && !prep_ready_i;
     prep_slot_d = prep_slot_q;
     store_valid_d = store_valid_q && !store_ready_i;
@@ -679,7 +739,7 @@ module chr_ctx_sched
     store_save_d = store_save_q;
 
     // FREE to PREPARE
-    if (take) begin
+    if (take && free_any) begin
       state_d[free_slot] = SLOT_PREPARE;
       job_d[free_slot] = grant_job;
       seq_d[free_slot] = take_wait ? wait_seq_q[grant_ctx][0] : iter_seq_q[grant_ctx];
@@ -689,9 +749,41 @@ module chr_ctx_sched
       guard_d[free_slot] = take_wait;
       stopped_d[free_slot] = 1'b0;
       cut_d[free_slot] = 1'b0;
-      last_grant_d = free_slot;
+    end
+
+    // next tile of a busy slot
+    if (take && !free_any) begin
+      pre_valid_d[pre_slot] = 1'b1;
+      pre_job_d[pre_slot] = grant_job;
+      pre_seq_d[pre_slot] = take_wait ? wait_seq_q[grant_ctx][0] : iter_seq_q[grant_ctx];
+      pre_guard_d[pre_slot] = take_wait;
+    end
+
+    if (take) begin
+      last_grant_d = target;
       fetch_valid_d = 1'b1;
-      fetch_slot_d = free_slot;
+      fetch_slot_d = target;
+      fetch_pre_d = !free_any;
+    end
+
+    // A next tile enters PREPARE once tile fetch holds it and its slot is free.
+    for (int s = 0; s < NumSlots; s++) begin
+      if ((state_q[s] == SLOT_FREE) && pre_valid_q[s] &&
+          !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s)))) begin
+        state_d[s] = SLOT_PREPARE;
+        job_d[s] = pre_job_q[s];
+        seq_d[s] = pre_seq_q[s];
+        prep_sent_d[s] = 1'b0;
+        prepared_d[s] = 1'b0;
+        store_asked_d[s] = 1'b0;
+        guard_d[s] = pre_guard_q[s];
+        stopped_d[s] = 1'b0;
+        cut_d[s] = 1'b0;
+        pre_valid_d[s] = 1'b0;
+      end
+    end
+    if (pre_now) begin
+      pre_valid_d[victim] = 1'b0;
     end
 
     // preparation
@@ -782,7 +874,7 @@ module chr_ctx_sched
   end
 
   assign fetch_job_valid_o = fetch_valid_q;
-  assign fetch_job_o = job_q[fetch_slot_q];
+  assign fetch_job_o = fetch_pre_q ? pre_job_q[fetch_slot_q] : job_q[fetch_slot_q];
   assign prep_valid_o = prep_valid_q;
   assign prep_o = job_q[prep_slot_q];
   assign store_valid_o = store_valid_q;
@@ -800,7 +892,7 @@ module chr_ctx_sched
   assign tile_cnt_o = tile_cnt_q;
   assign fault_rec_o = fault_rec_q;
   assign ctx_halt_o = halt_q;
-  assign preempt_valid_o = drop_now || stop_now;
+  assign preempt_valid_o = drop_now || pre_now || stop_now;
   assign preempt_slot_o = victim;
   assign prep_drop_o = drop_now;
   assign prep_drop_slot_o = victim;
@@ -842,6 +934,10 @@ module chr_ctx_sched
       doomed_q <= '0;
       fetch_valid_q <= 1'b0;
       fetch_slot_q <= '0;
+      fetch_pre_q <= 1'b0;
+      pre_valid_q <= '0;
+      pre_seq_q <= '0;
+      pre_guard_q <= '0;
       prep_valid_q <= 1'b0;
       prep_slot_q <= '0;
       store_valid_q <= 1'b0;
@@ -889,6 +985,10 @@ module chr_ctx_sched
       doomed_q <= doomed_d;
       fetch_valid_q <= fetch_valid_d;
       fetch_slot_q <= fetch_slot_d;
+      fetch_pre_q <= fetch_pre_d;
+      pre_valid_q <= pre_valid_d;
+      pre_seq_q <= pre_seq_d;
+      pre_guard_q <= pre_guard_d;
       prep_valid_q <= prep_valid_d;
       prep_slot_q <= prep_slot_d;
       store_valid_q <= store_valid_d;
@@ -912,6 +1012,7 @@ module chr_ctx_sched
     iter_pass_q <= iter_pass_d;
     desc_q <= desc_d;
     wait_job_q <= wait_job_d;
+    pre_job_q <= pre_job_d;
   end
 
   // ASSERTIONS
@@ -931,7 +1032,8 @@ module chr_ctx_sched
   `CHR_ASSERT(prep_stable, prep_valid_o && !prep_ready_i |=> prep_valid_o && $stable(prep_o))
   `CHR_ASSERT(store_stable, store_valid_o && !store_ready_i |=> store_valid_o && $stable
                             ({store_o, store_discard_o, store_save_o, store_resume_o}))
-  `CHR_ASSERT(victim_exposed, preempt_valid_o |-> exposed[preempt_slot_o])
+  `CHR_ASSERT(victim_exposed, drop_now || stop_now |-> exposed[victim])
+  `CHR_ASSERT(next_tile_not_rasterized, pre_now |-> !in_raster[victim])
   `CHR_ASSERT(stop_fed, stop_now |-> fed_q && (victim == fed_slot_q) && can_save_q[slot_ctx[victim]])
   `CHR_ASSERT(restore_after_ack, take && take_wait && grant_job.restore |->
               (stores_q[grant_ctx] == '0) && !stopping[grant_ctx])
@@ -954,7 +1056,8 @@ module chr_ctx_sched
                     state_q[s]
                 ) == SLOT_STORE) && (state_q[s] == SLOT_FREE))))
     `CHR_ASSERT(raster_prepared, (state_q[s] == SLOT_RASTER) |-> prepared_q[s])
-    `CHR_ASSERT(guard_held, guard_q[s] |-> !(preempt_valid_o && (preempt_slot_o == slot_t'(s))))
+    `CHR_ASSERT(guard_held, guard_q[s] |-> !((drop_now || stop_now) && (victim == slot_t'(s))))
+    `CHR_ASSERT(next_tile_busy_slot, pre_valid_q[s] |-> (state_q[s] != SLOT_PREPARE))
   end
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx_check
     `CHR_ASSERT(open_no_wrap, (open_q[c] == OpenWidth'(MaxOpen)) |=> (open_q[c] != '0))
@@ -962,7 +1065,8 @@ module chr_ctx_sched
     `CHR_ASSERT(fault_once, fault_rec_o[c].valid |-> faulted_q[c])
     `CHR_ASSERT(wait_in_order, wait_valid_q[c][1] |-> wait_valid_q[c][0])
     `CHR_ASSERT(wait_room, !(wait_valid_q[c][1] && ((save_push && (save_ctx == ctx_t'(c))) ||
-                (drop_now && (slot_ctx[victim] == ctx_t'(c)))) && !(take && take_wait && (grant_ctx == ctx_t'(c)))))
+                ((drop_now || pre_now) && (drop_ctx == ctx_t'(c)))) &&
+                !(take && take_wait && (grant_ctx == ctx_t'(c)))))
   end
   `CHR_ASSERT_KNOWN(raster_done_known, raster_done_i)
   `CHR_ASSERT_KNOWN(store_sent_known, store_sent_i)
@@ -971,6 +1075,8 @@ module chr_ctx_sched
   `CHR_COVER(next_pass_waits, |(in_prepare & ~prep_sent_q))
   `CHR_COVER(two_in_raster, in_raster == '1)
   `CHR_COVER(slot_dropped, drop_now)
+  `CHR_COVER(next_tile_dropped, pre_now)
+  `CHR_COVER(next_tile_granted, take && !free_any)
   `CHR_COVER(slot_stopped, stop_now)
   `CHR_COVER(tile_saved, store_take && store_save_q)
   `CHR_COVER(tile_restored, take && take_wait && grant_job.restore)

@@ -62,7 +62,7 @@ module chr_ctx_sched_grant
   logic [NumContexts-1:0][LimitWidth-1:0] limit_d, limit_q;
   logic [NumContexts-1:0][1:0][16+SumSplit-1:0] part_d, part_q;  // burst times parts of S
   bucket_t [NumContexts-1:0] bucket_d, bucket_q;
-  logic [NumContexts-1:0] bucket_positive;
+  logic [NumContexts-1:0] positive_d, positive_q;
 
   always_comb begin
     share_sum_d = '0;
@@ -121,15 +121,17 @@ module chr_ctx_sched_grant
 
     assign charged = raster_mask_i[c];
     assign bucket_d[c] = cfg_i[c].priority_ctx ? next[charged] : '0;
-    assign bucket_positive[c] = cfg_i[c].priority_ctx && (bucket_q[c] > 0);
+    assign positive_d[c] = cfg_i[c].priority_ctx && (bucket_q[c] > 0);
   end
 
   // PRIORITY CHOICE
+  // The sign of the bucket is registered, so the grant sees it one clock late
+  // and the bucket compare stays out of the grant path.
   logic [NumContexts-1:0] urgent;
   logic urgent_any;
   ctx_t urgent_ctx;
 
-  assign urgent = eligible_i & bucket_positive;
+  assign urgent = eligible_i & positive_q;
   assign urgent_any = |urgent;
 
   always_comb begin
@@ -145,9 +147,10 @@ module chr_ctx_sched_grant
   credit_t [NumContexts-1:0] credit_d, credit_q;
   credit_t [NumContexts-1:0] raised;
   credit_t eligible_sum;
-  credit_t best_credit;
+  credit_t [NumContexts-1:0] lowered;  // raised less the eligible sum
+  logic [NumContexts-1:0][NumContexts-1:0] beats;  // c wins over d
+  logic [NumContexts-1:0] best;
   ctx_t best_ctx;
-  logic best_found;
 
   always_comb begin
     eligible_sum = '0;
@@ -157,36 +160,68 @@ module chr_ctx_sched_grant
         eligible_sum = eligible_sum + CreditWidth'(weight[c]);
       end
     end
-  end
-
-  // highest raised credit, lowest context on a tie
-  always_comb begin
-    best_found = 1'b0;
-    best_ctx = '0;
-    best_credit = '0;
     for (int c = 0; c < NumContexts; c++) begin
-      if (eligible_i[c] && (!best_found || (raised[c] > best_credit))) begin
-        best_found = 1'b1;
-        best_ctx = ctx_t'(c);
-        best_credit = raised[c];
-      end
+      lowered[c] = raised[c] - eligible_sum;
     end
   end
 
+  // Highest raised credit, lowest context on a tie
+  // Every pair is compared at once rather than in a chain.
   always_comb begin
-    credit_d = credit_q;
-    if (take_i && !urgent_any) begin
-      for (int c = 0; c < NumContexts; c++) begin
-        if (eligible_i[c]) begin
-          credit_d[c] = raised[c];
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int d = 0; d < NumContexts; d++) begin
+        if (c < d) begin
+          beats[c][d] = raised[c] >= raised[d];
+        end else if (c > d) begin
+          beats[c][d] = raised[c] > raised[d];
+        end else begin
+          beats[c][d] = 1'b1;
         end
       end
-      credit_d[best_ctx] = raised[best_ctx] - eligible_sum;
+    end
+    best_ctx = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      best[c] = eligible_i[c];
+      for (int d = 0; d < NumContexts; d++) begin
+        if (eligible_i[d] && !beats[c][d]) begin
+          best[c] = 1'b0;
+        end
+      end
+      if (best[c]) begin
+        best_ctx = ctx_t'(c);
+      end
     end
   end
 
-  assign grant_valid_o = |eligible_i;
-  assign grant_ctx_o   = urgent_any ? urgent_ctx : best_ctx;
+  // REGISTERED DECISION
+  // The choice and the credits it leads to are registered, so a grant is
+  // taken one clock after it is formed. Credits change only at a take, and
+  // no grant is offered in the clock after one, so a registered choice is
+  // never formed from stale credits.
+  credit_t [NumContexts-1:0] after_d, after_q;  // credits once the choice is taken
+  logic choice_valid_d, choice_valid_q;
+  ctx_t choice_ctx_d, choice_ctx_q;
+  logic took_q;
+
+  always_comb begin
+    after_d = credit_q;
+    if (!urgent_any) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (best[c]) begin
+          after_d[c] = lowered[c];
+        end else if (eligible_i[c]) begin
+          after_d[c] = raised[c];
+        end
+      end
+    end
+  end
+
+  assign choice_valid_d = |eligible_i;
+  assign choice_ctx_d = urgent_any ? urgent_ctx : best_ctx;
+  assign credit_d = take_i ? after_q : credit_q;
+
+  assign grant_valid_o = choice_valid_q && !took_q;
+  assign grant_ctx_o   = choice_ctx_q;
 
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -199,7 +234,12 @@ module chr_ctx_sched_grant
       top_q <= '0;
       bottom_q <= '0;
       bucket_q <= '0;
+      positive_q <= '0;
       credit_q <= '0;
+      after_q <= '0;
+      choice_valid_q <= 1'b0;
+      choice_ctx_q <= '0;
+      took_q <= 1'b0;
     end else begin
       share_sum_q <= share_sum_d;
       part_q <= part_d;
@@ -209,13 +249,19 @@ module chr_ctx_sched_grant
       top_q <= top_d;
       bottom_q <= bottom_d;
       bucket_q <= bucket_d;
+      positive_q <= positive_d;
       credit_q <= credit_d;
+      after_q <= after_d;
+      choice_valid_q <= choice_valid_d;
+      choice_ctx_q <= choice_ctx_d;
+      took_q <= take_i;
     end
   end
 
   // ASSERTIONS
   `CHR_ASSERT(take_needs_grant, take_i |-> grant_valid_o)
-  `CHR_ASSERT(grant_is_eligible, grant_valid_o |-> eligible_i[grant_ctx_o])
+  `CHR_ASSERT(take_is_eligible, take_i |-> eligible_i[grant_ctx_o])
+  `CHR_ASSERT(one_best, $onehot0(best) && ((best != '0) == (eligible_i != '0)))
   for (genvar c = 0; c < NumContexts; c++) begin : g_check
     `CHR_ASSERT(credit_bounded,
                 (int'(credit_q[c]) <= CreditBound) && (int'(credit_q[c]) >= -CreditBound))
