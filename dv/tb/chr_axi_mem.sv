@@ -75,6 +75,7 @@ module chr_axi_mem
     logic [1:0]      resp;
     longint unsigned due;     // first cycle at which it may respond
     longint unsigned serial;  // write bursts: index of its data in wbeat_data_q
+    bit              held;    // response kept until release_write_responses
   } burst_t;
 
   typedef struct {
@@ -93,6 +94,13 @@ module chr_axi_mem
     bit         on_write;
     logic [1:0] resp;
   } error_range_t;
+
+  typedef struct {
+    int              id;      // -1 for every ID
+    addr_t           base;
+    addr_t           limit;
+    longint unsigned clocks;  // 0: until released
+  } write_hold_t;
 
   // CONFIGURATION
   // Defaults are the random mode. Tests change them through the tasks below.
@@ -121,6 +129,8 @@ module chr_axi_mem
   /* verilator lint_on PROCASSINIT */
 
   error_range_t error_ranges[$];
+  write_hold_t  write_holds[$];
+  int unsigned  held_writes;             // bursts whose response a hold delayed
   int unsigned  id_rd_latency [NumIds];  // fixed latency of an ID, 0 for the common range
   int unsigned  id_wr_latency [NumIds];
   addr_t        win_base[NumIds][4];
@@ -178,6 +188,7 @@ module chr_axi_mem
     rd_error_permille = 0;
     wr_error_permille = 0;
     error_ranges.delete();
+    write_holds.delete();
     clear_latency_overrides();
   endtask
 
@@ -248,6 +259,36 @@ module chr_axi_mem
     wr_error_permille = 0;
   endtask
 
+  // Write responses of bursts that touch [base, limit], of one ID or of all (-1), wait the given
+  // clocks after their data is complete, or with zero until release_write_responses. Later
+  // bursts of the same ID wait behind them, as AXI orders responses per ID.
+  task automatic hold_write_responses(input int id, input addr_t base, input addr_t limit,
+                                      input longint unsigned clocks);
+    write_hold_t hold;
+    hold.id = id;
+    hold.base = base;
+    hold.limit = limit;
+    hold.clocks = clocks;
+    write_holds.push_back(hold);
+  endtask
+
+  // Ends every hold. Bursts held until release respond from the next clock on.
+  task automatic release_write_responses();
+    write_holds.delete();
+    for (int id = 0; id < NumIds; id++) begin
+      for (int i = 0; i < wr_q[id].size(); i++) wr_q[id][i].held = 1'b0;
+    end
+  endtask
+
+  function automatic int unsigned held_write_count();
+    int unsigned count;
+    count = 0;
+    for (int id = 0; id < NumIds; id++) begin
+      for (int i = 0; i < wr_q[id].size(); i++) if (wr_q[id][i].held) count++;
+    end
+    return count;
+  endfunction
+
   task automatic set_random_errors(input int unsigned rd_permille, input int unsigned wr_permille,
                                    input logic [1:0] resp);
     rd_error_permille = rd_permille;
@@ -286,6 +327,7 @@ module chr_axi_mem
       wr_errors_sent[id] = 0;
     end
     dropped_at_reset = 0;
+    held_writes = 0;
   endtask
 
   // IMAGE ACCESS
@@ -548,9 +590,25 @@ module chr_axi_mem
   // An address and its complete data make a write burst that waits for its response.
   function automatic void write_complete(input burst_t burst);
     burst_t ready;
+    addr_t last;
+    bit matched;
     ready = burst;
     ready.due = cycle_q + ((id_wr_latency[burst.id] != 0) ? longint'(id_wr_latency[burst.id])
         : longint'(rng_range(rng_q, wr_latency_min, wr_latency_max)));
+    ready.held = 1'b0;
+    last = burst.addr + addr_t'((burst.len + 1) * AxiBeatBytes - 1);
+    matched = 1'b0;
+    foreach (write_holds[i]) begin
+      if ((write_holds[i].id < 0 || id_t'(write_holds[i].id) == burst.id) &&
+          burst.addr <= write_holds[i].limit && last >= write_holds[i].base) begin
+        matched = 1'b1;
+        if (write_holds[i].clocks == 0) ready.held = 1'b1;
+        else if (ready.due < cycle_q + write_holds[i].clocks) begin
+          ready.due = cycle_q + write_holds[i].clocks;
+        end
+      end
+    end
+    if (matched) held_writes++;
     wr_q[ready.id].push_back(ready);
   endfunction
 
@@ -574,7 +632,7 @@ module chr_axi_mem
     int oldest;
     longint unsigned oldest_due;
     for (int id = 0; id < NumIds; id++) begin
-      if (write ? (wr_q[id].size() != 0 && wr_q[id][0].due <= cycle_q)
+      if (write ? (wr_q[id].size() != 0 && wr_q[id][0].due <= cycle_q && !wr_q[id][0].held)
                 : (rd_q[id].size() != 0 && rd_q[id][0].due <= cycle_q)) begin
         candidates.push_back(id);
       end
@@ -642,6 +700,7 @@ module chr_axi_mem
         burst.resp = injected_resp(1'b0, araddr_i, int'(arlen_i));
         burst.due = cycle_q + read_latency(arid_i);
         burst.serial = serial_count++;
+        burst.held = 1'b0;
         rd_q[arid_i].push_back(burst);
         rd_bursts[arid_i]++;
         rd_bytes[arid_i] += (longint'(arlen_i) + 1) * AxiBeatBytes;
@@ -661,6 +720,7 @@ module chr_axi_mem
         burst.resp = injected_resp(1'b1, awaddr_i, int'(awlen_i));
         burst.due = 0;
         burst.serial = aw_count;
+        burst.held = 1'b0;
         wr_bursts[awid_i]++;
         wr_bytes[awid_i] += (longint'(awlen_i) + 1) * AxiBeatBytes;
         check_window(1'b1, awid_i, awaddr_i, int'(awlen_i));
