@@ -10,6 +10,7 @@
 `include "test_regulators.sv"
 `include "test_isolation.sv"
 `include "test_formats.sv"
+`include "test_preempt.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -74,6 +75,7 @@ initial begin
     if (!review_found) run_regulator_test(review_request, review_found, review_passed);
     if (!review_found) run_isolation_test(review_request, review_found, review_passed);
     if (!review_found) run_format_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -120,6 +122,8 @@ task automatic all_test_names(output string names[$]);
   isolation_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   format_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  preempt_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 

@@ -1,0 +1,1126 @@
+// PREEMPTION TESTS
+// Context 0 is the victim and context 1 the priority context on both builds. The expected
+// images are the model's images of both scenes rendered without preemption. Slot states and
+// jobs come from the ports of chr_ctx_sched, saves and restores from the memory bus, and each
+// test requires the preemption it is about to have happened.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+
+localparam int unsigned PreVictim = 0;
+localparam int unsigned PrePriority = 1;
+localparam logic [31:0] PreSaveSize = 32'(SaveAreaBytes);
+localparam int unsigned PreLatencyTarget = 6000;
+localparam longint unsigned PreBlockCost = 4000;  // clocks per block of victim triangles
+
+typedef struct {
+  longint unsigned cycle;
+  int unsigned     slot;
+  int unsigned     ctx;
+  int unsigned     index;
+  bit              restore;
+  slot_state_e     state;     // state of the slot at a preempt pulse
+  int unsigned     tex_open;  // texture requests of the context in flight at that clock
+} pre_event_t;
+
+typedef struct {
+  addr_t           addr;
+  int unsigned     len;
+  longint unsigned issued;
+  longint unsigned answered;  // 0 while the response is outstanding
+} pre_write_t;
+
+typedef struct {
+  addr_t           addr;
+  int unsigned     len;
+  int unsigned     beat;
+  longint unsigned issued;
+} pre_read_t;
+
+// SLOT AND BUS MONITOR
+bit              pre_watch;
+addr_t           pre_save_base;
+addr_t           pre_load_first;    // victim target bytes whose late read beats are counted
+addr_t           pre_load_last;
+slot_state_e     pre_state_q [NumSlots];
+tile_job_t       pre_job_q [NumSlots];
+pre_event_t      pre_grants[$];     // FREE to PREPARE
+pre_event_t      pre_drops[$];      // PREPARE to FREE
+pre_event_t      pre_rasters[$];    // entries into RASTER
+pre_event_t      pre_preempts[$];   // preempt pulses of chr_ctx_sched
+pre_write_t      pre_save_writes[$];
+int              pre_aw_open [NumContexts][$];  // index into pre_save_writes, or -1
+pre_read_t       pre_ar_open [NumContexts][$];
+int unsigned     pre_saves;           // victim record writes
+int unsigned     pre_restores;        // victim restore jobs entering RASTER
+int unsigned     pre_restore_reads;   // victim read bursts in its save area
+int unsigned     pre_order_errors;    // restore reads issued with a save write unanswered
+int unsigned     pre_double_saves;    // a save started while another was not restored
+int unsigned     pre_late_beats;      // victim load beats returned after a drop of its tile
+int unsigned     pre_tex_open [NumContexts];
+int unsigned     pre_tex_owner [NumTexUnits][logic [TexTagWidth-1:0]];
+pre_read_t       pre_victim_reads[$];  // every read burst of the victim
+logic [11:0]     pre_axil_aw[$];
+longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
+bit              pre_ar_stalled_q;
+longint unsigned pre_last_drop;
+
+task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
+                               input addr_t load_last);
+  for (int s = 0; s < NumSlots; s++) begin
+    pre_state_q[s] = SLOT_FREE;
+    pre_job_q[s] = '0;
+  end
+  for (int c = 0; c < NumContexts; c++) begin
+    pre_aw_open[c].delete();
+    pre_ar_open[c].delete();
+    pre_tex_open[c] = 0;
+  end
+  for (int unit = 0; unit < NumTexUnits; unit++) pre_tex_owner[unit].delete();
+  pre_victim_reads.delete();
+  pre_grants.delete();
+  pre_drops.delete();
+  pre_rasters.delete();
+  pre_preempts.delete();
+  pre_save_writes.delete();
+  pre_axil_aw.delete();
+  pre_bell_answers.delete();
+  pre_saves = 0;
+  pre_restores = 0;
+  pre_restore_reads = 0;
+  pre_order_errors = 0;
+  pre_double_saves = 0;
+  pre_late_beats = 0;
+  pre_ar_stalled_q = 1'b0;
+  pre_last_drop = 0;
+  pre_save_base = save_base;
+  pre_load_first = load_first;
+  pre_load_last = load_last;
+  pre_watch = 1'b1;
+endtask
+
+function automatic bit pre_touches(input addr_t addr, input int unsigned len, input addr_t first,
+                                   input addr_t last);
+  return addr <= last && addr + addr_t'((len + 1) * AxiBeatBytes - 1) >= first;
+endfunction
+
+function automatic bit pre_in_save(input addr_t addr, input int unsigned len);
+  return pre_touches(addr, len, pre_save_base, pre_save_base + PreSaveSize - 1);
+endfunction
+
+function automatic pre_event_t pre_event(input int unsigned slot, input tile_job_t job);
+  pre_event_t item;
+  item.cycle = cycle;
+  item.slot = slot;
+  item.ctx = int'(job.pass.ctx);
+  item.index = int'(job.index);
+  item.restore = job.restore;
+  item.state = SLOT_FREE;
+  item.tex_open = pre_tex_open[job.pass.ctx];
+  return item;
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && pre_watch) begin
+    // Slot states and jobs
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_state_e state;
+      tile_job_t job;
+      state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
+      job = u_dut.u_ctx_sched.slot_job_o[s];
+      if (state != pre_state_q[s]) begin
+        if (pre_state_q[s] == SLOT_PREPARE && state == SLOT_FREE) begin
+          pre_drops.push_back(pre_event(s, pre_job_q[s]));
+          if (int'(pre_job_q[s].pass.ctx) == PreVictim) pre_last_drop = cycle;
+        end
+        if (state == SLOT_PREPARE) pre_grants.push_back(pre_event(s, job));
+        if (state == SLOT_RASTER) begin
+          pre_rasters.push_back(pre_event(s, job));
+          if (int'(job.pass.ctx) == PreVictim && job.restore) pre_restores++;
+        end
+      end
+      pre_state_q[s] = state;
+      pre_job_q[s] = job;
+    end
+    if (u_dut.u_ctx_sched.preempt_valid_o) begin
+      pre_event_t item;
+      int unsigned slot;
+      slot = int'(u_dut.u_ctx_sched.preempt_slot_o);
+      item = pre_event(slot, u_dut.u_ctx_sched.slot_job_o[slot]);
+      item.state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[slot]);
+      pre_preempts.push_back(item);
+    end
+
+    // Texture requests in flight per context, at the top ports
+    for (int unit = 0; unit < NumTexUnits; unit++) begin
+      if (tex_rsp_valid[unit] && tex_rsp_ready[unit] && pre_tex_owner[unit].exists(tex_rsp[unit].tag)) begin
+        pre_tex_open[pre_tex_owner[unit][tex_rsp[unit].tag]]--;
+        pre_tex_owner[unit].delete(tex_rsp[unit].tag);
+      end
+      if (tex_req_valid[unit] && tex_req_ready[unit]) begin
+        pre_tex_open[tex_req[unit].ctx]++;
+        pre_tex_owner[unit][tex_req[unit].tag] = tex_req[unit].ctx;
+      end
+    end
+
+    // A restore read is checked in its first clock on AR, before this clock's responses
+    if (m_axi_arvalid && !pre_ar_stalled_q && int'(m_axi_arid) == PreVictim &&
+        pre_in_save(m_axi_araddr, m_axi_arlen)) begin
+      foreach (pre_save_writes[i]) begin
+        if (pre_save_writes[i].answered == 0 && pre_save_writes[i].issued < cycle) begin
+          pre_order_errors++;
+          if (pre_order_errors <= 4) begin
+            $display("[%0t] %s: restore read at %08h issued while the save write at %08h (AW in clock %0d) has no response",
+                     $time, test_name, m_axi_araddr, pre_save_writes[i].addr,
+                     pre_save_writes[i].issued);
+          end
+          break;
+        end
+      end
+    end
+    pre_ar_stalled_q = m_axi_arvalid && !m_axi_arready;
+
+    // Write bursts and their responses
+    if (m_axi_bvalid && m_axi_bready && pre_aw_open[m_axi_bid].size() != 0) begin
+      int index;
+      index = pre_aw_open[m_axi_bid].pop_front();
+      if (index >= 0) pre_save_writes[index].answered = cycle;
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      if (int'(m_axi_awid) == PreVictim && pre_in_save(m_axi_awaddr, m_axi_awlen)) begin
+        pre_write_t write;
+        write.addr = m_axi_awaddr;
+        write.len = m_axi_awlen;
+        write.issued = cycle;
+        write.answered = 0;
+        pre_aw_open[m_axi_awid].push_back(pre_save_writes.size());
+        pre_save_writes.push_back(write);
+        if (m_axi_awaddr == pre_save_base + SaveRecordOffset) begin
+          if (pre_saves != pre_restores) pre_double_saves++;
+          pre_saves++;
+        end
+      end else begin
+        pre_aw_open[m_axi_awid].push_back(-1);
+      end
+    end
+
+    // Read bursts and the victim's load beats that arrive after a drop
+    if (m_axi_rvalid && m_axi_rready && pre_ar_open[m_axi_rid].size() != 0) begin
+      addr_t beat_addr;
+      beat_addr = pre_ar_open[m_axi_rid][0].addr +
+                  addr_t'(pre_ar_open[m_axi_rid][0].beat * AxiBeatBytes);
+      if (int'(m_axi_rid) == PreVictim && pre_last_drop != 0 &&
+          pre_ar_open[m_axi_rid][0].issued < pre_last_drop &&
+          beat_addr >= pre_load_first && beat_addr <= pre_load_last) begin
+        pre_late_beats++;
+      end
+      pre_ar_open[m_axi_rid][0].beat++;
+      if (m_axi_rlast) void'(pre_ar_open[m_axi_rid].pop_front());
+    end
+    if (m_axi_arvalid && m_axi_arready) begin
+      pre_read_t read;
+      read.addr = m_axi_araddr;
+      read.len = m_axi_arlen;
+      read.beat = 0;
+      read.issued = cycle;
+      pre_ar_open[m_axi_arid].push_back(read);
+      if (int'(m_axi_arid) == PreVictim) pre_victim_reads.push_back(read);
+      if (int'(m_axi_arid) == PreVictim && pre_in_save(m_axi_araddr, m_axi_arlen)) begin
+        pre_restore_reads++;
+      end
+    end
+
+    // Register writes, answered in order
+    if (s_axil_bvalid && s_axil_bready && pre_axil_aw.size() != 0) begin
+      if (pre_axil_aw.pop_front() == ctx_reg(PrePriority, RING_HEAD)) pre_bell_answers.push_back(cycle);
+    end
+    if (s_axil_awvalid && s_axil_awready) pre_axil_aw.push_back(s_axil_awaddr);
+  end
+end
+
+// COUNTS
+function automatic int unsigned pre_count(const ref pre_event_t events[$], input int ctx,
+                                          input longint unsigned after);
+  int unsigned count;
+  count = 0;
+  foreach (events[i]) begin
+    if ((ctx < 0 || int'(events[i].ctx) == ctx) && events[i].cycle >= after) count++;
+  end
+  return count;
+endfunction
+
+function automatic int unsigned pre_raster_preempts(input int ctx);
+  int unsigned count;
+  count = 0;
+  foreach (pre_preempts[i]) begin
+    if (int'(pre_preempts[i].ctx) == ctx && pre_preempts[i].state == SLOT_RASTER) count++;
+  end
+  return count;
+endfunction
+
+// Whether a slot holds a job of the context now.
+function automatic bit pre_holds_slot(input int unsigned ctx);
+  for (int s = 0; s < NumSlots; s++) begin
+    if (pre_state_q[s] != SLOT_FREE && int'(pre_job_q[s].pass.ctx) == ctx) return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic pre_summary(input string what);
+  note($sformatf("%s: %0d victim drops, %0d victim RASTER preemptions, %0d saves, %0d restores, %0d restore reads, %0d preempt pulses in all",
+                 what, pre_count(pre_drops, PreVictim, 0), pre_raster_preempts(PreVictim),
+                 pre_saves, pre_restores, pre_restore_reads, pre_preempts.size()));
+endtask
+
+// Checks that hold in every preemption test.
+task automatic pre_common_checks();
+  check(pre_order_errors == 0,
+        $sformatf("%0d restore reads were issued before every write response of the save had returned",
+                  pre_order_errors));
+  check(pre_double_saves == 0,
+        $sformatf("%0d saves started while the victim held a saved tile", pre_double_saves));
+  check(pre_saves == pre_restores,
+        $sformatf("%0d saves and %0d restores by the end of the victim's passes", pre_saves,
+                  pre_restores));
+  check(pre_count(pre_drops, PrePriority, 0) == 0 && pre_raster_preempts(PrePriority) == 0,
+        "a tile of the priority context was dropped or preempted");
+  check(pre_save_writes.size() == 0 || pre_raster_preempts(PreVictim) != 0,
+        "save writes without a RASTER preemption");
+  foreach (pre_save_writes[i]) begin
+    if (pre_save_writes[i].answered == 0) begin
+      fail($sformatf("save write at %08h has no response at the end", pre_save_writes[i].addr));
+      break;
+    end
+  end
+endtask
+
+// BUILD
+// A context's scene at the heap offset, with a ring of 2^ring_log2 entries.
+task automatic pre_build(input int unsigned c, input chr_scene_pkg::scene_pass_t passes[$],
+                         input int unsigned ring_log2, ref chr_ref_pkg::image_t image,
+                         ref chr_ref_pkg::image_t expected, output reg_ctx_t built);
+  built.scene = chr_scene_pkg::scene_new(region(c) + RenderHeapOffset, ring_log2);
+  foreach (passes[p]) built.scene.passes.push_back(passes[p]);
+  built.ring = chr_scene_pkg::build_scene(image, built.scene, c);
+  foreach (image[addr]) if (!expected.exists(addr)) expected[addr] = image[addr];
+endtask
+
+// Copies ring entry 0 to the next count - 1 entries, so that every doorbell repeats the pass.
+function automatic void pre_repeat_ring(ref chr_ref_pkg::image_t image,
+                                        input chr_ref_pkg::ref_ctx_t ring,
+                                        input int unsigned count);
+  for (int unsigned entry = 1; entry < count; entry++) begin
+    for (int unsigned offset = 0; offset < 64; offset++) begin
+      image[ring.ring_base + addr_t'(64 * entry + offset)] = image[ring.ring_base + addr_t'(offset)];
+    end
+  end
+endfunction
+
+// A result of one pass repeated count times over the same targets.
+function automatic chr_ref_pkg::ref_result_t pre_repeat_result(input chr_ref_pkg::ref_result_t one,
+                                                               input int unsigned count);
+  chr_ref_pkg::ref_result_t result;
+  result = one;
+  result.tile_count = one.tile_count * count;
+  result.quad_count_min = one.quad_count_min * count;
+  result.quad_count_max = one.quad_count_max * count;
+  result.quad_count_no_hiz = one.quad_count_no_hiz * count;
+  result.texel_count_min = one.texel_count_min * count;
+  result.texel_count_max = one.texel_count_max * count;
+  result.texel_count_no_hiz = one.texel_count_no_hiz * count;
+  return result;
+endfunction
+
+// Square cells of size pixels over the pass, inset by a quarter pixel so that each
+// triangle's bounding box stays inside one 8x8 block when the cells are 8 pixels.
+function automatic void pre_cells(inout chr_scene_pkg::scene_pass_t pass, input int size,
+                                  input int unsigned z, input int unsigned state);
+  /* verilator no_inline_task */
+  for (int y = 0; y + size <= int'(pass.height); y += size) begin
+    for (int x = 0; x + size <= int'(pass.width); x += size) begin
+      int x0;
+      int y0;
+      int x1;
+      int y1;
+      x0 = 256 * x + 64;
+      y0 = 256 * y + 64;
+      x1 = 256 * (x + size) - 64;
+      y1 = 256 * (y + size) - 64;
+      chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x1, y0, x1, y1, z, state));
+      chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x1, y1, x0, y1, z, state));
+    end
+  end
+endfunction
+
+// Blocks of 8x8 pixels that the triangles' bounding boxes meet, per tile they are binned to,
+// inside the render area. This is the B of the bound on a victim's pass time.
+function automatic longint unsigned pre_blocks(input chr_scene_pkg::scene_pass_t pass);
+  /* verilator no_inline_task */
+  longint unsigned blocks;
+  int tiles_x;
+  int tiles_y;
+  blocks = 0;
+  tiles_x = (int'(pass.width) + 31) / 32;
+  tiles_y = (int'(pass.height) + 31) / 32;
+  foreach (pass.tris[i]) begin
+    int min_x;
+    int max_x;
+    int min_y;
+    int max_y;
+    min_x = pass.tris[i].v[0].x >>> 8;
+    max_x = min_x;
+    min_y = pass.tris[i].v[0].y >>> 8;
+    max_y = min_y;
+    for (int v = 1; v < 3; v++) begin
+      if ((pass.tris[i].v[v].x >>> 8) < min_x) min_x = pass.tris[i].v[v].x >>> 8;
+      if ((pass.tris[i].v[v].x >>> 8) > max_x) max_x = pass.tris[i].v[v].x >>> 8;
+      if ((pass.tris[i].v[v].y >>> 8) < min_y) min_y = pass.tris[i].v[v].y >>> 8;
+      if ((pass.tris[i].v[v].y >>> 8) > max_y) max_y = pass.tris[i].v[v].y >>> 8;
+    end
+    if (min_x < 0) min_x = 0;
+    if (min_y < 0) min_y = 0;
+    if (max_x > int'(pass.width) - 1) max_x = int'(pass.width) - 1;
+    if (max_y > int'(pass.height) - 1) max_y = int'(pass.height) - 1;
+    if (min_x > max_x || min_y > max_y) continue;
+    for (int ty = 0; ty < tiles_y; ty++) begin
+      for (int tx = 0; tx < tiles_x; tx++) begin
+        int x0;
+        int x1;
+        int y0;
+        int y1;
+        x0 = (min_x > 32 * tx) ? min_x : 32 * tx;
+        x1 = (max_x < 32 * tx + 31) ? max_x : 32 * tx + 31;
+        y0 = (min_y > 32 * ty) ? min_y : 32 * ty;
+        y1 = (max_y < 32 * ty + 31) ? max_y : 32 * ty + 31;
+        if (x0 > x1 || y0 > y1) continue;
+        blocks += longint'(x1 / 8 - x0 / 8 + 1) * longint'(y1 / 8 - y0 / 8 + 1);
+      end
+    end
+  end
+  return blocks;
+endfunction
+
+// A small pass of the priority context: one tile or two, a few random triangles.
+function automatic chr_scene_pkg::scene_pass_t pre_priority_pass(input int unsigned seed,
+                                                                 input int unsigned tiles,
+                                                                 input bit textures);
+  /* verilator no_inline_task */
+  chr_scene_pkg::random_options_t options;
+  options = chr_scene_pkg::random_options_default();
+  options.triangles = 12;
+  options.states = 3;
+  options.use_textures = textures;
+  options.max_size = 20;
+  return chr_scene_pkg::random_pass(seed, 32 * tiles, 32, options);
+endfunction
+
+// TARGETS AND IMAGES
+// Memory against the model, byte for byte. Every write burst must lie in a target of its own
+// context, or for the victim in its save area.
+task automatic pre_compare(const ref chr_ref_pkg::image_t expected, input render_target_t targets[$],
+                           input string what);
+  int unsigned mismatches;
+  string where;
+  mismatches = 0;
+  foreach (expected[addr]) begin
+    byte_t actual;
+    int kind;
+    actual = u_mem.read_byte(addr);
+    if (actual === expected[addr]) continue;
+    kind = render_locate(targets, addr, where);
+    if (kind == 3) continue;
+    if (mismatches < 12) begin
+      $display("[%0t] %s: byte %08h (%s) is %02h, expected %02h", $time, what, addr,
+               (kind == 0) ? "not a target" : where, actual, expected[addr]);
+    end
+    mismatches++;
+  end
+  if (mismatches != 0) fail($sformatf("%s: %0d bytes differ from the model", what, mismatches));
+
+  foreach (u_mem.log_q[i]) begin
+    bit contained;
+    addr_t first;
+    addr_t last;
+    if (!u_mem.log_q[i].write) continue;
+    first = u_mem.log_q[i].addr;
+    last = first + addr_t'((u_mem.log_q[i].len + 1) * AxiBeatBytes - 1);
+    contained = int'(u_mem.log_q[i].id) == PreVictim && first >= pre_save_base &&
+                last < pre_save_base + PreSaveSize;
+    foreach (targets[t]) begin
+      if (int'(u_mem.log_q[i].id) != int'(targets[t].ctx)) continue;
+      if (first >= targets[t].color_base &&
+          last < targets[t].color_base + targets[t].color_pitch * 32 * targets[t].tiles_y) begin
+        contained = 1'b1;
+      end
+      if (first >= targets[t].depth_base &&
+          last < targets[t].depth_base + 16384 * targets[t].tiles_x * targets[t].tiles_y) begin
+        contained = 1'b1;
+      end
+    end
+    if (!contained) begin
+      fail($sformatf("%s: write burst of ID %0d at %08h, %0d beats, outside its targets and save area",
+                     what, u_mem.log_q[i].id, first, u_mem.log_q[i].len + 1));
+      break;
+    end
+  end
+endtask
+
+// REGISTERS
+// The victim gets a save area, the priority context CTRL.PRIORITY and a full time bucket.
+task automatic pre_program(input chr_ref_pkg::ref_ctx_t victim, input chr_ref_pkg::ref_ctx_t prio,
+                           input bit victim_doorbell);
+  render_write_list('{ctx_reg(PreVictim, SAVE_BASE), ctx_reg(PreVictim, SAVE_SIZE),
+                      ctx_reg(PrePriority, PRIO_BURST)},
+                    '{region(PreVictim) + SaveOffset, PreSaveSize, 32'hFFFF});
+  reg_program(PrePriority, prio, 32'h3, 1'b0);
+  reg_program(PreVictim, victim, 32'h1, victim_doorbell);
+endtask
+
+// Waits for the victim's RING_TAIL to reach its head.
+task automatic pre_victim_done(input chr_ref_pkg::ref_ctx_t victim, output bit done);
+  logic [31:0] tail;
+  read_reg(ctx_reg(PreVictim, RING_TAIL), tail);
+  done = tail[15:0] == 16'(victim.ring_head);
+endtask
+
+// Waits until a victim slot enters RASTER after the call, at most timeout clocks.
+task automatic pre_wait_victim_raster(input longint unsigned timeout);
+  longint unsigned start;
+  start = cycle;
+  while (pre_count(pre_rasters, PreVictim, start) == 0 && cycle - start < timeout) @(posedge clk);
+endtask
+
+// Rings priority pass number bell, counted from 1, and returns the clock at which the
+// doorbell write was answered.
+task automatic pre_ring_priority(input int unsigned bell, input int unsigned entries,
+                                 output longint unsigned answered, output bit ok);
+  int unsigned count_before;
+  count_before = pre_bell_answers.size();
+  ring_doorbell(PrePriority, bell % entries);
+  ok = pre_bell_answers.size() > count_before;
+  answered = ok ? pre_bell_answers[count_before] : cycle;
+  if (!ok) fail("the answer to a priority doorbell was not seen on the register port");
+endtask
+
+// The same, then waits for the pass to end.
+task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned entries,
+                                     input longint unsigned timeout, output longint unsigned answered,
+                                     output bit ok);
+  longint unsigned finish;
+  pre_ring_priority(bell, entries, answered, ok);
+  if (ok) pass_done_wait(PrePriority, bell, timeout, finish, ok);
+endtask
+
+// TESTS
+// Random victim passes with load and store, and 18 priority passes of one or two tiles rung at
+// random points, with random memory and shader timing.
+task automatic preempt_random(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::random_options_t options;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  int unsigned bells;
+  int unsigned on_victim;
+  bit ok;
+  bit done;
+
+  set_budget(2_500_000);
+  options = chr_scene_pkg::random_options_default();
+  options.triangles = 260;
+  options.states = 6;
+  options.use_textures = 1'b1;
+  options.max_size = 24;
+  options.huge_percent = 1;
+  passes.push_back(chr_scene_pkg::random_pass(test_seed, 96, 64, options));
+  passes.push_back(chr_scene_pkg::random_pass(test_seed + 1, 96, 64, options));
+  passes[1].reuse_targets = 1'b1;
+  passes[1].color_load = LOAD_LOAD;
+  passes[1].depth_load = LOAD_LOAD;
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  passes.delete();
+  for (int i = 0; i < 18; i++) passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
+  pre_build(PrePriority, passes, 5, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+  note($sformatf("victim: %0d tiles, %0d triangles drawn; priority: %0d passes, %0d tiles",
+                 victim.result.tile_count, victim.result.triangles_drawn, prio.result.passes,
+                 prio.result.tile_count));
+
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b1);
+
+  bells = 0;
+  on_victim = 0;
+  for (int k = 1; k <= 18; k++) begin
+    longint unsigned answered;
+    wait_cycles(tb_random(100, 3000));
+    if (pre_holds_slot(PreVictim)) on_victim++;
+    pre_priority_pass_run(k, 32, 400_000, answered, ok);
+    bells++;
+    if (!ok) break;
+  end
+  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_500_000, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+  render_texel_check = 1'b0;
+
+  pre_summary(test_name);
+  note($sformatf("%0d priority passes rung, %0d of them while the victim held a slot", bells,
+                 on_victim));
+  check(on_victim >= 16, $sformatf("only %0d doorbells found the victim holding a slot", on_victim));
+  check(pre_count(pre_drops, PreVictim, 0) >= 1, "no victim tile was dropped in PREPARE");
+  check(pre_saves >= 3, $sformatf("only %0d RASTER preemptions ended in a save", pre_saves));
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// A victim that samples a 256x256 texture at 4 texels per pixel, so that nearly every quad
+// misses in a cold cache, preempted while its misses are outstanding at a slow memory.
+task automatic preempt_tex_miss(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_texture_t texture;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  int unsigned with_misses;
+  bit ok;
+  bit done;
+
+  set_budget(2_000_000);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = test_seed;
+  texture = chr_scene_pkg::texture_default(256, 256);
+  texture.seed = test_seed + 1;
+  pass.textures.push_back(texture);
+  pass.states.push_back(texture_state(texture_constant(0, 6, 6, 0, 1'b0, 1'b0, 1'b0)));
+  pass.states.push_back(texture_state(texture_constant(0, 6, 5, 0, 1'b0, 1'b1, 1'b0)));
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  pre_cells(pass, 16, 24'h30_0000, 1);
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  passes.delete();
+  for (int i = 0; i < 6; i++) passes.push_back(pre_priority_pass(test_seed + 200 + i, 1, 1'b1));
+  pre_build(PrePriority, passes, 4, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+
+  u_mem.set_latency(200, 400, 20, 200);
+  u_shader.set_latency(20, 200);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b1);
+
+  // Each doorbell waits for the victim to have texture requests in flight in RASTER
+  for (int k = 1; k <= 6; k++) begin
+    longint unsigned answered;
+    longint unsigned start;
+    start = cycle;
+    pre_wait_victim_raster(100_000);
+    wait_cycles(tb_random(50, 600));
+    while (pre_tex_open[PreVictim] < 4 && cycle - start < 100_000) @(posedge clk);
+    pre_priority_pass_run(k, 16, 400_000, answered, ok);
+    if (!ok) break;
+  end
+  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_000_000, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  with_misses = 0;
+  foreach (pre_preempts[i]) begin
+    if (int'(pre_preempts[i].ctx) == PreVictim && pre_preempts[i].state == SLOT_RASTER &&
+        pre_preempts[i].tex_open != 0) begin
+      with_misses++;
+    end
+  end
+  pre_summary(test_name);
+  note($sformatf("%0d RASTER preemptions of the victim found its texture requests in flight",
+                 with_misses));
+  check(with_misses >= 1, "no RASTER preemption found the victim's texture requests in flight");
+  check(pre_saves >= 1, "no save of the victim");
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// A victim that loads color and depth with 256 to 400 clocks of read latency, and priority
+// doorbells rung while its tiles are in PREPARE with load reads in flight. The priority
+// context's reads take 30 clocks, so its tile takes the dropped slot while the late beats
+// still arrive. No read of a dropped tile may follow the drop until the tile is granted again.
+task automatic preempt_drop_prepare(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::random_options_t options;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  addr_t load_first;
+  addr_t load_last;
+  int unsigned reads_after_drop;
+  bit ok;
+  bit done;
+
+  set_budget(2_000_000);
+  options = chr_scene_pkg::random_options_default();
+  options.triangles = 60;
+  options.use_depth_programs = 1'b0;
+  pass = chr_scene_pkg::random_pass(test_seed, 128, 64, options);
+  pass.color_load = LOAD_LOAD;
+  pass.depth_load = LOAD_LOAD;
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  passes.delete();
+  for (int i = 0; i < 8; i++) begin
+    passes.push_back(pre_priority_pass(test_seed + 300 + i, 1, 1'b0));
+  end
+  pre_build(PrePriority, passes, 4, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+  load_first = victim.scene.passes[0].color_base;
+  load_last = load_first + victim.scene.passes[0].color_pitch * 64 - 1;
+  if (victim.scene.passes[0].depth_base < load_first) load_first = victim.scene.passes[0].depth_base;
+  if (victim.scene.passes[0].depth_base + 8 * 16384 - 1 > load_last) begin
+    load_last = victim.scene.passes[0].depth_base + 8 * 16384 - 1;
+  end
+
+  u_mem.set_latency(256, 400, 1, 100);
+  u_mem.set_id_latency(PrePriority, 30, 30);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  pre_watch_start(region(PreVictim) + SaveOffset, load_first, load_last);
+  pre_program(victim.ring, prio.ring, 1'b1);
+
+  // A doorbell each time a victim tile has just been granted with both slots taken
+  for (int k = 1; k <= 8; k++) begin
+    longint unsigned answered;
+    longint unsigned start;
+    bit both;
+    start = cycle;
+    both = 1'b0;
+    while (!both && cycle - start < 200_000) begin
+      @(posedge clk);
+      both = pre_count(pre_grants, PreVictim, cycle - 40) != 0;
+      for (int s = 0; s < NumSlots; s++) if (pre_state_q[s] == SLOT_FREE) both = 1'b0;
+    end
+    pre_priority_pass_run(k, 16, 400_000, answered, ok);
+    if (!ok) break;
+  end
+  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_000_000, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  // Reads of a dropped tile's target between its drop and its next grant
+  reads_after_drop = 0;
+  foreach (pre_drops[d]) begin
+    longint unsigned regrant;
+    addr_t color_first;
+    addr_t color_last;
+    int unsigned tx;
+    int unsigned ty;
+    if (int'(pre_drops[d].ctx) != PreVictim) continue;
+    regrant = 64'hFFFF_FFFF_FFFF_FFFF;
+    foreach (pre_grants[g]) begin
+      if (pre_grants[g].cycle > pre_drops[d].cycle && int'(pre_grants[g].ctx) == PreVictim &&
+          pre_grants[g].index == pre_drops[d].index && pre_grants[g].cycle < regrant) begin
+        regrant = pre_grants[g].cycle;
+      end
+    end
+    tx = pre_drops[d].index % 4;
+    ty = pre_drops[d].index / 4;
+    color_first = victim.scene.passes[0].color_base + victim.scene.passes[0].color_pitch * 32 * ty;
+    color_last = color_first + victim.scene.passes[0].color_pitch * 32 - 1;
+    foreach (pre_victim_reads[i]) begin
+      addr_t depth_first;
+      addr_t addr;
+      addr = pre_victim_reads[i].addr;
+      if (pre_victim_reads[i].issued <= pre_drops[d].cycle || pre_victim_reads[i].issued >= regrant) continue;
+      depth_first = victim.scene.passes[0].depth_base + 16384 * pre_drops[d].index;
+      if (pre_touches(addr, pre_victim_reads[i].len, depth_first, depth_first + 16383) ||
+          (pre_touches(addr, pre_victim_reads[i].len, color_first, color_last) &&
+           (addr - color_first) % victim.scene.passes[0].color_pitch / 128 == tx)) begin
+        reads_after_drop++;
+        if (reads_after_drop <= 4) begin
+          $display("[%0t] %s: read at %08h for tile %0d after its drop in clock %0d", $time,
+                   test_name, addr, pre_drops[d].index, pre_drops[d].cycle);
+        end
+      end
+    end
+  end
+
+  pre_summary(test_name);
+  note($sformatf("%0d load beats of the victim returned after a drop of its tile",
+                 pre_late_beats));
+  check(pre_count(pre_drops, PreVictim, 0) >= 2,
+        $sformatf("only %0d victim tiles were dropped in PREPARE", pre_count(pre_drops, PreVictim, 0)));
+  check(pre_late_beats != 0, "no load beat of the victim returned after a drop");
+  check(reads_after_drop == 0, $sformatf("%0d load reads of dropped tiles issued before their next grant",
+                                        reads_after_drop));
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// Save write responses held by the memory model: 2,500 clocks after their data in the first
+// rounds, then until a release 2,000 clocks after the priority pass ends. Restore reads must
+// wait for every response of the save.
+task automatic preempt_restore_held(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  addr_t save_base;
+  rstate_t state;
+  int unsigned released_rounds;
+  bit ok;
+  bit done;
+
+  set_budget(2_500_000);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = test_seed;
+  pass.clear_depth = 24'h80_0000;
+  state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
+  state.shader.program_id = ProgBary;
+  state.shader.constant = 32'hFF00_0000;
+  pass.states.push_back(state);
+  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
+  pre_cells(pass, 8, 24'h60_0000, 0);
+  pre_cells(pass, 4, 24'h50_0000, 1);
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  passes.delete();
+  for (int i = 0; i < 8; i++) passes.push_back(pre_priority_pass(test_seed + 400 + i, 1, 1'b0));
+  pre_build(PrePriority, passes, 4, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+  save_base = region(PreVictim) + SaveOffset;
+
+  u_mem.set_latency(20, 300, 20, 300);
+  u_shader.set_latency(50, 300);
+  u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 2500);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  pre_watch_start(save_base, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b1);
+
+  released_rounds = 0;
+  for (int k = 1; k <= 8; k++) begin
+    longint unsigned answered;
+    if (k == 5) begin
+      u_mem.release_write_responses();
+      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
+    end
+    pre_wait_victim_raster(100_000);
+    wait_cycles(tb_random(100, 1500));
+    pre_priority_pass_run(k, 16, 400_000, answered, ok);
+    if (!ok) break;
+    if (k >= 5) begin
+      if (u_mem.held_write_count() != 0) released_rounds++;
+      wait_cycles(2000);
+      u_mem.release_write_responses();
+      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
+    end
+  end
+  u_mem.release_write_responses();
+  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_500_000, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  pre_summary(test_name);
+  note($sformatf("%0d save bursts held by the memory, %0d rounds held until release",
+                 u_mem.held_writes, released_rounds));
+  check(u_mem.held_writes != 0, "no save write was held");
+  check(pre_restore_reads != 0, "no restore read was issued");
+  check(released_rounds != 0, "no save was held until its release");
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
+// victim must end within its time alone plus 4,000 clocks per block of its triangles.
+task automatic preempt_frequent(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_ref_pkg::image_t expected_victim;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_ref_pkg::ref_result_t one;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t victim_targets[$];
+  render_target_t targets[$];
+  rstate_t state;
+  longint unsigned blocks;
+  longint unsigned alone;
+  longint unsigned shared;
+  longint unsigned start;
+  longint unsigned finish;
+  longint unsigned bound;
+  int unsigned bells;
+  bit ok;
+
+  pass = chr_scene_pkg::pass_default(64, 32);
+  pass.seed = test_seed;
+  state = chr_scene_pkg::state_depth(32'h0, CMP_LEQUAL, 1'b1);
+  state.shader.program_id = ProgBary;
+  state.shader.constant = 32'hFF00_0000;
+  pass.states.push_back(state);
+  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  pre_cells(pass, 8, 24'h40_0000, 1);
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  blocks = pre_blocks(victim.scene.passes[0]);
+  passes.delete();
+  pass = chr_scene_pkg::pass_default(32, 32);
+  pass.seed = test_seed + 1;
+  pass.states.push_back(chr_scene_pkg::state_default(32'hFF40_8020));
+  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
+  chr_scene_pkg::add_rect(pass, 2, 3, 27, 30, 24'h10_0000, 0);
+  chr_scene_pkg::add_rect(pass, 9, 1, 20, 17, 24'h10_0000, 1);
+  passes.push_back(pass);
+  pre_build(PrePriority, passes, 8, image, expected, prio);
+  pre_repeat_ring(image, prio.ring, 256);
+  pre_repeat_ring(expected, prio.ring, 256);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  expected_victim = expected;
+  one = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, victim_targets);
+  targets = victim_targets;
+  reg_targets(PrePriority, prio, targets);
+  set_budget(400_000 + 2 * PreBlockCost * blocks);
+
+  // Alone
+  models_benchmark_mode(200, 100);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b0);
+  start = cycle;
+  ring_doorbell(PreVictim, victim.ring.ring_head);
+  pass_done_wait(PreVictim, 1, 200_000, finish, ok);
+  alone = finish - start;
+  render_texel_check = 1'b0;
+  reg_check_context(PreVictim, victim.ring, victim.result);
+  pre_compare(expected_victim, victim_targets, {test_name, " alone"});
+
+  // Beside the priority context
+  hw_reset(tb_random(3, 20));
+  pass_done_reset();
+  u_mem.clear_log();
+  u_shader.clear_stats();
+  models_benchmark_mode(200, 100);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  render_texel_check = 1'b0;
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b0);
+  bound = alone + PreBlockCost * blocks;
+  start = cycle;
+  ring_doorbell(PreVictim, victim.ring.ring_head);
+  bells = 0;
+  while (pass_done_count[PreVictim] == 0 && cycle - start < bound + 50_000) begin
+    if (bells < 250 && cycle >= start + 1000 * (bells + 1)) begin
+      bells++;
+      ring_doorbell(PrePriority, bells % 256);
+    end
+    @(posedge clk);
+  end
+  shared = (pass_done_count[PreVictim] != 0) ? pass_done_cycle[PreVictim] - start : cycle - start;
+  if (pass_done_count[PreVictim] != 0) clear_irq(PreVictim, 2'b01);
+  wait_ring_tail(PrePriority, bells % 256, 400_000, ok);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  pre_summary(test_name);
+  $display("preempt_frequent: build=%s alone=%0d shared=%0d blocks=%0d bound=%0d bells=%0d",
+           (NumLanes == 1) ? "small" : "large", alone, shared, blocks, bound, bells);
+  check(pass_done_count[PreVictim] != 0, "the victim's pass did not end");
+  check(shared <= bound, $sformatf("the victim's pass took %0d clocks beside the priority context, the bound is %0d",
+                                   shared, bound));
+  check(pre_raster_preempts(PreVictim) <= blocks,
+        $sformatf("the victim was preempted in RASTER %0d times, more than its %0d blocks",
+                  pre_raster_preempts(PreVictim), blocks));
+  check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) != 0,
+        "the victim was never dropped or preempted");
+  pre_common_checks();
+  reg_check_context(PreVictim, victim.ring, victim.result);
+  prio.ring.ring_head = bells % 256;
+  prio.result = pre_repeat_result(one, bells);
+  prio.result.irq_status = (bells != 0) ? 2'b01 : 2'b00;
+  render_check_context(PrePriority, prio.ring, prio.result, 1'b0);
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// The fill scene as the victim with a 500-clock shader latency, and a one-tile priority pass
+// rung at a random point of a victim tile. The latency runs from the answer to the doorbell's
+// register write to the priority tile's entry into RASTER.
+task automatic preempt_latency(output bit passed);
+  render_setup_t fill;
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_ref_pkg::ref_result_t one;
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  longint unsigned sum;
+  int unsigned victim_passes;
+  bit ok;
+  bit done;
+
+  set_budget(3_000_000);
+  victim_passes = 3;
+  fill = render_setup_new();
+  fill_scene(fill);
+  passes.push_back(fill.scenes[0].passes[0]);
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  pre_repeat_ring(image, victim.ring, victim_passes);
+  pre_repeat_ring(expected, victim.ring, victim_passes);
+  victim.ring.ring_head = victim_passes;
+  passes.delete();
+  passes.push_back(pre_priority_pass(test_seed + 600, 1, 1'b0));
+  pre_build(PrePriority, passes, 5, image, expected, prio);
+  pre_repeat_ring(image, prio.ring, 32);
+  pre_repeat_ring(expected, prio.ring, 32);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  one = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+
+  models_benchmark_mode(256, 500);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  render_texel_check = 1'b0;
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b1);
+
+  for (int k = 1; k <= 24; k++) begin
+    longint unsigned answered;
+    longint unsigned entered;
+    longint unsigned finish;
+    pre_victim_done(victim.ring, done);
+    if (done) break;
+    pre_wait_victim_raster(200_000);
+    wait_cycles(tb_random(1, 1500));
+    pre_ring_priority(k, 32, answered, ok);
+    if (!ok) break;
+    entered = 0;
+    while (entered == 0 && cycle - answered < 100_000) begin
+      foreach (pre_rasters[i]) begin
+        if (entered == 0 && int'(pre_rasters[i].ctx) == PrePriority && pre_rasters[i].cycle > answered) begin
+          entered = pre_rasters[i].cycle;
+        end
+      end
+      if (entered == 0) @(posedge clk);
+    end
+    if (entered == 0) begin
+      fail($sformatf("doorbell %0d: no priority tile entered RASTER in 100000 clocks", k));
+      break;
+    end
+    latencies.push_back(entered - answered);
+    pass_done_wait(PrePriority, k, 200_000, finish, ok);
+    if (!ok) break;
+    prio.ring.ring_head = k % 32;
+  end
+  wait_ring_tail(PreVictim, victim.ring.ring_head, 2_000_000, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  worst = 0;
+  sum = 0;
+  foreach (latencies[i]) begin
+    sum += latencies[i];
+    if (latencies[i] > worst) worst = latencies[i];
+  end
+  pre_summary(test_name);
+  $display("preempt_latency: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d",
+           (NumLanes == 1) ? "small" : "large", worst,
+           (latencies.size() == 0) ? 0.0 : real'(sum) / real'(latencies.size()), PreLatencyTarget,
+           latencies.size());
+  check(latencies.size() >= 16, $sformatf("only %0d doorbells measured while the victim rendered",
+                                          latencies.size()));
+  check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
+                                             worst, PreLatencyTarget));
+  check(pre_saves != 0, "no RASTER preemption of the victim ended in a save");
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  prio.result = pre_repeat_result(one, latencies.size());
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
+// TEST LIST
+task automatic preempt_test_names(output string names[$]);
+  names = '{
+    "preempt_random",
+    "preempt_tex_miss",
+    "preempt_drop_prepare",
+    "preempt_restore_held",
+    "preempt_frequent",
+    "preempt_latency"
+  };
+endtask
+
+task automatic run_preempt_test(input string name, output bit found, output bit passed);
+  found = 1'b1;
+  passed = 1'b0;
+  pass_done_reset();
+  case (name)
+    "preempt_random": preempt_random(passed);
+    "preempt_tex_miss": preempt_tex_miss(passed);
+    "preempt_drop_prepare": preempt_drop_prepare(passed);
+    "preempt_restore_held": preempt_restore_held(passed);
+    "preempt_frequent": preempt_frequent(passed);
+    "preempt_latency": preempt_latency(passed);
+    default: found = 1'b0;
+  endcase
+  pre_watch = 1'b0;
+  render_texel_check = 1'b0;
+  u_mem.release_write_responses();
+  if (found) passed = passed && (test_failures == 0);
+endtask
+
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
