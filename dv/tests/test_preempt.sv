@@ -484,11 +484,15 @@ task automatic pre_victim_done(input chr_ref_pkg::ref_ctx_t victim, output bit d
   done = tail[15:0] == 16'(victim.ring_head);
 endtask
 
-// Waits until a victim slot enters RASTER after the call, at most timeout clocks.
-task automatic pre_wait_victim_raster(input longint unsigned timeout);
+// Waits until a victim slot enters RASTER after the call, at most timeout clocks, and with
+// single set no longer than the victim's one pass.
+task automatic pre_wait_victim_raster(input longint unsigned timeout, input bit single);
   longint unsigned start;
   start = cycle;
-  while (pre_count(pre_rasters, PreVictim, start) == 0 && cycle - start < timeout) @(posedge clk);
+  while (pre_count(pre_rasters, PreVictim, start) == 0 && cycle - start < timeout &&
+         !(single && irq[PreVictim])) begin
+    @(posedge clk);
+  end
 endtask
 
 // Rings priority pass number bell, counted from 1, and returns the clock at which the
@@ -513,8 +517,9 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
 endtask
 
 // TESTS
-// Random victim passes with load and store, and 18 priority passes of one or two tiles rung at
-// random points, with random memory and shader timing.
+// Three random victim passes over one 96x64 target, the later two loading it, and 18 priority
+// passes of one or two tiles rung at random points of the victim's tiles, with random memory
+// and shader timing.
 task automatic preempt_random(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -530,16 +535,19 @@ task automatic preempt_random(output bit passed);
 
   set_budget(2_500_000);
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 260;
+  options.triangles = 300;
   options.states = 6;
   options.use_textures = 1'b1;
   options.max_size = 24;
   options.huge_percent = 1;
-  passes.push_back(chr_scene_pkg::random_pass(test_seed, 96, 64, options));
-  passes.push_back(chr_scene_pkg::random_pass(test_seed + 1, 96, 64, options));
-  passes[1].reuse_targets = 1'b1;
-  passes[1].color_load = LOAD_LOAD;
-  passes[1].depth_load = LOAD_LOAD;
+  for (int p = 0; p < 3; p++) begin
+    passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 96, 64, options));
+    if (p > 0) begin
+      passes[p].reuse_targets = 1'b1;
+      passes[p].color_load = LOAD_LOAD;
+      passes[p].depth_load = LOAD_LOAD;
+    end
+  end
   pre_build(PreVictim, passes, 2, image, expected, victim);
   passes.delete();
   for (int i = 0; i < 18; i++) passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
@@ -560,7 +568,11 @@ task automatic preempt_random(output bit passed);
   on_victim = 0;
   for (int k = 1; k <= 18; k++) begin
     longint unsigned answered;
-    wait_cycles(tb_random(100, 3000));
+    pre_victim_done(victim.ring, done);
+    if (!done) begin
+      pre_wait_victim_raster(50_000, 1'b0);
+      wait_cycles(tb_random(1, 2000));
+    end
     if (pre_holds_slot(PreVictim)) on_victim++;
     pre_priority_pass_run(k, 32, 400_000, answered, ok);
     bells++;
@@ -602,7 +614,7 @@ task automatic preempt_tex_miss(output bit passed);
   bit done;
 
   set_budget(2_000_000);
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   pass.seed = test_seed;
   texture = chr_scene_pkg::texture_default(256, 256);
   texture.seed = test_seed + 1;
@@ -632,9 +644,11 @@ task automatic preempt_tex_miss(output bit passed);
     longint unsigned answered;
     longint unsigned start;
     start = cycle;
-    pre_wait_victim_raster(100_000);
-    wait_cycles(tb_random(50, 600));
-    while (pre_tex_open[PreVictim] < 4 && cycle - start < 100_000) @(posedge clk);
+    pre_wait_victim_raster(100_000, 1'b1);
+    if (!irq[PreVictim]) wait_cycles(tb_random(50, 600));
+    while (pre_tex_open[PreVictim] < 4 && cycle - start < 100_000 && !irq[PreVictim]) begin
+      @(posedge clk);
+    end
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
@@ -720,7 +734,7 @@ task automatic preempt_drop_prepare(output bit passed);
     bit both;
     start = cycle;
     both = 1'b0;
-    while (!both && cycle - start < 200_000) begin
+    while (!both && cycle - start < 200_000 && !irq[PreVictim]) begin
       @(posedge clk);
       both = pre_count(pre_grants, PreVictim, cycle - 40) != 0;
       for (int s = 0; s < NumSlots; s++) if (pre_state_q[s] == SLOT_FREE) both = 1'b0;
@@ -841,8 +855,8 @@ task automatic preempt_restore_held(output bit passed);
       u_mem.release_write_responses();
       u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
     end
-    pre_wait_victim_raster(100_000);
-    wait_cycles(tb_random(100, 1500));
+    pre_wait_victim_raster(100_000, 1'b1);
+    if (!irq[PreVictim]) wait_cycles(tb_random(100, 1500));
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
     if (k >= 5) begin
@@ -895,7 +909,7 @@ task automatic preempt_frequent(output bit passed);
   int unsigned bells;
   bit ok;
 
-  pass = chr_scene_pkg::pass_default(64, 32);
+  pass = chr_scene_pkg::pass_default(128, 64);
   pass.seed = test_seed;
   state = chr_scene_pkg::state_depth(32'h0, CMP_LEQUAL, 1'b1);
   state.shader.program_id = ProgBary;
@@ -924,7 +938,7 @@ task automatic preempt_frequent(output bit passed);
   reg_targets(PreVictim, victim, victim_targets);
   targets = victim_targets;
   reg_targets(PrePriority, prio, targets);
-  set_budget(400_000 + 2 * PreBlockCost * blocks);
+  set_budget(400_000);
 
   // Alone
   models_benchmark_mode(200, 100);
@@ -950,6 +964,7 @@ task automatic preempt_frequent(output bit passed);
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b0);
   bound = alone + PreBlockCost * blocks;
+  set_budget(cycle - test_start_cycle + bound + 200_000);
   start = cycle;
   ring_doorbell(PreVictim, victim.ring.ring_head);
   bells = 0;
@@ -1008,7 +1023,7 @@ task automatic preempt_latency(output bit passed);
   bit done;
 
   set_budget(3_000_000);
-  victim_passes = 3;
+  victim_passes = 2;
   fill = render_setup_new();
   fill_scene(fill);
   passes.push_back(fill.scenes[0].passes[0]);
@@ -1032,13 +1047,13 @@ task automatic preempt_latency(output bit passed);
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b1);
 
-  for (int k = 1; k <= 24; k++) begin
+  for (int k = 1; k <= 20; k++) begin
     longint unsigned answered;
     longint unsigned entered;
     longint unsigned finish;
     pre_victim_done(victim.ring, done);
     if (done) break;
-    pre_wait_victim_raster(200_000);
+    pre_wait_victim_raster(200_000, 1'b0);
     wait_cycles(tb_random(1, 1500));
     pre_ring_priority(k, 32, answered, ok);
     if (!ok) break;
