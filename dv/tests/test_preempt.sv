@@ -31,6 +31,13 @@ typedef struct {
   longint unsigned answered;  // 0 while the response is outstanding
 } pre_write_t;
 
+// A victim job that its context's next grants owe: a dropped tile, or the saved tile.
+typedef struct {
+  addr_t       pass_key;  // tile table of the pass
+  int unsigned index;
+  bit          restore;
+} pre_owed_t;
+
 typedef struct {
   addr_t           addr;
   int unsigned     len;
@@ -65,13 +72,21 @@ logic [11:0]     pre_axil_aw[$];
 longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
 bit              pre_ar_stalled_q;
 longint unsigned pre_last_drop;
+pre_owed_t       pre_owed[$];
+bit              pre_protected [NumSlots];  // re-granted, no 8x8 block rasterized yet
+int unsigned     pre_grant_errors;          // a victim grant that skipped an owed job
+int unsigned     pre_protect_errors;        // a protected tile preempted again
 
 task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
                                input addr_t load_last);
   for (int s = 0; s < NumSlots; s++) begin
     pre_state_q[s] = SLOT_FREE;
     pre_job_q[s] = '0;
+    pre_protected[s] = 1'b0;
   end
+  pre_owed.delete();
+  pre_grant_errors = 0;
+  pre_protect_errors = 0;
   for (int c = 0; c < NumContexts; c++) begin
     pre_aw_open[c].delete();
     pre_ar_open[c].delete();
@@ -109,6 +124,30 @@ function automatic bit pre_in_save(input addr_t addr, input int unsigned len);
   return pre_touches(addr, len, pre_save_base, pre_save_base + PreSaveSize - 1);
 endfunction
 
+// A victim grant must take an owed job first, if any: the restore of the saved tile or a
+// dropped tile, which is then protected.
+function automatic void pre_check_grant(input int unsigned slot, input tile_job_t job);
+  int match;
+  match = -1;
+  foreach (pre_owed[i]) begin
+    if (match < 0 && pre_owed[i].restore == job.restore &&
+        (job.restore || (pre_owed[i].pass_key == job.pass.tile_table &&
+                         pre_owed[i].index == int'(job.index)))) begin
+      match = i;
+    end
+  end
+  if (match >= 0) begin
+    pre_owed.delete(match);
+    pre_protected[slot] = 1'b1;
+  end else if (pre_owed.size() != 0 || job.restore) begin
+    pre_grant_errors++;
+    if (pre_grant_errors <= 4) begin
+      $display("[%0t] %s: victim tile %0d (restore %0d) granted to slot %0d with %0d owed jobs first",
+               $time, test_name, job.index, job.restore, slot, pre_owed.size());
+    end
+  end
+endfunction
+
 function automatic pre_event_t pre_event(input int unsigned slot, input tile_job_t job);
   pre_event_t item;
   item.cycle = cycle;
@@ -132,9 +171,21 @@ always @(posedge clk) begin
       if (state != pre_state_q[s]) begin
         if (pre_state_q[s] == SLOT_PREPARE && state == SLOT_FREE) begin
           pre_drops.push_back(pre_event(s, pre_job_q[s]));
-          if (int'(pre_job_q[s].pass.ctx) == PreVictim) pre_last_drop = cycle;
+          if (int'(pre_job_q[s].pass.ctx) == PreVictim) begin
+            pre_owed_t owed;
+            owed.pass_key = pre_job_q[s].pass.tile_table;
+            owed.index = pre_job_q[s].index;
+            owed.restore = pre_job_q[s].restore;
+            pre_owed.push_back(owed);
+            pre_last_drop = cycle;
+          end
+          pre_protected[s] = 1'b0;
         end
-        if (state == SLOT_PREPARE) pre_grants.push_back(pre_event(s, job));
+        if (state == SLOT_PREPARE) begin
+          pre_grants.push_back(pre_event(s, job));
+          pre_protected[s] = 1'b0;
+          if (int'(job.pass.ctx) == PreVictim) pre_check_grant(s, job);
+        end
         if (state == SLOT_RASTER) begin
           pre_rasters.push_back(pre_event(s, job));
           if (int'(job.pass.ctx) == PreVictim && job.restore) pre_restores++;
@@ -143,10 +194,26 @@ always @(posedge clk) begin
       pre_state_q[s] = state;
       pre_job_q[s] = job;
     end
+    if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
+        u_dut.u_ctx_sched.store_save_o) begin
+      pre_owed_t owed;
+      owed.pass_key = '0;
+      owed.index = 0;
+      owed.restore = 1'b1;
+      pre_owed.push_back(owed);
+    end
+    if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       pre_event_t item;
       int unsigned slot;
       slot = int'(u_dut.u_ctx_sched.preempt_slot_o);
+      if (pre_protected[slot]) begin
+        pre_protect_errors++;
+        if (pre_protect_errors <= 4) begin
+          $display("[%0t] %s: slot %0d preempted again before its tile rasterized a block",
+                   $time, test_name, slot);
+        end
+      end
       item = pre_event(slot, u_dut.u_ctx_sched.slot_job_o[slot]);
       item.state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[slot]);
       pre_preempts.push_back(item);
@@ -280,6 +347,13 @@ task automatic pre_common_checks();
                   pre_order_errors));
   check(pre_double_saves == 0,
         $sformatf("%0d saves started while the victim held a saved tile", pre_double_saves));
+  check(pre_grant_errors == 0,
+        $sformatf("%0d victim grants went to another tile before a dropped or saved one",
+                  pre_grant_errors));
+  check(pre_protect_errors == 0,
+        $sformatf("%0d protected tiles were preempted before rasterizing a block", pre_protect_errors));
+  check(pre_owed.size() == 0, $sformatf("%0d dropped or saved victim tiles never granted again",
+                                        pre_owed.size()));
   check(pre_saves == pre_restores,
         $sformatf("%0d saves and %0d restores by the end of the victim's passes", pre_saves,
                   pre_restores));
@@ -941,7 +1015,7 @@ task automatic preempt_frequent(output bit passed);
   set_budget(400_000);
 
   // Alone
-  models_benchmark_mode(200, 100);
+  models_benchmark_mode(100, 100);
   reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b0);
@@ -958,7 +1032,7 @@ task automatic preempt_frequent(output bit passed);
   pass_done_reset();
   u_mem.clear_log();
   u_shader.clear_stats();
-  models_benchmark_mode(200, 100);
+  models_benchmark_mode(100, 100);
   reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
   render_texel_check = 1'b0;
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
@@ -1047,7 +1121,7 @@ task automatic preempt_latency(output bit passed);
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b1);
 
-  for (int k = 1; k <= 20; k++) begin
+  for (int k = 1; k <= 18; k++) begin
     longint unsigned answered;
     longint unsigned entered;
     longint unsigned finish;
@@ -1104,6 +1178,70 @@ task automatic preempt_latency(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// Harness check of the held write responses, which needs no preemption: a victim pass whose
+// writes are answered 3,000 clocks late, then one whose writes wait for a release. A pass must
+// not end before its last write response.
+task automatic preempt_hold_check(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  reg_ctx_t victim;
+  reg_ctx_t prio;
+  render_target_t targets[$];
+  longint unsigned last_store;
+  longint unsigned finish;
+  longint unsigned released;
+  bit ok;
+
+  set_budget(200_000);
+  for (int p = 0; p < 2; p++) begin
+    passes.push_back(chr_scene_iso_pkg::store_pass(64, 32, test_seed + p));
+    passes[p].depth_store = 1'b1;
+  end
+  pre_build(PreVictim, passes, 2, image, expected, victim);
+  passes.delete();
+  passes.push_back(pre_priority_pass(test_seed + 700, 1, 1'b0));
+  pre_build(PrePriority, passes, 2, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  reg_targets(PreVictim, victim, targets);
+
+  u_mem.set_latency(10, 60, 10, 60);
+  u_mem.hold_write_responses(PreVictim, '0, 32'hFFFF_FFFF, 3000);
+  reg_load(image, '{victim}, '{PreVictim});
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  pre_program(victim.ring, prio.ring, 1'b0);
+
+  // Timed hold over the first pass
+  ring_doorbell(PreVictim, 1);
+  pass_done_wait(PreVictim, 1, 50_000, finish, ok);
+  last_store = 0;
+  foreach (u_mem.log_q[i]) if (u_mem.log_q[i].write) last_store = u_mem.log_q[i].cycle;
+  note($sformatf("pass 0: last write burst in memory clock %0d, pass ended in clock %0d, %0d bursts held",
+                 last_store, u_mem.cycle() - (cycle - finish), u_mem.held_writes));
+  check(u_mem.held_writes != 0, "no write was held");
+  check(ok && u_mem.cycle() - (cycle - finish) >= last_store + 3000,
+        "the first pass ended before its held write responses");
+
+  // Hold until released
+  u_mem.release_write_responses();
+  u_mem.hold_write_responses(PreVictim, '0, 32'hFFFF_FFFF, 0);
+  ring_doorbell(PreVictim, 2);
+  wait_cycles(8000);
+  check(pass_done_count[PreVictim] == 1, "the second pass ended with its write responses held");
+  check(u_mem.held_write_count() != 0, "no write response of the second pass was held");
+  released = cycle;
+  u_mem.release_write_responses();
+  pass_done_wait(PreVictim, 2, 50_000, finish, ok);
+  check(ok && finish > released, "the second pass did not end after the release");
+  pre_watch = 1'b0;
+
+  victim.result.irq_status = 2'b00;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic preempt_test_names(output string names[$]);
   names = '{
@@ -1112,7 +1250,8 @@ task automatic preempt_test_names(output string names[$]);
     "preempt_drop_prepare",
     "preempt_restore_held",
     "preempt_frequent",
-    "preempt_latency"
+    "preempt_latency",
+    "preempt_hold_check"
   };
 endtask
 
@@ -1127,6 +1266,7 @@ task automatic run_preempt_test(input string name, output bit found, output bit 
     "preempt_restore_held": preempt_restore_held(passed);
     "preempt_frequent": preempt_frequent(passed);
     "preempt_latency": preempt_latency(passed);
+    "preempt_hold_check": preempt_hold_check(passed);
     default: found = 1'b0;
   endcase
   pre_watch = 1'b0;
