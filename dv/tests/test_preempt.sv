@@ -672,8 +672,9 @@ task automatic preempt_random(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// A victim that samples a 256x256 texture at 4 texels per pixel, so that nearly every quad
-// misses in a cold cache, preempted while its misses are outstanding at a slow memory.
+// A victim that samples a 128x128 RGBA8 texture (64 KiB) at 4 texels per pixel, so that
+// nearly every quad misses in a cold cache, preempted while its misses are outstanding at a
+// slow memory.
 task automatic preempt_tex_miss(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -690,11 +691,11 @@ task automatic preempt_tex_miss(output bit passed);
   set_budget(2_000_000);
   pass = chr_scene_pkg::pass_default(64, 32);
   pass.seed = test_seed;
-  texture = chr_scene_pkg::texture_default(256, 256);
+  texture = chr_scene_pkg::texture_default(128, 128);
   texture.seed = test_seed + 1;
   pass.textures.push_back(texture);
-  pass.states.push_back(texture_state(texture_constant(0, 6, 6, 0, 1'b0, 1'b0, 1'b0)));
-  pass.states.push_back(texture_state(texture_constant(0, 6, 5, 0, 1'b0, 1'b1, 1'b0)));
+  pass.states.push_back(texture_state(texture_constant(0, 5, 5, 0, 1'b0, 1'b0, 1'b0)));
+  pass.states.push_back(texture_state(texture_constant(0, 5, 4, 0, 1'b0, 1'b1, 1'b0)));
   pre_cells(pass, 8, 24'h40_0000, 0);
   pre_cells(pass, 16, 24'h30_0000, 1);
   passes.push_back(pass);
