@@ -591,7 +591,7 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
 endtask
 
 // TESTS
-// Three random victim passes over one 96x64 target, the later two loading it, and 18 priority
+// Four random victim passes over one 128x64 target, the later three loading it, and 18 priority
 // passes of one or two tiles rung at random points of the victim's tiles, with random memory
 // and shader timing.
 task automatic preempt_random(output bit passed);
@@ -614,15 +614,15 @@ task automatic preempt_random(output bit passed);
   options.use_textures = 1'b1;
   options.max_size = 24;
   options.huge_percent = 1;
-  for (int p = 0; p < 3; p++) begin
-    passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 96, 64, options));
+  for (int p = 0; p < 4; p++) begin
+    passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 128, 64, options));
     if (p > 0) begin
       passes[p].reuse_targets = 1'b1;
       passes[p].color_load = LOAD_LOAD;
       passes[p].depth_load = LOAD_LOAD;
     end
   end
-  pre_build(PreVictim, passes, 2, image, expected, victim);
+  pre_build(PreVictim, passes, 3, image, expected, victim);
   passes.delete();
   for (int i = 0; i < 18; i++) passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
   pre_build(PrePriority, passes, 5, image, expected, prio);
@@ -645,7 +645,7 @@ task automatic preempt_random(output bit passed);
     pre_victim_done(victim.ring, done);
     if (!done) begin
       pre_wait_victim_raster(50_000, 1'b0);
-      wait_cycles(tb_random(1, 2000));
+      wait_cycles(tb_random(1, 1200));
     end
     if (pre_holds_slot(PreVictim)) on_victim++;
     pre_priority_pass_run(k, 32, 400_000, answered, ok);
@@ -962,7 +962,10 @@ task automatic preempt_restore_held(output bit passed);
 endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
-// victim must end within its time alone plus 4,000 clocks per block of its triangles.
+// victim must end within its time alone plus 4,000 clocks per block of its triangles. Memory
+// and shader latencies are 50 clocks, so that a priority pass can end within the period and
+// the priority context does not hold both slots with a backlog of passes. A doorbell that
+// would let the ring fill up is skipped and counted.
 task automatic preempt_frequent(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -982,6 +985,7 @@ task automatic preempt_frequent(output bit passed);
   longint unsigned finish;
   longint unsigned bound;
   int unsigned bells;
+  int unsigned skipped;
   bit ok;
 
   pass = chr_scene_pkg::pass_default(128, 64);
@@ -1016,7 +1020,7 @@ task automatic preempt_frequent(output bit passed);
   set_budget(400_000);
 
   // Alone
-  models_benchmark_mode(100, 100);
+  models_benchmark_mode(50, 50);
   reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b0);
@@ -1033,7 +1037,7 @@ task automatic preempt_frequent(output bit passed);
   pass_done_reset();
   u_mem.clear_log();
   u_shader.clear_stats();
-  models_benchmark_mode(100, 100);
+  models_benchmark_mode(50, 50);
   reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
   render_texel_check = 1'b0;
   pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
@@ -1043,10 +1047,18 @@ task automatic preempt_frequent(output bit passed);
   start = cycle;
   ring_doorbell(PreVictim, victim.ring.ring_head);
   bells = 0;
+  skipped = 0;
   while (pass_done_count[PreVictim] == 0 && cycle - start < bound + 50_000) begin
-    if (bells < 250 && cycle >= start + 1000 * (bells + 1)) begin
-      bells++;
-      ring_doorbell(PrePriority, bells % 256);
+    if (cycle >= start + 1000 * (bells + skipped + 1)) begin
+      logic [31:0] tail;
+      // Software must not let RING_HEAD overtake RING_TAIL
+      read_reg(ctx_reg(PrePriority, RING_TAIL), tail);
+      if ((bells - tail[15:0]) % 256 < 250) begin
+        bells++;
+        ring_doorbell(PrePriority, bells % 256);
+      end else begin
+        skipped++;
+      end
     end
     @(posedge clk);
   end
@@ -1057,8 +1069,8 @@ task automatic preempt_frequent(output bit passed);
   pre_watch = 1'b0;
 
   pre_summary(test_name);
-  $display("preempt_frequent: build=%s alone=%0d shared=%0d blocks=%0d bound=%0d bells=%0d",
-           (NumLanes == 1) ? "small" : "large", alone, shared, blocks, bound, bells);
+  $display("preempt_frequent: build=%s alone=%0d shared=%0d blocks=%0d bound=%0d bells=%0d skipped=%0d",
+           (NumLanes == 1) ? "small" : "large", alone, shared, blocks, bound, bells, skipped);
   check(pass_done_count[PreVictim] != 0, "the victim's pass did not end");
   check(shared <= bound, $sformatf("the victim's pass took %0d clocks beside the priority context, the bound is %0d",
                                    shared, bound));
