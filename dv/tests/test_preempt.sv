@@ -13,6 +13,7 @@ localparam int unsigned PrePriority = 1;
 localparam logic [31:0] PreSaveSize = 32'(SaveAreaBytes);
 localparam int unsigned PreLatencyTarget = 6000;
 localparam longint unsigned PreBlockCost = 4000;  // clocks per block of victim triangles
+localparam int unsigned PreAnyTile = 32'hFFFF_FFFF;
 
 typedef struct {
   longint unsigned cycle;
@@ -131,10 +132,13 @@ function automatic void pre_check_grant(input int unsigned slot, input tile_job_
   match = -1;
   foreach (pre_owed[i]) begin
     if (match < 0 && pre_owed[i].restore == job.restore &&
-        (job.restore || (pre_owed[i].pass_key == job.pass.tile_table &&
-                         pre_owed[i].index == int'(job.index)))) begin
+        (job.restore ||
+         (pre_owed[i].pass_key == job.pass.tile_table && pre_owed[i].index == int'(job.index)))) begin
       match = i;
     end
+  end
+  foreach (pre_owed[i]) begin
+    if (match < 0 && !job.restore && pre_owed[i].index == PreAnyTile) match = i;
   end
   if (match >= 0) begin
     pre_owed.delete(match);
@@ -207,7 +211,15 @@ always @(posedge clk) begin
       pre_event_t item;
       int unsigned slot;
       slot = int'(u_dut.u_ctx_sched.preempt_slot_o);
-      if (pre_protected[slot]) begin
+      // A pulse for a slot in DRAIN or STORE drops the next tile already granted to it, which
+      // no slot shows yet, so any tile of the victim may repay it.
+      if (pre_state_q[slot] == SLOT_DRAIN || pre_state_q[slot] == SLOT_STORE) begin
+        pre_owed_t owed;
+        owed.pass_key = '0;
+        owed.index = PreAnyTile;
+        owed.restore = 1'b0;
+        pre_owed.push_back(owed);
+      end else if (pre_protected[slot]) begin
         pre_protect_errors++;
         if (pre_protect_errors <= 4) begin
           $display("[%0t] %s: slot %0d preempted again before its tile rasterized a block",
