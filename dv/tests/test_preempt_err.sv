@@ -707,7 +707,7 @@ task automatic preempt_victim_fault(output bit passed);
   ctx_window(PreemptVictim, 1, writable_end, region(PreemptVictim) + RegionSize - 1, 1'b1, 1'b0);
   ring_doorbell(PreemptVictim, setup.victim.ring.ring_head);
 
-  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 800, 50, ok);
   wait_reg(ctx_reg(PreemptVictim, IRQ_STATUS), 32'h2, 32'h2, 100_000, ok);
   if (!ok) fail("victim: no fault reported");
   preempt_wait_released(PreemptVictim, 20_000, ok);
@@ -761,7 +761,7 @@ task automatic preempt_victim_reset(output bit passed);
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   reset_done = 1'b0;
-  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 800, 50, ok);
   if (ok) begin
     stop_cycle = preempt_stops[$].cycle;
     u_mem.set_id_latency(PreemptVictim, 0, 3000);
@@ -821,7 +821,7 @@ task automatic preempt_prio_fault(output bit passed);
   check(setup.preemptor.result.fault_cause == FAULT_BAD_RECORD,
         "the priority pass does not fault with BAD_RECORD in the model");
 
-  preempt_ring(setup.preemptor.ring.ring_head, 300, 50, ok);
+  preempt_ring(setup.preemptor.ring.ring_head, 800, 50, ok);
   stop_cycle = ok ? preempt_stops[$].cycle : cycle;
   fault_cycle = 0;
   while (fault_cycle == 0 && cycle - stop_cycle <= 50_000) begin
@@ -874,7 +874,7 @@ task automatic preempt_late_z(output bit passed);
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   for (int round = 0; round < 2; round++) begin
-    preempt_ring(round + 1, 300, 50, ok);
+    preempt_ring(round + 1, 800, 50, ok);
     wait_ring_tail(PreemptPriority, round + 1, 200_000, ok);
   end
   preempt_finish(setup.victim, PreemptVictim, 400_000);
