@@ -15,6 +15,7 @@ localparam longint unsigned PreemptStopTimeout = 20_000;
 // Drain and save of one preemption at memory latencies below 400 clocks (Preemption)
 localparam longint unsigned PreemptCostBound = 4_000;
 localparam int unsigned PreemptRateQuarter = 32'h0400;  // REG_RATE of 4 bytes per clock
+localparam longint PreemptBucketFloor = -64'sd65536 * 256;
 
 // PREEMPTION MONITOR
 // Reads the scheduler's documented ports and the memory bus. A stop is a preempt pulse that
@@ -26,7 +27,7 @@ typedef struct {
   int unsigned     slot;
   int unsigned     tile;
   bit              restore;
-  longint          bucket;  // the victim's bucket in the regulator tests' model
+  longint          bucket;  // the victim's bucket in the model below, 1/256 byte
 } preempt_stop_t;
 
 typedef struct {
@@ -84,6 +85,17 @@ int unsigned         preempt_client_saves;   // save requests at the write clien
 int unsigned         preempt_client_plain;   // of them without the exempt bit
 int unsigned         preempt_client_quiet;   // of them while ctx_exempt_o was low
 
+// The victim's bucket, for a REG_RATE and REG_BURST written before its first request, in
+// 1/256 byte. A burst is untokened when the bucket lacks its cost and is not full with a
+// REG_BURST below the cost, with two clocks of refill as slack.
+bit                  preempt_bucket_on;
+longint              preempt_bucket;
+longint              preempt_bucket_rate;
+longint              preempt_bucket_full;
+longint unsigned     preempt_untokened_from;  // clock from which untokened bursts are late
+int unsigned         preempt_untokened_early;
+int unsigned         preempt_untokened_late;
+
 function automatic bit preempt_in_save(input addr_t addr, input int unsigned bytes);
   return addr >= preempt_save_base && addr + addr_t'(bytes) <= preempt_save_base + SaveAreaBytes;
 endfunction
@@ -116,6 +128,11 @@ task automatic preempt_watch_start(input int unsigned victim, input addr_t save_
   preempt_client_saves = 0;
   preempt_client_plain = 0;
   preempt_client_quiet = 0;
+  preempt_bucket_on = 1'b0;
+  preempt_bucket = 0;
+  preempt_untokened_from = 64'hFFFF_FFFF_FFFF_FFFF;
+  preempt_untokened_early = 0;
+  preempt_untokened_late = 0;
   preempt_watch = 1'b1;
 endtask
 
@@ -140,7 +157,7 @@ always @(posedge clk) begin
           stop.slot = slot;
           stop.tile = handover_job_tile(u_dut.u_ctx_sched.slot_job_o[slot]);
           stop.restore = u_dut.u_ctx_sched.slot_job_o[slot].restore;
-          stop.bucket = bucket_level[preempt_victim];
+          stop.bucket = preempt_bucket;
           preempt_stops.push_back(stop);
           note($sformatf("stop: slot %0d tile %0d%s", slot, stop.tile,
                          stop.restore ? " (restore job)" : ""));
@@ -169,6 +186,24 @@ always @(posedge clk) begin
       preempt_client_saves++;
       if (!u_dut.u_mem_port.wr_req_i[WrTileBuf].exempt) preempt_client_plain++;
       if (!u_dut.u_ctx_sched.ctx_exempt_o[preempt_victim]) preempt_client_quiet++;
+    end
+
+    // Bucket, both bursts of a clock against its level before either charge
+    if (preempt_bucket_on) begin
+      longint level;
+      if (preempt_bucket + preempt_bucket_rate > preempt_bucket_full) begin
+        if (preempt_bucket < preempt_bucket_full) preempt_bucket = preempt_bucket_full;
+      end else begin
+        preempt_bucket += preempt_bucket_rate;
+      end
+      level = preempt_bucket;
+      if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == preempt_victim) begin
+        preempt_charge(level, 256 * (longint'(m_axi_arlen) + 1) * AxiBeatBytes, m_axi_araddr);
+      end
+      if (m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == preempt_victim) begin
+        preempt_charge(level, 256 * (longint'(m_axi_awlen) + 1) * AxiBeatBytes, m_axi_awaddr);
+      end
+      if (preempt_bucket < PreemptBucketFloor) preempt_bucket = PreemptBucketFloor;
     end
 
     // Memory bus
@@ -239,6 +274,29 @@ always @(posedge clk) begin
     end
   end
 end
+
+function automatic void preempt_charge(input longint level, input longint cost, input addr_t addr);
+  longint slack;
+  slack = 2 * preempt_bucket_rate + 1;
+  if (level + slack < cost && !(preempt_bucket_full < cost && level + slack >= preempt_bucket_full)) begin
+    if (cycle < preempt_untokened_from) preempt_untokened_early++;
+    else begin
+      preempt_untokened_late++;
+      if (preempt_untokened_late <= 4) begin
+        $display("[%0t] victim burst at %08h of %0d bytes issued with %0d bytes in the bucket",
+                 $time, addr, cost / 256, level / 256);
+      end
+    end
+  end
+  preempt_bucket -= cost;
+endfunction
+
+task automatic preempt_bucket_start(input int unsigned rate, input int unsigned burst);
+  preempt_bucket_rate = rate;
+  preempt_bucket_full = 256 * longint'(burst);
+  preempt_bucket = preempt_bucket_full;
+  preempt_bucket_on = 1'b1;
+endtask
 
 // Save bytes announced on AW from clock first on, and the clock of the last data beat of
 // those bursts (0 while a beat is missing).
@@ -599,7 +657,8 @@ endfunction
 task automatic preempt_start(inout preempt_setup_t setup,
                              input chr_scene_pkg::scene_pass_t victim_passes[$],
                              input chr_scene_pkg::scene_pass_t priority_passes[$],
-                             input int unsigned victim_quota, input bit victim_doorbell);
+                             input int unsigned victim_quota, input bit victim_doorbell,
+                             input int unsigned rate = 0, input int unsigned burst = 0);
   reg_build(PreemptVictim, victim_passes, RenderHeapOffset, setup.image, setup.expected,
             setup.victim);
   reg_build(PreemptPriority, priority_passes, RenderHeapOffset, setup.image, setup.expected,
@@ -621,6 +680,12 @@ task automatic preempt_start(inout preempt_setup_t setup,
   u_mem.clear_log();
   u_shader.clear_stats();
   preempt_watch_start(PreemptVictim, setup.save_base);
+  if (rate != 0) begin
+    render_write_list('{ctx_reg(PreemptVictim, REG_BURST), ctx_reg(PreemptVictim, REG_RATE)},
+                      '{32'(burst), 32'(rate)});
+    wait_cycles(8);
+    preempt_bucket_start(rate, burst);
+  end
   render_write_list('{ctx_reg(PreemptVictim, SAVE_BASE), ctx_reg(PreemptVictim, SAVE_SIZE),
                       ctx_reg(PreemptVictim, QUAD_QUOTA), ctx_reg(PreemptPriority, WEIGHT),
                       ctx_reg(PreemptPriority, PRIO_BURST)},
@@ -898,6 +963,7 @@ endtask
 // from the stop to the last data beat of the save. The save leaves the bucket in debt by about
 // its own size, and every later request must wait for tokens again.
 localparam int unsigned PreemptSmallBucket = 64;
+localparam int unsigned PreemptGrace = 8;  // clocks for the exempt window to close
 
 task automatic preempt_save_regulated(output bit passed);
   preempt_setup_t setup;
@@ -911,46 +977,45 @@ task automatic preempt_save_regulated(output bit passed);
   longint unsigned next_burst;
   longint level_after;
   longint debt;
-  int unsigned violations_before;
   bit ok;
 
   set_budget(600_000);
   u_mem.set_latency(20, 200, 20, 200);
   u_mem.set_backpressure(0, 0, 0, 0, 0);
   u_shader.set_latency(50, 300);
-  bucket_reset();
   victim_passes.push_back(preempt_victim_pass(541 + test_seed % 1000, 64, 64, 12, 1'b0));
   victim_passes[0].depth_store = 1'b0;
   priority_passes.push_back(preempt_priority_pass(542, 32, 32));
-  regulator_set(PreemptVictim, PreemptRateQuarter, PreemptSmallBucket);
-  preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
+  preempt_start(setup, victim_passes, priority_passes, 256, 1'b1, PreemptRateQuarter,
+                PreemptSmallBucket);
 
   // Fed and out of tokens
   start = cycle;
   while (cycle - start < 200_000 &&
-         !(preempt_victim_fed(PreemptVictim, 200) && bucket_level[PreemptVictim] <= 0)) begin
+         !(preempt_victim_fed(PreemptVictim, 200) && preempt_bucket <= 0)) begin
     @(posedge clk);
   end
-  check(bucket_level[PreemptVictim] <= 0, "the victim's bucket never ran empty while it was fed");
+  check(preempt_bucket <= 0, "the victim's bucket never ran empty while it was fed");
   preempt_ring(setup.preemptor.ring.ring_head, 0, 200, ok);
   stop_cycle = ok ? preempt_stops[$].cycle : cycle;
   beat_last = cycle;
   level_after = 0;
   if (ok) preempt_wait_saved(stop_cycle, 30_000, beat_last, ok);
+  preempt_untokened_from = beat_last + PreemptGrace;
   if (ok) begin
-    wait_cycles(BucketGrace);
-    level_after = bucket_level[PreemptVictim];
+    wait_cycles(PreemptGrace);
+    level_after = preempt_bucket;
     note($sformatf("bucket %0d bytes at the stop and %0d bytes after the save, save ended %0d clocks after the stop (bound %0d), %0d bursts issued without tokens meanwhile",
                    preempt_stops[$].bucket / 256, level_after / 256, beat_last - stop_cycle,
-                   PreemptCostBound, bucket_violations));
+                   PreemptCostBound, preempt_untokened_early));
     check(beat_last - stop_cycle <= PreemptCostBound,
           $sformatf("drain and save took %0d clocks, over %0d", beat_last - stop_cycle,
                     PreemptCostBound));
+    check(preempt_untokened_early != 0, "the save went out without a burst beyond the tokens");
     check(level_after < -256 * longint'(SaveAreaBytes / 2),
           $sformatf("the bucket holds %0d bytes after the save, not a debt of the save's size",
                     level_after / 256));
   end
-  violations_before = bucket_violations;
 
   // Later requests wait for the debt
   preempt_finish(setup.victim, PreemptVictim, 300_000);
@@ -971,9 +1036,9 @@ task automatic preempt_save_regulated(output bit passed);
           $sformatf("the victim issued a burst %0d clocks after the save with %0d bytes of debt at 4 bytes per clock",
                     next_burst - beat_last, debt));
   end
-  check(bucket_violations == violations_before,
+  check(preempt_untokened_late == 0,
         $sformatf("%0d victim bursts went out without tokens after the save",
-                  bucket_violations - violations_before));
+                  preempt_untokened_late));
   preempt_report(test_name, 1'b1);
   preempt_save_span(0, save_bytes, aw_first, beat_last);
   check(preempt_read_bytes(0, cycle) == save_bytes,
@@ -1009,7 +1074,6 @@ task automatic run_preempt_err_test(input string name, output bit found, output 
     default: found = 1'b0;
   endcase
   preempt_watch = 1'b0;
-  bucket_check = 1'b0;
   render_texel_check = 1'b0;
   u_mem.clear_latency_overrides();
   if (found) passed = passed && (test_failures == 0);
