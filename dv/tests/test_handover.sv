@@ -23,8 +23,9 @@ longint unsigned handover_late [int unsigned]; // clocks with no slot in RASTER 
 longint unsigned handover_run;
 longint unsigned handover_longest [int unsigned];  // longest run of such clocks
 longint unsigned handover_idle_inside;         // clocks without a quad once a tile has begun
-// Where the gap clocks stood: a triangle offered to the rasterizer, a primitive offered to
-// setup only, or neither
+// Where the gap clocks stood: a PRIM_END or a triangle offered to the rasterizer, a primitive
+// offered to setup only, or neither
+longint unsigned handover_at_end;
 longint unsigned handover_at_raster;
 longint unsigned handover_at_setup;
 longint unsigned handover_at_fetch;
@@ -43,6 +44,7 @@ task automatic handover_start();
   handover_run = 0;
   handover_longest.delete();
   handover_idle_inside = 0;
+  handover_at_end = 0;
   handover_at_raster = 0;
   handover_at_setup = 0;
   handover_at_fetch = 0;
@@ -117,7 +119,8 @@ always @(posedge clk) begin
     end
     if (busy && !waiting) handover_idle_inside++;
     if (counted) begin
-      if (u_dut.u_setup.tri_valid_o) handover_at_raster++;
+      if (u_dut.u_setup.tri_valid_o && u_dut.u_setup.tri_o.kind == PRIM_END) handover_at_end++;
+      else if (u_dut.u_setup.tri_valid_o) handover_at_raster++;
       else if (u_dut.u_tile_fetch.prim_valid_o) handover_at_setup++;
       else handover_at_fetch++;
     end
@@ -161,8 +164,8 @@ task automatic handover_report(input int unsigned tiles);
                  measured, gap_total, gap_tiles, longest, late_tiles,
                  (late_tiles != 0) ? {", tile:clocks", lates} : "", handover_idle_inside));
   if (gap_total != 0) begin
-    note($sformatf("in the gap clocks setup offered a triangle %0d times, tile fetch a primitive only %0d times, neither %0d times",
-                   handover_at_raster, handover_at_setup, handover_at_fetch));
+    note($sformatf("in the gap clocks setup offered a PRIM_END %0d times and a triangle %0d times, tile fetch a primitive only %0d times, neither %0d times",
+                   handover_at_end, handover_at_raster, handover_at_setup, handover_at_fetch));
   end
   check(measured == tiles - HandoverSkipTiles, "not every hand-over was measured");
   check(gap_tiles == 0, $sformatf("%0d hand-overs left %0d clocks without a quad while the next tile was in RASTER",
