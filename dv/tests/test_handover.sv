@@ -1,9 +1,6 @@
 // TILE HAND-OVER
-// The fill scene with fixed shader and memory latencies. A tile's stream counts as ready from
-// the clock its slot enters RASTER (slot_state_o of chr_ctx_sched). From then until the tile's
-// first quad is offered to chr_order (quad_valid_i on any lane), every clock must carry a quad
-// of some tile. A tile whose slot enters RASTER only after the previous tile has left it is a
-// late hand-over, and both count as failures after the first two tiles.
+// A tile's stream counts as ready from the clock its slot enters RASTER. From then until its
+// first quad reaches chr_order, every clock must carry a quad of some tile.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */

@@ -1,8 +1,5 @@
 // PREEMPTION TESTS
-// A victim context renders long tiles while a priority context rings its doorbell. The victim
-// faults in its save, is reset while it holds a saved tile, sees the priority context fault,
-// draws with late depth, or saves while regulated. Every image is the model's, so the
-// preemption must leave no trace in any target.
+// Expected images are the model's without preemption, so a preemption must leave no trace.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
