@@ -14,6 +14,10 @@ localparam longint unsigned PreemptCostBound = 4_000;
 localparam int unsigned PreemptRateQuarter = 32'h0400;  // REG_RATE of 4 bytes per clock
 localparam longint PreemptBucketFloor = -64'sd65536 * 256;
 
+// Tile 0 waits for its first stream, so a stop there finds no finished triangle. Later tiles
+// are stopped mid-stream, with the victim's previous tile still draining or storing.
+bit preempt_skip_first = 1'b1;
+
 // PREEMPTION MONITOR
 // Reads the scheduler's documented ports and the memory bus. A stop is a preempt pulse that
 // finds a victim tile in RASTER, a cut is the rasterizer's end of a stopped victim tile, and
@@ -333,8 +337,8 @@ function automatic bit preempt_slot_held(input int unsigned slot, input int unsi
          u_dut.u_ctx_sched.slot_job_o[slot].pass.ctx == ctx_t'(ctx);
 endfunction
 
-// A victim tile, not the last of its pass and not a restore, is fed in RASTER and entered it
-// at most fresh clocks ago, and the other slot is the victim's as well, so that a priority tile finds no free slot
+// A victim tile, not the last of its pass (nor the first with preempt_skip_first) and not a
+// restore, is fed in RASTER and entered it at most fresh clocks ago, and the other slot is the victim's as well, so that a priority tile finds no free slot
 // and the fed tile has most of its stream still to send.
 function automatic bit preempt_victim_fed(input int unsigned victim, input longint unsigned fresh);
   int unsigned fed;
@@ -344,6 +348,7 @@ function automatic bit preempt_victim_fed(input int unsigned victim, input longi
   job = u_dut.u_ctx_sched.slot_job_o[fed];
   if (u_dut.u_ctx_sched.slot_state_o[fed] != SLOT_RASTER || !preempt_slot_held(fed, victim) ||
       job.restore || cycle - preempt_enter[fed] > fresh ||
+      (preempt_skip_first && handover_job_tile(job) == 0) ||
       handover_job_tile(job) + 1 >= int'(job.pass.tiles_x) * int'(job.pass.tiles_y)) begin
     return 1'b0;
   end
@@ -883,7 +888,11 @@ task automatic preempt_prio_fault(output bit passed);
   check(setup.preemptor.result.fault_cause == FAULT_BAD_RECORD,
         "the priority pass does not fault with BAD_RECORD in the model");
 
+  // The stop comes in tile 0, whose neighbour is still in PREPARE, so that its drop gives the
+  // priority context a slot while the victim drains.
+  preempt_skip_first = 1'b0;
   preempt_ring(setup.preemptor.ring.ring_head, 800, 50, ok);
+  preempt_skip_first = 1'b1;
   stop_cycle = ok ? preempt_stops[$].cycle : cycle;
   fault_cycle = 0;
   while (fault_cycle == 0 && cycle - stop_cycle <= 50_000) begin
@@ -1071,6 +1080,7 @@ task automatic run_preempt_err_test(input string name, output bit found, output 
     default: found = 1'b0;
   endcase
   preempt_watch = 1'b0;
+  preempt_skip_first = 1'b1;
   render_texel_check = 1'b0;
   u_mem.clear_latency_overrides();
   if (found) passed = passed && (test_failures == 0);
