@@ -603,7 +603,7 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
 endtask
 
 // TESTS
-// Four random victim passes over one 128x64 target, the later three loading it, and 18 priority
+// Five random victim passes over one 128x64 target, the later four loading it, and 18 priority
 // passes of one or two tiles rung at random points of the victim's tiles, with random memory
 // and shader timing.
 task automatic preempt_random(output bit passed);
@@ -626,7 +626,7 @@ task automatic preempt_random(output bit passed);
   options.use_textures = 1'b1;
   options.max_size = 24;
   options.huge_percent = 1;
-  for (int p = 0; p < 4; p++) begin
+  for (int p = 0; p < 5; p++) begin
     passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 128, 64, options));
     if (p > 0) begin
       passes[p].reuse_targets = 1'b1;
@@ -975,9 +975,10 @@ endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
 // victim must end within its time alone plus 4,000 clocks per block of its triangles. Memory
-// and shader latencies are 50 clocks, so that a priority pass can end within the period and
-// the priority context does not hold both slots with a backlog of passes. A doorbell that
-// would let the ring fill up is skipped and counted.
+// and shader latencies are 50 clocks and the priority pass stores no depth, so that it can end
+// within the period. Otherwise the priority context keeps a backlog of passes, holds both
+// slots and the victim waits for as long as the doorbells go on. A doorbell that would let
+// the ring fill up is skipped and counted.
 task automatic preempt_frequent(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -1015,6 +1016,7 @@ task automatic preempt_frequent(output bit passed);
   passes.delete();
   pass = chr_scene_pkg::pass_default(32, 32);
   pass.seed = test_seed + 1;
+  pass.depth_store = 1'b0;
   pass.states.push_back(chr_scene_pkg::state_default(32'hFF40_8020));
   pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
   chr_scene_pkg::add_rect(pass, 2, 3, 27, 30, 24'h10_0000, 0);
