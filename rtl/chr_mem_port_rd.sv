@@ -4,7 +4,7 @@ module chr_mem_port_rd
   import chr_mem_port_pkg::*;
 #(
     parameter int unsigned RouteDepth = 128,
-    parameter int unsigned QueueDepth = 2,
+    parameter int unsigned QueueDepth = MaxBursts + 4,
     parameter int unsigned RspDepth   = PageBeats
 ) (
     input  logic                             clk_i,
@@ -73,6 +73,7 @@ module chr_mem_port_rd
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
         .head_urgent_o(head_urgent[k]),
+        .room_o      (),
         .fault_o     (win_fault_o[k])
     );
   end
@@ -90,19 +91,23 @@ module chr_mem_port_rd
   mem_burst_t issue_burst;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // A burst of len + 1 beats fits when len is below the credits, and it
-  // takes ~len + 1 of them, with the freed beat as the carry. The new credit
-  // count is formed for every context's head ahead of the grant, which then
-  // only selects.
+  // A burst of len + 1 beats fits when len is below the credits. Beats
+  // freed by the client come back a clock late, so that the new count for
+  // every context's head is formed from flops alongside the arbitration,
+  // which then only selects.
+  logic [NumRdClients-1:0] freed_q;
+
   always_comb begin
     for (int unsigned k = 0; k < NumRdClients; k++) begin
-      logic [CreditWidth-1:0] freed;
-      freed = CreditWidth'(rd_rsp_valid_o[k] && rd_rsp_ready_i[k]);
-      credit_d[k] = credit_q[k] + freed;
+      logic [CreditWidth-1:0] base;
+      base = credit_q[k] + CreditWidth'(freed_q[k]);
+      credit_d[k] = base;
       for (int unsigned c = 0; c < NumContexts; c++) begin
         room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+      end
+      for (int unsigned c = 0; c < NumContexts; c++) begin
         if (head_pop[k][c]) begin
-          credit_d[k] = credit_q[k] + ~CreditWidth'(head[k][c].len) + freed;
+          credit_d[k] = base + ~CreditWidth'(head[k][c].len);
         end
       end
     end
@@ -135,66 +140,38 @@ module chr_mem_port_rd
       .charge_o      (charge_o)
   );
 
-  // ISSUE REGISTER
-  // The chosen burst is registered before it enters the AR and route queues,
-  // which are therefore asked for room for it and for the one in flight.
-  localparam int unsigned ArDepth = 3;
-
+  // ISSUE REGISTER AND AR QUEUE
   logic iss_valid_q;
   logic [NumContexts-1:0] iss_ctx_q;
   logic [RdClientWidth-1:0] iss_client_q;
   /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
   mem_burst_t iss_burst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [$clog2(ArDepth+1)-1:0] ar_count;
   logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      iss_valid_q <= 1'b0;
-      iss_ctx_q <= '0;
-    end else begin
-      iss_valid_q <= issue;
-      iss_ctx_q <= issue_ctx;
-    end
-  end
-
-  // Payload is not reset
-  always_ff @(posedge clk_i) begin
-    if (issue) begin
-      iss_client_q <= issue_client;
-      iss_burst_q <= issue_burst;
-    end
-  end
-
-  assign ar_push_ready = 32'(ar_count) + 32'(iss_valid_q && !iss_burst_q.internal) < ArDepth;
-
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
-    assign route_push_ready[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
-  end
-
-  // AR QUEUE
-  axi_addr_t ar_head;
-
-  chr_fifo #(
-      .Width($bits(axi_addr_t)),
-      .Depth(ArDepth)
-  ) u_ar_fifo (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(iss_valid_q && !iss_burst_q.internal),
-      .push_ready_o(),
-      .push_data_i (axi_addr_t'{id: iss_burst_q.ctx, addr: iss_burst_q.addr, len: iss_burst_q.len}),
-      .pop_valid_o (ar_valid_o),
-      .pop_ready_i (ar_ready_i),
-      .pop_data_o  (ar_head),
-      .count_o     (ar_count),
-      .full_o      ()
+  chr_mem_port_addr #(
+      .NumClients(NumRdClients),
+      .RouteDepth(RouteDepth)
+  ) u_addr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue),
+      .issue_ctx_i   (issue_ctx),
+      .issue_client_i(issue_client),
+      .issue_burst_i (issue_burst),
+      .route_count_i (route_count),
+      .iss_valid_o   (iss_valid_q),
+      .iss_ctx_o     (iss_ctx_q),
+      .iss_client_o  (iss_client_q),
+      .iss_burst_o   (iss_burst_q),
+      .axi_ready_o   (ar_push_ready),
+      .route_ready_o (route_push_ready),
+      .a_valid_o     (ar_valid_o),
+      .a_ready_i     (ar_ready_i),
+      .a_id_o        (ar_id_o),
+      .a_addr_o      (ar_addr_o),
+      .a_len_o       (ar_len_o)
   );
-
-  assign ar_id_o   = ar_head.id;
-  assign ar_addr_o = ar_head.addr;
-  assign ar_len_o  = 8'(ar_head.len);
 
   // ROUTE QUEUES
   rd_route_t route_push_data;
@@ -388,12 +365,14 @@ module chr_mem_port_rd
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q <= {NumRdClients{CreditWidth'(RspDepth)}};
+      freed_q <= '0;
       turn_q <= 1'b0;
       count_q <= '0;
       req_err_q <= '0;
       burst_err_q <= '0;
     end else begin
       credit_q <= credit_d;
+      freed_q <= rd_rsp_valid_o & rd_rsp_ready_i;
       turn_q <= turn_d;
       count_q <= count_d;
       req_err_q <= req_err_d;
@@ -411,7 +390,7 @@ module chr_mem_port_rd
   `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
-    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) <= RspDepth)
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= RspDepth)
   end
   `CHR_ASSERT_KNOWN(r_ready_known, r_ready_o)
   `CHR_COVER(internal_answer, internal_go)

@@ -57,7 +57,11 @@ package chr_raster_pkg;
     logic                 end_mark;  // PRIM_END of the tile
     slot_t                slot;
     tri_idx_t             idx;
-    logic [NumBlocks-1:0] blocks;    // blocks to visit
+    logic [15:0]          rec;
+    block_t               first_block;
+    logic [7:0]           state_idx;
+    logic                 cut;       // PRIM_END of a stopped job
+    logic [NumBlocks-1:0] blocks;    // blocks to visit, none below first_block
     edge_walk_t [2:0]     edges;
     zsum_t                zlo;       // z range terms at the tile origin
     zsum_t                zhi;
@@ -69,6 +73,14 @@ package chr_raster_pkg;
     logic [TileSize-1:0]  rows;
     hiz_state_t           hiz;
   } walk_tri_t;
+
+  // Coefficients times the coordinates of the walked block
+  typedef struct packed {
+    coef_t [2:0] x;   // a of each edge times bx
+    coef_t [2:0] y;   // b of each edge times by
+    zcoef_t      zx;  // z slope in x times bx
+    zcoef_t      zy;
+  } block_step_t;
 
   typedef enum logic [1:0] {
     ITEM_BLOCK = 2'd0,
@@ -95,6 +107,13 @@ package chr_raster_pkg;
     logic [QuadsPerBlock-1:0][SamplesPerQuad-1:0] coverage;  // quad 4*qy+qx of the block
   } block_cov_t;
 
+  // Tile end as it waits for the lanes
+  typedef struct packed {
+    slot_t   slot;
+    logic    cut;
+    resume_t resume;
+  } tile_end_t;
+
   // Work queued for one lane
   typedef struct packed {
     logic                                       end_mark;
@@ -120,37 +139,24 @@ package chr_raster_pkg;
     quad_state_t st;
   } tri_attr_t;
 
-  // WIDE ADDS
-  // Wide adds are written as parallel-prefix adders, because the adders that
-  // synthesis infers come out as ripple chains. Callers truncate the sum.
-  localparam int unsigned AddWidth = 64;
+  // BLOCK COORDINATE MULTIPLES
+  function automatic coef_t coef_times(input coef_t one, input coef_t three, input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
+  endfunction
 
-  typedef logic [AddWidth-1:0] add_t;
-
-  function automatic add_t add_fast(input add_t a, input add_t b, input logic carry_in);
-    add_t generate_bits;
-    add_t propagate_bits;
-    add_t group_generate;
-    add_t group_propagate;
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    group_propagate = propagate_bits;
-    for (int unsigned span = 1; span < AddWidth; span *= 2) begin
-      add_t next_generate;
-      add_t next_propagate;
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int unsigned index = span; index < AddWidth; index++) begin
-        next_generate[index] = group_generate[index] |
-            (group_propagate[index] & group_generate[index-span]);
-        next_propagate[index] = group_propagate[index] & group_propagate[index-span];
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-    return propagate_bits ^ {group_generate[AddWidth-2:0], carry_in};
+  function automatic zcoef_t zcoef_times(input zcoef_t one, input zcoef_t three,
+                                         input logic [1:0] k);
+    case (k)
+      2'd0: return '0;
+      2'd1: return one;
+      2'd2: return one << 1;
+      default: return three;
+    endcase
   endfunction
 
 endpackage

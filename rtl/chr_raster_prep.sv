@@ -2,6 +2,7 @@
 module chr_raster_prep
   import chr_pkg::*;
   import chr_raster_pkg::*;
+  import chr_prefix_pkg::*;
 (
     input  logic      clk_i,
     input  logic      hiz_disable_i,
@@ -21,6 +22,10 @@ module chr_raster_prep
     logic                       end_mark;
     slot_t                      slot;
     tri_idx_t                   idx;
+    logic [15:0]                rec;
+    block_t                     first_block;
+    logic [7:0]                 state_idx;
+    logic                       cut;
     logic [2:0][ConstWidth-1:0] c;
     logic [2:0][ConstWidth-1:0] corner;     // largest a*x + b*y over a block
     coef_mul_t [2:0]            a;
@@ -42,6 +47,10 @@ module chr_raster_prep
     logic                      end_mark;
     slot_t                     slot;
     tri_idx_t                  idx;
+    logic [15:0]               rec;
+    block_t                    first_block;
+    logic [7:0]                state_idx;
+    logic                      cut;
     edge_walk_t [2:0]          edges;
     logic [2:0][WalkWidth-1:0] base;        // corner value at the tile origin block
     zsum_t                     zlo;
@@ -87,15 +96,6 @@ module chr_raster_prep
     return WalkWidth'(value);
   endfunction
 
-  function automatic coef_t coef_times(input coef_t one, input coef_t three, input logic [1:0] k);
-    case (k)
-      2'd0: return '0;
-      2'd1: return one;
-      2'd2: return one << 1;
-      default: return three;
-    endcase
-  endfunction
-
   // Sign test of a three-term walk sum, reduced to two rows for a fast add
   function automatic logic sum_positive(
       input logic [WalkWidth-1:0] a, input logic [WalkWidth-1:0] b, input logic [WalkWidth-1:0] c);
@@ -104,7 +104,7 @@ module chr_raster_prep
     logic [WalkWidth-1:0] total;
     sum   = a ^ b ^ c;
     carry = ((a & b) | (a & c) | (b & c)) << 1;
-    total = WalkWidth'(add_fast(add_t'(sum), add_t'(carry), 1'b0));
+    total = WalkWidth'(prefix_add(prefix_t'(sum), prefix_t'(carry), 1'b0));
     return !total[WalkWidth-1] && (total != '0);
   endfunction
 
@@ -128,6 +128,10 @@ module chr_raster_prep
     p1_d.end_mark = (tri_i.kind == PRIM_END);
     p1_d.slot = tri_i.slot;
     p1_d.idx = idx_i;
+    p1_d.rec = tri_i.rec;
+    p1_d.first_block = tri_i.first_block;
+    p1_d.state_idx = tri_i.state_idx;
+    p1_d.cut = tri_i.cut;
 
     for (int e = 0; e < 3; e++) begin
       p1_d.c[e] = ConstWidth'($signed(tri_i.edges[e].c)) + ConstWidth'(tri_i.edges[e].top_left);
@@ -143,11 +147,11 @@ module chr_raster_prep
     zx_twice = zx <<< 1;
     zy_twice = zy <<< 1;
     zx_step = ZSumWidth'(zx) <<< 7;
-    p1_d.zx3 = ZCoefWidth'(add_fast(add_t'(zx_twice), add_t'(zx), 1'b0));
+    p1_d.zx3 = ZCoefWidth'(prefix_add(prefix_t'(zx_twice), prefix_t'(zx), 1'b0));
     p1_d.zy1 = zy;
-    p1_d.zy3 = ZCoefWidth'(add_fast(add_t'(zy_twice), add_t'(zy), 1'b0));
-    p1_d.zlo = ZSumWidth'(add_fast(add_t'(zc), (zx < 0) ? add_t'(zx_step) : '0, 1'b0));
-    p1_d.zhi = ZSumWidth'(add_fast(add_t'(zc), (zx > 0) ? add_t'(zx_step) : '0, 1'b0));
+    p1_d.zy3 = ZCoefWidth'(prefix_add(prefix_t'(zy_twice), prefix_t'(zy), 1'b0));
+    p1_d.zlo = ZSumWidth'(prefix_add(prefix_t'(zc), (zx < 0) ? prefix_t'(zx_step) : '0, 1'b0));
+    p1_d.zhi = ZSumWidth'(prefix_add(prefix_t'(zc), (zx > 0) ? prefix_t'(zx_step) : '0, 1'b0));
 
     // Pixel masks
     for (int x = 0; x < TileSize; x++) begin
@@ -181,6 +185,10 @@ module chr_raster_prep
     p2_d.end_mark = p1_q.end_mark;
     p2_d.slot = p1_q.slot;
     p2_d.idx = p1_q.idx;
+    p2_d.rec = p1_q.rec;
+    p2_d.first_block = p1_q.first_block;
+    p2_d.state_idx = p1_q.state_idx;
+    p2_d.cut = p1_q.cut;
 
     for (int e = 0; e < 3; e++) begin
       coef_t ax[4];
@@ -201,8 +209,8 @@ module chr_raster_prep
 
     zy = ZSumWidth'($signed(p1_q.zy1));
     zy_step = zy <<< 7;
-    p2_d.zlo = ZSumWidth'(add_fast(add_t'(p1_q.zlo), (zy < 0) ? add_t'(zy_step) : '0, 1'b0));
-    p2_d.zhi = ZSumWidth'(add_fast(add_t'(p1_q.zhi), (zy > 0) ? add_t'(zy_step) : '0, 1'b0));
+    p2_d.zlo = ZSumWidth'(prefix_add(prefix_t'(p1_q.zlo), (zy < 0) ? prefix_t'(zy_step) : '0, 1'b0));
+    p2_d.zhi = ZSumWidth'(prefix_add(prefix_t'(p1_q.zhi), (zy > 0) ? prefix_t'(zy_step) : '0, 1'b0));
     p2_d.zx1 = p1_q.zx1;
     p2_d.zx3 = p1_q.zx3;
     p2_d.zy1 = p1_q.zy1;
@@ -229,6 +237,10 @@ module chr_raster_prep
     p3_d.end_mark = p2_q.end_mark;
     p3_d.slot = p2_q.slot;
     p3_d.idx = p2_q.idx;
+    p3_d.rec = p2_q.rec;
+    p3_d.first_block = p2_q.first_block;
+    p3_d.state_idx = p2_q.state_idx;
+    p3_d.cut = p2_q.cut;
     p3_d.edges = p2_q.edges;
     p3_d.zlo = p2_q.zlo;
     p3_d.zhi = p2_q.zhi;
@@ -253,7 +265,8 @@ module chr_raster_prep
               '($signed(coef_times(p2_q.edges[e].b.m1, p2_q.edges[e].b.m3, 2'(by)))) <<< 11;
           touched = touched && sum_positive(p2_q.base[e], step_x, step_y);
         end
-        p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark;
+        p3_d.blocks[by*BlocksPerSide+bx] = touched && !p2_q.end_mark &&
+            (block_t'(by * BlocksPerSide + bx) >= p2_q.first_block);
       end
     end
   end

@@ -1,6 +1,7 @@
 +incdir+rtl
 +define+CHR_SMALL
 rtl/chr_pkg.sv
+rtl/chr_prefix_pkg.sv
 rtl/chr_raster_pkg.sv
 rtl/chr_tex_pkg.sv
 rtl/chr_mem_port_pkg.sv
@@ -24,6 +25,7 @@ rtl/chr_ctx_sched_grant.sv
 rtl/chr_dispatch.sv
 rtl/chr_hiz.sv
 rtl/chr_mem_port.sv
+rtl/chr_mem_port_addr.sv
 rtl/chr_mem_port_bucket.sv
 rtl/chr_mem_port_issue.sv
 rtl/chr_mem_port_rd.sv
@@ -63,6 +65,7 @@ rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
 rtl/chr_tile_buf_resolve.sv
 rtl/chr_tile_buf_store.sv
+rtl/chr_tile_buf_track.sv
 rtl/chr_tile_fetch.sv
 rtl/chr_tile_fetch_state.sv
 rtl/chr_tile_fetch_table.sv
