@@ -888,9 +888,10 @@ task automatic preempt_drop_prepare(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// Save write responses held by the memory model: 2,500 clocks after their data in the first
-// rounds, then until a release 2,000 clocks after the priority pass ends. Restore reads must
-// wait for every response of the save.
+// Save write responses held by the memory model, 2,500 clocks after their data for odd
+// doorbells and until a release 2,000 clocks after the priority pass ends for even ones. Each
+// doorbell comes 0 to 300 clocks after a victim tile enters RASTER. Restore reads must wait
+// for every response of the save.
 task automatic preempt_restore_held(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -906,7 +907,7 @@ task automatic preempt_restore_held(output bit passed);
   bit done;
 
   set_budget(2_500_000);
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(128, 64);
   pass.seed = test_seed;
   pass.clear_depth = 24'h80_0000;
   state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
@@ -935,22 +936,23 @@ task automatic preempt_restore_held(output bit passed);
   pre_watch_start(save_base, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b1);
 
+  // Odd bells hold for a time, even bells until the release
   released_rounds = 0;
   for (int k = 1; k <= 8; k++) begin
     longint unsigned answered;
-    if (k == 5) begin
+    if (k % 2 == 0) begin
       u_mem.release_write_responses();
       u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
     end
     pre_wait_victim_raster(100_000, 1'b1);
-    if (!irq[PreVictim]) wait_cycles(tb_random(100, 1500));
+    if (!irq[PreVictim]) wait_cycles(tb_random(0, 300));
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
-    if (k >= 5) begin
+    if (k % 2 == 0) begin
       if (u_mem.held_write_count() != 0) released_rounds++;
       wait_cycles(2000);
       u_mem.release_write_responses();
-      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
+      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 2500);
     end
   end
   u_mem.release_write_responses();
