@@ -48,6 +48,7 @@ typedef struct {
 
 // SLOT AND BUS MONITOR
 bit              pre_watch;
+bit              pre_trace;         // +preempt_trace prints every slot event
 addr_t           pre_save_base;
 addr_t           pre_load_first;    // victim target bytes whose late read beats are counted
 addr_t           pre_load_last;
@@ -110,6 +111,7 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
   pre_late_beats = 0;
   pre_ar_stalled_q = 1'b0;
   pre_last_drop = 0;
+  pre_trace = $test$plusargs("preempt_trace");
   pre_save_base = save_base;
   pre_load_first = load_first;
   pre_load_last = load_last;
@@ -148,6 +150,10 @@ function automatic void pre_check_grant(input int unsigned slot, input tile_job_
     if (pre_grant_errors <= 4) begin
       $display("[%0t] %s: victim tile %0d (restore %0d) granted to slot %0d with %0d owed jobs first",
                $time, test_name, job.index, job.restore, slot, pre_owed.size());
+      foreach (pre_owed[i]) begin
+        $display("[%0t] %s: owed: pass %08h tile %0d restore %0d", $time, test_name,
+                 pre_owed[i].pass_key, pre_owed[i].index, pre_owed[i].restore);
+      end
     end
   end
 endfunction
@@ -173,6 +179,11 @@ always @(posedge clk) begin
       state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
       job = u_dut.u_ctx_sched.slot_job_o[s];
       if (state != pre_state_q[s]) begin
+        if (pre_trace) begin
+          $display("[%0t] slot %0d %s -> %s: ctx %0d pass %08h tile %0d restore %0d", $time, s,
+                   pre_state_q[s].name(), state.name(), job.pass.ctx, job.pass.tile_table,
+                   job.index, job.restore);
+        end
         if (pre_state_q[s] == SLOT_PREPARE && state == SLOT_FREE) begin
           pre_drops.push_back(pre_event(s, pre_job_q[s]));
           if (int'(pre_job_q[s].pass.ctx) == PreVictim) begin
@@ -205,12 +216,17 @@ always @(posedge clk) begin
       owed.index = 0;
       owed.restore = 1'b1;
       pre_owed.push_back(owed);
+      if (pre_trace) $display("[%0t] save store issued", $time);
     end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       pre_event_t item;
       int unsigned slot;
       slot = int'(u_dut.u_ctx_sched.preempt_slot_o);
+      if (pre_trace) begin
+        $display("[%0t] preempt pulse slot %0d in %s, protected %0d", $time, slot,
+                 pre_state_q[slot].name(), pre_protected[slot]);
+      end
       // A pulse for a slot in DRAIN or STORE drops the next tile already granted to it, which
       // no slot shows yet, so any tile of the victim may repay it.
       if (pre_state_q[slot] == SLOT_DRAIN || pre_state_q[slot] == SLOT_STORE) begin
