@@ -880,8 +880,9 @@ task automatic preempt_drop_prepare(output bit passed);
            (addr - color_first) % victim.scene.passes[0].color_pitch / 128 == tx)) begin
         reads_after_drop++;
         if (reads_after_drop <= 4) begin
-          $display("[%0t] %s: read at %08h for tile %0d after its drop in clock %0d", $time,
-                   test_name, addr, pre_drops[d].index, pre_drops[d].cycle);
+          $display("[%0t] %s: read at %08h for tile %0d in clock %0d, after its drop in clock %0d, next grant in clock %0d",
+                   $time, test_name, addr, pre_drops[d].index, pre_victim_reads[i].issued,
+                   pre_drops[d].cycle, regrant);
         end
       end
     end
