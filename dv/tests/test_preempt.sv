@@ -75,6 +75,8 @@ longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
 bit              pre_ar_stalled_q;
 longint unsigned pre_last_drop;
 pre_owed_t       pre_owed[$];
+pre_owed_t       pre_repaid[$];             // owed jobs granted again, protected at PREPARE
+int unsigned     pre_early_restores;        // restores granted before their save was issued
 bit              pre_protected [NumSlots];  // re-granted, no 8x8 block rasterized yet
 int unsigned     pre_grant_errors;          // a victim grant that skipped an owed job
 int unsigned     pre_protect_errors;        // a protected tile preempted again
@@ -87,6 +89,8 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
     pre_protected[s] = 1'b0;
   end
   pre_owed.delete();
+  pre_repaid.delete();
+  pre_early_restores = 0;
   pre_grant_errors = 0;
   pre_protect_errors = 0;
   for (int c = 0; c < NumContexts; c++) begin
@@ -127,9 +131,14 @@ function automatic bit pre_in_save(input addr_t addr, input int unsigned len);
   return pre_touches(addr, len, pre_save_base, pre_save_base + PreSaveSize - 1);
 endfunction
 
+function automatic bit pre_owed_restore();
+  foreach (pre_owed[i]) if (pre_owed[i].restore) return 1'b1;
+  return 1'b0;
+endfunction
+
 // A victim grant must take an owed job first, if any: the restore of the saved tile or a
 // dropped tile, which is then protected.
-function automatic void pre_check_grant(input int unsigned slot, input tile_job_t job);
+function automatic void pre_check_grant(input tile_job_t job);
   int match;
   match = -1;
   foreach (pre_owed[i]) begin
@@ -142,14 +151,23 @@ function automatic void pre_check_grant(input int unsigned slot, input tile_job_
   foreach (pre_owed[i]) begin
     if (match < 0 && !job.restore && pre_owed[i].index == PreAnyTile) match = i;
   end
-  if (match >= 0) begin
-    pre_owed.delete(match);
-    pre_protected[slot] = 1'b1;
-  end else if (pre_owed.size() != 0 || job.restore) begin
+  if (match < 0 && job.restore && !pre_owed_restore()) begin
+    // The save of this tile has not been issued yet, which the spec allows
+    pre_early_restores++;
+    match = -2;
+  end
+  if (match != -1) begin
+    pre_owed_t repaid;
+    repaid.pass_key = job.pass.tile_table;
+    repaid.index = job.index;
+    repaid.restore = job.restore;
+    pre_repaid.push_back(repaid);
+    if (match >= 0) pre_owed.delete(match);
+  end else if (pre_owed.size() != 0) begin
     pre_grant_errors++;
     if (pre_grant_errors <= 4) begin
-      $display("[%0t] %s: victim tile %0d (restore %0d) granted to slot %0d with %0d owed jobs first",
-               $time, test_name, job.index, job.restore, slot, pre_owed.size());
+      $display("[%0t] %s: victim tile %0d (restore %0d) granted with %0d owed jobs first",
+               $time, test_name, job.index, job.restore, pre_owed.size());
       foreach (pre_owed[i]) begin
         $display("[%0t] %s: owed: pass %08h tile %0d restore %0d", $time, test_name,
                  pre_owed[i].pass_key, pre_owed[i].index, pre_owed[i].restore);
@@ -199,7 +217,15 @@ always @(posedge clk) begin
         if (state == SLOT_PREPARE) begin
           pre_grants.push_back(pre_event(s, job));
           pre_protected[s] = 1'b0;
-          if (int'(job.pass.ctx) == PreVictim) pre_check_grant(s, job);
+          foreach (pre_repaid[i]) begin
+            if (int'(job.pass.ctx) == PreVictim && pre_repaid[i].restore == job.restore &&
+                (job.restore || (pre_repaid[i].pass_key == job.pass.tile_table &&
+                                 pre_repaid[i].index == int'(job.index)))) begin
+              pre_protected[s] = 1'b1;
+              pre_repaid.delete(i);
+              break;
+            end
+          end
         end
         if (state == SLOT_RASTER) begin
           pre_rasters.push_back(pre_event(s, job));
@@ -209,13 +235,24 @@ always @(posedge clk) begin
       pre_state_q[s] = state;
       pre_job_q[s] = job;
     end
+    // Grants in their order, as jobs sent to tile fetch: a slot still in DRAIN or STORE can be
+    // granted its next tile before it shows PREPARE.
+    if (u_dut.u_ctx_sched.fetch_job_valid_o && u_dut.u_ctx_sched.fetch_job_ready_i &&
+        int'(u_dut.u_ctx_sched.fetch_job_o.pass.ctx) == PreVictim) begin
+      if (pre_trace) begin
+        $display("[%0t] grant: ctx 0 tile %0d restore %0d", $time,
+                 u_dut.u_ctx_sched.fetch_job_o.index, u_dut.u_ctx_sched.fetch_job_o.restore);
+      end
+      pre_check_grant(u_dut.u_ctx_sched.fetch_job_o);
+    end
     if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
         u_dut.u_ctx_sched.store_save_o) begin
       pre_owed_t owed;
       owed.pass_key = '0;
       owed.index = 0;
       owed.restore = 1'b1;
-      pre_owed.push_back(owed);
+      if (pre_early_restores != 0) pre_early_restores--;
+      else pre_owed.push_back(owed);
       if (pre_trace) $display("[%0t] save store issued", $time);
     end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
@@ -382,6 +419,7 @@ task automatic pre_common_checks();
         $sformatf("%0d protected tiles were preempted before rasterizing a block", pre_protect_errors));
   check(pre_owed.size() == 0, $sformatf("%0d dropped or saved victim tiles never granted again",
                                         pre_owed.size()));
+  check(pre_early_restores == 0, $sformatf("%0d restores granted without a save", pre_early_restores));
   check(pre_saves == pre_restores,
         $sformatf("%0d saves and %0d restores by the end of the victim's passes", pre_saves,
                   pre_restores));
