@@ -152,7 +152,7 @@ function automatic void pre_check_grant(input tile_job_t job);
     if (match < 0 && !job.restore && pre_owed[i].index == PreAnyTile) match = i;
   end
   if (match < 0 && job.restore && !pre_owed_restore()) begin
-    // The save of this tile has not been issued yet, which the spec allows
+    // Granted before its save was issued, which is allowed, so the save repays it
     pre_early_restores++;
     match = -2;
   end
