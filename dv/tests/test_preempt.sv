@@ -54,7 +54,7 @@ addr_t           pre_load_first;    // victim target bytes whose late read beats
 addr_t           pre_load_last;
 slot_state_e     pre_state_q [NumSlots];
 tile_job_t       pre_job_q [NumSlots];
-pre_event_t      pre_grants[$];     // FREE to PREPARE
+pre_event_t      pre_grants[$];     // entries into PREPARE
 pre_event_t      pre_drops[$];      // PREPARE to FREE
 pre_event_t      pre_rasters[$];    // entries into RASTER
 pre_event_t      pre_preempts[$];   // preempt pulses of chr_ctx_sched
