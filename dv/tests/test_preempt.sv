@@ -48,12 +48,13 @@ typedef struct {
 
 // SLOT AND BUS MONITOR
 bit              pre_watch;
+bit              pre_trace;         // +preempt_trace prints every slot event
 addr_t           pre_save_base;
 addr_t           pre_load_first;    // victim target bytes whose late read beats are counted
 addr_t           pre_load_last;
 slot_state_e     pre_state_q [NumSlots];
 tile_job_t       pre_job_q [NumSlots];
-pre_event_t      pre_grants[$];     // FREE to PREPARE
+pre_event_t      pre_grants[$];     // entries into PREPARE
 pre_event_t      pre_drops[$];      // PREPARE to FREE
 pre_event_t      pre_rasters[$];    // entries into RASTER
 pre_event_t      pre_preempts[$];   // preempt pulses of chr_ctx_sched
@@ -74,6 +75,8 @@ longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
 bit              pre_ar_stalled_q;
 longint unsigned pre_last_drop;
 pre_owed_t       pre_owed[$];
+pre_owed_t       pre_repaid[$];             // owed jobs granted again, protected at PREPARE
+int unsigned     pre_early_restores;        // restores granted before their save was issued
 bit              pre_protected [NumSlots];  // re-granted, no 8x8 block rasterized yet
 int unsigned     pre_grant_errors;          // a victim grant that skipped an owed job
 int unsigned     pre_protect_errors;        // a protected tile preempted again
@@ -86,6 +89,8 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
     pre_protected[s] = 1'b0;
   end
   pre_owed.delete();
+  pre_repaid.delete();
+  pre_early_restores = 0;
   pre_grant_errors = 0;
   pre_protect_errors = 0;
   for (int c = 0; c < NumContexts; c++) begin
@@ -110,6 +115,7 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
   pre_late_beats = 0;
   pre_ar_stalled_q = 1'b0;
   pre_last_drop = 0;
+  pre_trace = $test$plusargs("preempt_trace");
   pre_save_base = save_base;
   pre_load_first = load_first;
   pre_load_last = load_last;
@@ -125,9 +131,14 @@ function automatic bit pre_in_save(input addr_t addr, input int unsigned len);
   return pre_touches(addr, len, pre_save_base, pre_save_base + PreSaveSize - 1);
 endfunction
 
+function automatic bit pre_owed_restore();
+  foreach (pre_owed[i]) if (pre_owed[i].restore) return 1'b1;
+  return 1'b0;
+endfunction
+
 // A victim grant must take an owed job first, if any: the restore of the saved tile or a
 // dropped tile, which is then protected.
-function automatic void pre_check_grant(input int unsigned slot, input tile_job_t job);
+function automatic void pre_check_grant(input tile_job_t job);
   int match;
   match = -1;
   foreach (pre_owed[i]) begin
@@ -140,14 +151,27 @@ function automatic void pre_check_grant(input int unsigned slot, input tile_job_
   foreach (pre_owed[i]) begin
     if (match < 0 && !job.restore && pre_owed[i].index == PreAnyTile) match = i;
   end
-  if (match >= 0) begin
-    pre_owed.delete(match);
-    pre_protected[slot] = 1'b1;
-  end else if (pre_owed.size() != 0 || job.restore) begin
+  if (match < 0 && job.restore && !pre_owed_restore()) begin
+    // Granted before its save was issued, which is allowed, so the save repays it
+    pre_early_restores++;
+    match = -2;
+  end
+  if (match != -1) begin
+    pre_owed_t repaid;
+    repaid.pass_key = job.pass.tile_table;
+    repaid.index = job.index;
+    repaid.restore = job.restore;
+    pre_repaid.push_back(repaid);
+    if (match >= 0) pre_owed.delete(match);
+  end else if (pre_owed.size() != 0) begin
     pre_grant_errors++;
     if (pre_grant_errors <= 4) begin
-      $display("[%0t] %s: victim tile %0d (restore %0d) granted to slot %0d with %0d owed jobs first",
-               $time, test_name, job.index, job.restore, slot, pre_owed.size());
+      $display("[%0t] %s: victim tile %0d (restore %0d) granted with %0d owed jobs first",
+               $time, test_name, job.index, job.restore, pre_owed.size());
+      foreach (pre_owed[i]) begin
+        $display("[%0t] %s: owed: pass %08h tile %0d restore %0d", $time, test_name,
+                 pre_owed[i].pass_key, pre_owed[i].index, pre_owed[i].restore);
+      end
     end
   end
 endfunction
@@ -173,6 +197,11 @@ always @(posedge clk) begin
       state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
       job = u_dut.u_ctx_sched.slot_job_o[s];
       if (state != pre_state_q[s]) begin
+        if (pre_trace) begin
+          $display("[%0t] slot %0d %s -> %s: ctx %0d pass %08h tile %0d restore %0d", $time, s,
+                   pre_state_q[s].name(), state.name(), job.pass.ctx, job.pass.tile_table,
+                   job.index, job.restore);
+        end
         if (pre_state_q[s] == SLOT_PREPARE && state == SLOT_FREE) begin
           pre_drops.push_back(pre_event(s, pre_job_q[s]));
           if (int'(pre_job_q[s].pass.ctx) == PreVictim) begin
@@ -188,7 +217,15 @@ always @(posedge clk) begin
         if (state == SLOT_PREPARE) begin
           pre_grants.push_back(pre_event(s, job));
           pre_protected[s] = 1'b0;
-          if (int'(job.pass.ctx) == PreVictim) pre_check_grant(s, job);
+          foreach (pre_repaid[i]) begin
+            if (int'(job.pass.ctx) == PreVictim && pre_repaid[i].restore == job.restore &&
+                (job.restore || (pre_repaid[i].pass_key == job.pass.tile_table &&
+                                 pre_repaid[i].index == int'(job.index)))) begin
+              pre_protected[s] = 1'b1;
+              pre_repaid.delete(i);
+              break;
+            end
+          end
         end
         if (state == SLOT_RASTER) begin
           pre_rasters.push_back(pre_event(s, job));
@@ -198,19 +235,35 @@ always @(posedge clk) begin
       pre_state_q[s] = state;
       pre_job_q[s] = job;
     end
+    // Grants in their order, as jobs sent to tile fetch: a slot still in DRAIN or STORE can be
+    // granted its next tile before it shows PREPARE.
+    if (u_dut.u_ctx_sched.fetch_job_valid_o && u_dut.u_ctx_sched.fetch_job_ready_i &&
+        int'(u_dut.u_ctx_sched.fetch_job_o.pass.ctx) == PreVictim) begin
+      if (pre_trace) begin
+        $display("[%0t] grant: ctx 0 tile %0d restore %0d", $time,
+                 u_dut.u_ctx_sched.fetch_job_o.index, u_dut.u_ctx_sched.fetch_job_o.restore);
+      end
+      pre_check_grant(u_dut.u_ctx_sched.fetch_job_o);
+    end
     if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
         u_dut.u_ctx_sched.store_save_o) begin
       pre_owed_t owed;
       owed.pass_key = '0;
       owed.index = 0;
       owed.restore = 1'b1;
-      pre_owed.push_back(owed);
+      if (pre_early_restores != 0) pre_early_restores--;
+      else pre_owed.push_back(owed);
+      if (pre_trace) $display("[%0t] save store issued", $time);
     end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       pre_event_t item;
       int unsigned slot;
       slot = int'(u_dut.u_ctx_sched.preempt_slot_o);
+      if (pre_trace) begin
+        $display("[%0t] preempt pulse slot %0d in %s, protected %0d", $time, slot,
+                 pre_state_q[slot].name(), pre_protected[slot]);
+      end
       // A pulse for a slot in DRAIN or STORE drops the next tile already granted to it, which
       // no slot shows yet, so any tile of the victim may repay it.
       if (pre_state_q[slot] == SLOT_DRAIN || pre_state_q[slot] == SLOT_STORE) begin
@@ -366,6 +419,7 @@ task automatic pre_common_checks();
         $sformatf("%0d protected tiles were preempted before rasterizing a block", pre_protect_errors));
   check(pre_owed.size() == 0, $sformatf("%0d dropped or saved victim tiles never granted again",
                                         pre_owed.size()));
+  check(pre_early_restores == 0, $sformatf("%0d restores granted without a save", pre_early_restores));
   check(pre_saves == pre_restores,
         $sformatf("%0d saves and %0d restores by the end of the victim's passes", pre_saves,
                   pre_restores));
@@ -603,7 +657,7 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
 endtask
 
 // TESTS
-// Four random victim passes over one 128x64 target, the later three loading it, and 18 priority
+// Five random victim passes over one 128x64 target, the later four loading it, and 18 priority
 // passes of one or two tiles rung at random points of the victim's tiles, with random memory
 // and shader timing.
 task automatic preempt_random(output bit passed);
@@ -626,7 +680,7 @@ task automatic preempt_random(output bit passed);
   options.use_textures = 1'b1;
   options.max_size = 24;
   options.huge_percent = 1;
-  for (int p = 0; p < 4; p++) begin
+  for (int p = 0; p < 5; p++) begin
     passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 128, 64, options));
     if (p > 0) begin
       passes[p].reuse_targets = 1'b1;
@@ -864,8 +918,9 @@ task automatic preempt_drop_prepare(output bit passed);
            (addr - color_first) % victim.scene.passes[0].color_pitch / 128 == tx)) begin
         reads_after_drop++;
         if (reads_after_drop <= 4) begin
-          $display("[%0t] %s: read at %08h for tile %0d after its drop in clock %0d", $time,
-                   test_name, addr, pre_drops[d].index, pre_drops[d].cycle);
+          $display("[%0t] %s: read at %08h for tile %0d in clock %0d, after its drop in clock %0d, next grant in clock %0d",
+                   $time, test_name, addr, pre_drops[d].index, pre_victim_reads[i].issued,
+                   pre_drops[d].cycle, regrant);
         end
       end
     end
@@ -888,9 +943,10 @@ task automatic preempt_drop_prepare(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// Save write responses held by the memory model: 2,500 clocks after their data in the first
-// rounds, then until a release 2,000 clocks after the priority pass ends. Restore reads must
-// wait for every response of the save.
+// Save write responses held by the memory model, 2,500 clocks after their data for odd
+// doorbells and until a release 2,000 clocks after the priority pass ends for even ones. Each
+// doorbell comes 0 to 300 clocks after a victim tile enters RASTER. Restore reads must wait
+// for every response of the save.
 task automatic preempt_restore_held(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -906,7 +962,7 @@ task automatic preempt_restore_held(output bit passed);
   bit done;
 
   set_budget(2_500_000);
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(128, 64);
   pass.seed = test_seed;
   pass.clear_depth = 24'h80_0000;
   state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
@@ -935,22 +991,23 @@ task automatic preempt_restore_held(output bit passed);
   pre_watch_start(save_base, '0, '0);
   pre_program(victim.ring, prio.ring, 1'b1);
 
+  // Odd bells hold for a time, even bells until the release
   released_rounds = 0;
   for (int k = 1; k <= 8; k++) begin
     longint unsigned answered;
-    if (k == 5) begin
+    if (k % 2 == 0) begin
       u_mem.release_write_responses();
       u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
     end
     pre_wait_victim_raster(100_000, 1'b1);
-    if (!irq[PreVictim]) wait_cycles(tb_random(100, 1500));
+    if (!irq[PreVictim]) wait_cycles(tb_random(0, 300));
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
-    if (k >= 5) begin
+    if (k % 2 == 0) begin
       if (u_mem.held_write_count() != 0) released_rounds++;
       wait_cycles(2000);
       u_mem.release_write_responses();
-      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 0);
+      u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 2500);
     end
   end
   u_mem.release_write_responses();
@@ -975,9 +1032,10 @@ endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
 // victim must end within its time alone plus 4,000 clocks per block of its triangles. Memory
-// and shader latencies are 50 clocks, so that a priority pass can end within the period and
-// the priority context does not hold both slots with a backlog of passes. A doorbell that
-// would let the ring fill up is skipped and counted.
+// and shader latencies are 50 clocks and the priority pass stores no depth, so that it can end
+// within the period. Otherwise the priority context keeps a backlog of passes, holds both
+// slots and the victim waits for as long as the doorbells go on. A doorbell that would let
+// the ring fill up is skipped and counted.
 task automatic preempt_frequent(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -1015,6 +1073,7 @@ task automatic preempt_frequent(output bit passed);
   passes.delete();
   pass = chr_scene_pkg::pass_default(32, 32);
   pass.seed = test_seed + 1;
+  pass.depth_store = 1'b0;
   pass.states.push_back(chr_scene_pkg::state_default(32'hFF40_8020));
   pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
   chr_scene_pkg::add_rect(pass, 2, 3, 27, 30, 24'h10_0000, 0);
