@@ -244,6 +244,20 @@ module chr_ctx_sched
     end
   end
 
+  // A context with a saved tile not yet granted again is not stopped twice.
+  logic [NumContexts-1:0] saved_held;
+
+  always_comb begin
+    saved_held = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int w = 0; w < Waiting; w++) begin
+        if (wait_valid_q[c][w] && wait_job_q[c][w].restore) begin
+          saved_held[c] = 1'b1;
+        end
+      end
+    end
+  end
+
   // A restore waits for every write response of its save.
   for (genvar c = 0; c < NumContexts; c++) begin : g_eligible
     assign wait_ready[c] = !wait_job_q[c][0].restore || (stores_q[c] == '0);
@@ -375,15 +389,18 @@ module chr_ctx_sched
         !(prep_valid_q && (prep_slot_q == slot_t'(s))) &&
         (short || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
     assign stop_ok[s] = exposed[s] && in_raster[s] && fed_q && (fed_slot_q == slot_t'(s)) &&
-        !fed_end && !stopped_q[s] && can_save_q[slot_ctx[s]] &&
-        (short || need_feed_q);
+        !fed_end && !stopping[slot_ctx[s]] && !saved_held[slot_ctx[s]] &&
+        can_save_q[slot_ctx[s]] && (short || need_feed_q);
 
     // A next tile is taken back only once the rasterizer is done with its
     // slot, because the preempt pulse also reaches the rasterizer.
-    assign pre_drop_ok[s] = pre_valid_q[s] && !prio_q[pre_ctx[s]] && !halt_q[pre_ctx[s]] &&
-        !ctx_reset_i[pre_ctx[s]] && !pre_guard_q[s] &&
-        ((state_q[s] == SLOT_DRAIN) || (state_q[s] == SLOT_STORE)) &&
-        !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s))) && short;
+    // It is also taken back, whatever the need, when its context has since
+    // had an older tile stopped or dropped, so that tile is granted first.
+    assign pre_drop_ok[s] = pre_valid_q[s] && !halt_q[pre_ctx[s]] && !ctx_reset_i[pre_ctx[s]] &&
+        ((state_q[s] == SLOT_DRAIN) || (state_q[s] == SLOT_STORE) || (state_q[s] == SLOT_FREE)) &&
+        !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s))) &&
+        ((short && !prio_q[pre_ctx[s]] && !pre_guard_q[s]) || stopping[pre_ctx[s]] ||
+         (wait_valid_q[pre_ctx[s]][0] && !pre_guard_q[s]));
   end
 
   assign drop_now = active_q && (drop_ok != '0);
@@ -393,13 +410,18 @@ module chr_ctx_sched
   assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
       slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) : fed_slot_q;
 
-  // A drop for a slot dooms every other exposed tile in PREPARE as well.
+  // A drop for a slot dooms every other exposed tile in PREPARE as well, and
+  // a stop dooms the younger tiles of its context, which must not rasterize
+  // ahead of the saved one.
   // Otherwise a context could keep a younger tile in a slot while its older
   // one waits for a slot, and two such contexts would hold both slots.
   always_comb begin
     doomed_d = doomed_q;
     for (int s = 0; s < NumSlots; s++) begin
       if (drop_now && need_slot_q && exposed[s] && in_prepare[s]) begin
+        doomed_d[s] = 1'b1;
+      end
+      if (stop_now && exposed[s] && in_prepare[s] && (slot_ctx[s] == slot_ctx[victim])) begin
         doomed_d[s] = 1'b1;
       end
       if (!in_prepare[s] || !exposed[s] || (drop_now && (victim == slot_t'(s)))) begin
@@ -768,7 +790,7 @@ module chr_ctx_sched
 
     // A next tile enters PREPARE once tile fetch holds it and its slot is free.
     for (int s = 0; s < NumSlots; s++) begin
-      if ((state_q[s] == SLOT_FREE) && pre_valid_q[s] &&
+      if ((state_q[s] == SLOT_FREE) && pre_valid_q[s] && !pre_drop_ok[s] &&
           !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s)))) begin
         state_d[s] = SLOT_PREPARE;
         job_d[s] = pre_job_q[s];
@@ -1034,6 +1056,7 @@ module chr_ctx_sched
                             ({store_o, store_discard_o, store_save_o, store_resume_o}))
   `CHR_ASSERT(victim_exposed, drop_now || stop_now |-> exposed[victim])
   `CHR_ASSERT(next_tile_not_rasterized, pre_now |-> !in_raster[victim])
+  `CHR_ASSERT(one_saved_tile, stop_now |-> !saved_held[slot_ctx[victim]] && !stopping[slot_ctx[victim]])
   `CHR_ASSERT(stop_fed, stop_now |-> fed_q && (victim == fed_slot_q) && can_save_q[slot_ctx[victim]])
   `CHR_ASSERT(restore_after_ack, take && take_wait && grant_job.restore |->
               (stores_q[grant_ctx] == '0) && !stopping[grant_ctx])

@@ -144,6 +144,15 @@ module chr_tile_fetch
   logic [NumSlots-1:0][15:0] next_rec_q;
   logic [NumSlots-1:0][7:0] state_idx_d;  // state index in force
   logic [NumSlots-1:0][7:0] state_idx_q;
+  logic [NumSlots-1:0][7:0] start_state_d;  // state index of step 0
+  logic [NumSlots-1:0][7:0] start_state_q;
+
+  // Flags of each slot's job formed a clock ahead for the engine, whose
+  // decode path starts at the fed slot's number.
+  logic [NumSlots-1:0] live_d;  // open, entry read and not dropped
+  logic [NumSlots-1:0] live_q;
+  logic [NumSlots-1:0] ending_d;  // the job ends with its next PRIM_END
+  logic [NumSlots-1:0] ending_q;
 
   logic job_take;
   logic table_job_ready;
@@ -220,11 +229,10 @@ module chr_tile_fetch
   step_t act_count;
 
   assign act = raster_slot_i;
-  assign act_on = raster_go_i && open_q[act] && known_q[act] && !dropped_q[act];
+  assign act_on = raster_go_i && live_q[act];
   assign act_ctx = ctx_q[act];
   assign act_count = step_t'(count_q[act]);
-  assign act_end = killed_q[act] || halt_q[act_ctx] || err_q[act] || bad_q[act] ||
-      (count_q[act] == '0) || stop_q[act];
+  assign act_end = ending_q[act] || halt_q[act_ctx];
 
   // Engine pipeline: issue, RAM read, decode
   step_t rd_step_d;
@@ -389,8 +397,7 @@ module chr_tile_fetch
   assign rec_type = p2_rec_q[3:0];
   assign rec_last = (p2_step_q == act_count);
   assign state_step = (p2_step_q == '0) || (rec_type == RecState);
-  assign look_idx = (p2_step_q == '0) ? (restore_q[act] ? resume_q[act].state : 8'd0) :
-      p2_rec_q[15:8];
+  assign look_idx = (p2_step_q == '0) ? start_state_q[act] : p2_rec_q[15:8];
   assign p2_rec_index = p2_step_q - 1'b1;
 
   always_comb begin
@@ -675,6 +682,7 @@ module chr_tile_fetch
     resume_d = resume_q;
     next_rec_d = next_rec_q;
     state_idx_d = state_idx_q;
+    start_state_d = start_state_q;
 
     for (int s = 0; s < NumSlots; s++) begin
       if (open_q[s] && halt_q[ctx_q[s]]) begin
@@ -767,6 +775,7 @@ module chr_tile_fetch
       resume_d[job_i.slot] = job_i.resume;
       next_rec_d[job_i.slot] = '0;
       state_idx_d[job_i.slot] = '0;
+      start_state_d[job_i.slot] = job_i.restore ? job_i.resume.state : 8'd0;
 
       // A restore reads its stream from the chunk of the resume record on.
       if (job_i.restore) begin
@@ -776,6 +785,13 @@ module chr_tile_fetch
         next_rec_d[job_i.slot] = job_i.resume.rec;
         state_idx_d[job_i.slot] = job_i.resume.state;
       end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NumSlots; s++) begin
+      live_d[s] = open_d[s] && known_d[s] && !dropped_d[s];
+      ending_d[s] = killed_d[s] || err_d[s] || bad_d[s] || (count_d[s] == '0) || stop_d[s];
     end
   end
 
@@ -819,6 +835,9 @@ module chr_tile_fetch
       resume_q      <= '0;
       next_rec_q    <= '0;
       state_idx_q   <= '0;
+      start_state_q <= '0;
+      live_q        <= '0;
+      ending_q      <= '0;
       done_q        <= 1'b0;
       done_slot_q   <= '0;
       beat_q        <= '0;
@@ -861,6 +880,9 @@ module chr_tile_fetch
       resume_q      <= resume_d;
       next_rec_q    <= next_rec_d;
       state_idx_q   <= state_idx_d;
+      start_state_q <= start_state_d;
+      live_q        <= live_d;
+      ending_q      <= ending_d;
       done_q        <= prim_valid_o && prim_ready_i && (prim_o.kind == PRIM_END);
       done_slot_q   <= prim_o.slot;
       beat_q        <= beat_d;
@@ -907,6 +929,11 @@ module chr_tile_fetch
   end
 
   `CHR_ASSERT(dropped_silent, dropped_q[act] |-> !(p2_valid_q || end_now))
+  `CHR_ASSERT(live_matches, live_q == (open_q & known_q & ~dropped_q))
+  for (genvar s = 0; s < NumSlots; s++) begin : g_ending_check
+    `CHR_ASSERT(ending_matches, ending_q[s] == (killed_q[s] || err_q[s] || bad_q[s] ||
+                (count_q[s] == '0) || stop_q[s]))
+  end
   `CHR_ASSERT(cut_only_stopped, out_push_valid && out_push_data.cut |-> stop_q[act])
   `CHR_ASSERT(restore_no_rewind, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI) |->
               (out_push_data.rec >= resume_q[act].rec))
