@@ -635,20 +635,43 @@ module chr_tile_fetch
     end
   end
 
-  /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+  // The chosen request is registered before the queue, which keeps the
+  // decode and the request choice out of the queue's write enables. Room is
+  // counted with the registered request.
+  localparam int unsigned ReqDepth = 3;
+
+  logic req_pipe_valid_q;
+  mem_rd_req_t req_pipe_q;
+  logic [$clog2(ReqDepth+1)-1:0] req_count;
+
+  assign req_push_ready = (32'(req_count) + 32'(req_pipe_valid_q)) < ReqDepth;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_pipe_valid_q <= 1'b0;
+    end else begin
+      req_pipe_valid_q <= req_push_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    req_pipe_q <= req_push_data;
+  end
+
+  /* verilator lint_off PINCONNECTEMPTY */  // room is counted above
   chr_fifo #(
       .Width($bits(mem_rd_req_t)),
-      .Depth(2)
+      .Depth(ReqDepth)
   ) u_req (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .push_valid_i(req_push_valid),
-      .push_ready_o(req_push_ready),
-      .push_data_i (req_push_data),
+      .push_valid_i(req_pipe_valid_q),
+      .push_ready_o(),
+      .push_data_i (req_pipe_q),
       .pop_valid_o (rd_req_valid_o),
       .pop_ready_i (rd_req_ready_i),
       .pop_data_o  (rd_req_o),
-      .count_o     (),
+      .count_o     (req_count),
       .full_o      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -837,7 +860,7 @@ module chr_tile_fetch
       state_idx_q   <= '0;
       start_state_q <= '0;
       live_q        <= '0;
-      ending_q      <= '0;
+      ending_q      <= '1;
       done_q        <= 1'b0;
       done_slot_q   <= '0;
       beat_q        <= '0;
