@@ -176,7 +176,8 @@ module chr_ctx_sched
     end
   end
 
-  // Feeding ends once the slot's PRIM_END has left tile fetch.
+  // Feeding ends once the slot's PRIM_END has left tile fetch. A stop in that
+  // same clock still reaches the rasterizer, which then saves the tile.
   assign fed_end = fed_q && ((fetch_done_i && (fetch_done_slot_i == fed_slot_q)) ||
       (raster_done_i && (raster_done_slot_i == fed_slot_q)));
 
@@ -389,7 +390,7 @@ module chr_ctx_sched
         !(prep_valid_q && (prep_slot_q == slot_t'(s))) &&
         (short || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
     assign stop_ok[s] = exposed[s] && in_raster[s] && fed_q && (fed_slot_q == slot_t'(s)) &&
-        !fed_end && !stopping[slot_ctx[s]] && !saved_held[slot_ctx[s]] &&
+        !stopping[slot_ctx[s]] && !saved_held[slot_ctx[s]] &&
         can_save_q[slot_ctx[s]] && (short || need_feed_q);
 
     // A next tile is taken back only once the rasterizer is done with its

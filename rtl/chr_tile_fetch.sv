@@ -443,8 +443,6 @@ module chr_tile_fetch
   logic [$clog2(OutDepth+1)-1:0] in_flight;
   fault_evt_t fault_d;
   fault_evt_t fault_q;
-  logic done_q;
-  slot_t done_slot_q;
 
   assign end_now = act_on && act_end && out_push_ready;
   assign decode_now = p2_valid_q && !end_now;
@@ -861,8 +859,6 @@ module chr_tile_fetch
       start_state_q <= '0;
       live_q        <= '0;
       ending_q      <= '1;
-      done_q        <= 1'b0;
-      done_slot_q   <= '0;
       beat_q        <= '0;
       rsp_valid_q   <= 1'b0;
       rd_step_q     <= '0;
@@ -906,8 +902,6 @@ module chr_tile_fetch
       start_state_q <= start_state_d;
       live_q        <= live_d;
       ending_q      <= ending_d;
-      done_q        <= prim_valid_o && prim_ready_i && (prim_o.kind == PRIM_END);
-      done_slot_q   <= prim_o.slot;
       beat_q        <= beat_d;
       rsp_valid_q   <= rd_rsp_valid_i;
       rd_step_q     <= rd_step_d;
@@ -966,7 +960,9 @@ module chr_tile_fetch
   `CHR_COVER(restore_sent, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI))
 
   // FETCH DONE
-  assign fetch_done_o = done_q;
-  assign fetch_done_slot_o = done_slot_q;
+  // Sent from the handshake itself, so the next slot's feed starts a clock
+  // sooner. Both operands come from flops in this unit and in setup's queue.
+  assign fetch_done_o = prim_valid_o && prim_ready_i && (prim_o.kind == PRIM_END);
+  assign fetch_done_slot_o = prim_o.slot;
 
 endmodule
