@@ -882,10 +882,26 @@ module chr_ctx_sched
   end
 
   // OUTPUTS
+  // The exempt bit is held until the save's write responses are back, not only
+  // its last beat, because the memory port may issue the last burst after it
+  // has taken the beat.
   logic [NumContexts-1:0] exempt;
+  logic [NumContexts-1:0] saving_d, saving_q;
 
   always_comb begin
-    exempt = '0;
+    saving_d = saving_q;
+    if (store_take && store_save_q) begin
+      saving_d[slot_ctx[store_slot_q]] = 1'b1;
+    end
+    for (int c = 0; c < NumContexts; c++) begin
+      if ((stores_q[c] == '0) && !(store_take && (slot_ctx[store_slot_q] == ctx_t'(c)))) begin
+        saving_d[c] = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    exempt = saving_q;
     for (int s = 0; s < NumSlots; s++) begin
       if (stopped_q[s]) begin
         exempt[slot_ctx[s]] = 1'b1;
@@ -955,6 +971,7 @@ module chr_ctx_sched
       need_slot_q <= 1'b0;
       need_feed_q <= 1'b0;
       doomed_q <= '0;
+      saving_q <= '0;
       fetch_valid_q <= 1'b0;
       fetch_slot_q <= '0;
       fetch_pre_q <= 1'b0;
@@ -1006,6 +1023,7 @@ module chr_ctx_sched
       need_slot_q <= need_slot_d;
       need_feed_q <= need_feed_d;
       doomed_q <= doomed_d;
+      saving_q <= saving_d;
       fetch_valid_q <= fetch_valid_d;
       fetch_slot_q <= fetch_slot_d;
       fetch_pre_q <= fetch_pre_d;
