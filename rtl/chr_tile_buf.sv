@@ -615,7 +615,9 @@ module chr_tile_buf
   `CHR_ASSERT(store_payload_stable, store_valid_i && !store_ready_o |=> store_valid_i && $stable
                                     (store_slot_i) && $stable(store_discard_i))
   `CHR_ASSERT(prep_of_idle_slot, prep_take |-> !live_q[prep_i.slot])
-  `CHR_ASSERT(store_of_live_slot, store_take |-> live_q[store_slot_i])
+  // A halted context's tile that skipped its preparation is released by a
+  // discarding store, which touches no bank.
+  `CHR_ASSERT(store_of_live_slot, store_take && !store_discard_i |-> live_q[store_slot_i])
   `CHR_ASSERT(flags_set_off_line, flag_set |-> !live_q[load_slot])
   `CHR_ASSERT(flags_loaded_off_line, flag_load |-> !live_q[load_slot])
   `CHR_ASSERT(flag_load_after_writes, flag_load |-> (load_wr_valid == '0))
