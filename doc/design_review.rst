@@ -82,14 +82,17 @@ First review
      - target missed
      - Drain and save traffic of a preempted context are not throttled and are charged
        afterwards, with debt allowed.
-     - Not yet written: preemption is not built. The regulators take the ``exempt`` bit that
-       drain and save requests will carry, and no client sets it yet.
+     - ``save_regulated`` (a victim at 4 bytes per clock with an empty bucket must finish its
+       save within 4,000 clocks). It fails and is listed in doc/known_issues.rst: the exempt save
+       waits behind the victim's own regulated tile store at the memory port.
    * - R8
      - A non-priority tile in PREPARE enters RASTER as soon as the preempted tile leaves it and
        holds it for thousands of clocks.
      - target missed
      - At a priority doorbell a non-priority tile in PREPARE is dropped and its slot handed over.
-     - Not yet written: preemption is not built.
+     - ``preempt_drop_prepare`` and ``preempt_random`` (PREPARE tiles dropped at priority
+       doorbells, counted from the scheduler's ports), and ``preempt_latency`` (the priority
+       tile's delay to RASTER against the 6,000-clock target).
    * - R9
      - HiZ rejects a block for a state whose shader writes a nearer depth, and skips a
        stencil-fail INCR that strict order would apply.
@@ -110,7 +113,9 @@ First review
      - target missed
      - The rasterizer stops at the next 8x8 block, and the quad quota and miss share bound the
        drain.
-     - Not yet written: preemption is not built.
+     - ``preempt_tex_miss`` (a stop with texture misses outstanding on a cold cache and a
+       minified texture larger than the cache) and ``preempt_latency`` (fill scene at 500 clocks
+       of shader latency).
    * - R12
      - Priority credit counted in grants starves the cluster when co-runner tiles are slow.
      - target missed
@@ -151,7 +156,9 @@ Second review
      - isolation breach
      - On a drop no further load reads are issued, and outstanding load beats carry the slot's
        generation, so the tile buffer discards stale beats without touching the bank or flags.
-     - Not yet written: preemption is not built. Entered in the test plan.
+     - ``preempt_drop_prepare`` (a dropped PREPARE tile's load reads outstanding at 256 to
+       400 clocks of latency, both images against the model) and the tile buffer unit test's
+       drop case.
    * - S2
      - Pass 1's first tile rasterizes while pass 0 of the same context drains. A pass 1 texture
        request waits for pass 0 to end and, returns being in order per context, blocks pass 0's
@@ -174,14 +181,18 @@ Second review
      - data corruption
      - A saved tile becomes eligible for restore only after every write response of its save
        has returned.
-     - Not yet written: preemption is not built. Entered in the test plan.
+     - ``preempt_restore_held`` (the save's write responses held back by the memory model,
+       no restore read before the last of them) and the restore check of every preemption
+       test.
    * - S5
      - Priority doorbells every 1,000 clocks each drop the victim's tile from PREPARE before its
        2,300-clock restore completes, so the victim never rasterizes again.
      - starvation
      - A tile that has been dropped or preempted is protected from preemption at its next grant
        until it has rasterized one block. The priority context takes the other slot meanwhile.
-     - Not yet written: preemption is not built. Entered in the test plan.
+     - ``preempt_frequent`` (one-tile priority passes every 1,000 clocks, the victim pass
+       against the bound of doc/interface.rst, Preemption) and the protection check of every
+       preemption test.
    * - S6
      - A context out of miss entries stops the single tag stage, and hits of the cluster
        context behind it wait. A request waiting for tokens likewise holds its client's
@@ -192,4 +203,5 @@ Second review
        part in arbitration.
      - Texture part: ``texture_multi_context`` and ``isolation_tex_desc`` (a descriptor miss
        of one context at 400 clocks of latency beside another context's hits). Memory-port
-       part: ``isolation_mem_port``, which fails and is listed in doc/known_issues.rst.
+       part: ``isolation_mem_port`` (a tile store of a context regulated to 1/16 byte per clock
+       beside another context's stores) and the memory-port unit test.

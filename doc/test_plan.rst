@@ -103,9 +103,21 @@ Test groups
        or reset with requests queued, a throttled context beside one that renders, a
        descriptor miss beside another context's hits, and the isolation benchmark
      - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``
-   * - fill rate
-     - the benchmark of the architecture's budget table, both builds
-     - ``fill_rate``
+   * - preemption
+     - priority doorbells at random points of victim tiles, a stop with texture misses
+       outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,
+       a restore while the save's write responses are held back, doorbells every 1,000
+       clocks, the delay from doorbell to the priority tile's RASTER, the victim faulting or
+       reset around its save, the priority context faulting while the victim drains, a stop
+       in a tile of late-Z, discarding and blending quads, a save of a regulated victim. Every
+       test checks from the scheduler's ports and the bus that its preemption happened, that
+       no restore read precedes the save's last write response, that a context holds one saved
+       tile, and that both images match the model.
+     - ``preempt_*``, ``save_regulated``, ``tb_chr_tile_buf``
+   * - fill rate and hand-over
+     - the benchmark of the architecture's budget table, both builds, and no clock without a
+       quad at the scoreboard at a tile boundary when the next tile is in RASTER
+     - ``fill_rate``, ``handover_no_bubble``
 
 Cover points
 ============
@@ -121,18 +133,3 @@ properties, but their hits are not yet collected into a report (``doc/known_issu
 - A tile store of a render area that ends inside the tile.
 - A texture footprint that wraps around a repeat texture.
 - A context fault while another context renders.
-
-Planned tests
-=============
-
-These are entered for parts that are not built yet. They are listed in ``doc/known_issues.rst``.
-
-- Preemption: a priority doorbell landing at random points of a victim tile with 500-clock
-  shader latency, measuring the delay to the priority tile's RASTER (target 6,000 clocks).
-- Preemption of a tile in PREPARE with load reads outstanding, checking that the late load
-  beats never reach the priority context's bank.
-- Restore of a preempted tile whose save writes are still unanswered, with a memory model that
-  delays write responses.
-- Priority doorbells every 1,000 clocks against a victim that must still make progress.
-- Preemption with the victim regulated to its lowest rate and its bucket empty, so that the
-  drain and save must go as exempt requests.

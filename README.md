@@ -42,10 +42,18 @@ specification at the ports, registers and between units is `doc/interface.rst`.
 
 - Command rings with doorbells, render-pass decode and prefetch of the next pass.
 - Two tile slots with preparation overlapped with rasterization, smooth weighted round-robin of
-  tile grants over the contexts, and a time bucket for a priority context.
+  tile grants over the contexts, and a time bucket for a priority context. The next tile of a
+  slot is granted and its stream read while the slot drains and stores, and the next slot is
+  fed to setup as soon as the previous one's last record has been sent.
+- Preemption by a priority doorbell: PREPARE tiles are dropped with a slot generation that
+  discards their late load beats, the fed tile stops at the end of its 8x8 block and is saved
+  with its resume point to the context's save area, restored before the context's other tiles
+  once the save is answered, and protected until it has rasterized a block. Drain and save
+  requests are exempt from the victim's regulator.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
-- 8x8 coarse rasterization with two quads per clock, exact top-left coverage at the 4x sample
+- 8x8 coarse rasterization with two quads per clock, one parallel-prefix adder shared by setup,
+  the rasterizer and chr_zs, exact top-left coverage at the 4x sample
   pattern, and hierarchical Z with direction-aware pending-write counts.
 - Early and late depth/stencil testing with every ES depth function and stencil operation.
 - A 256-entry scoreboard with per-position lists and retirement in submission order per pixel.
@@ -58,7 +66,9 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   set-associative cache with per-context way masks and miss shares, and nearest, bilinear and
   trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
 - AXI4 master with per-context IDs, window and permission checks, fault containment,
-  per-context token-bucket regulators and requests queued per client and context.
+  per-context token-bucket regulators that can issue every clock, requests queued per client
+  and context, and write room per context that lets the tile buffer store one slot while the
+  other slot's context waits for tokens.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
@@ -69,7 +79,7 @@ make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
-make mutants     # the 30 planted faults, each against its test (mutants-ci: the CI subset)
+make mutants     # the 29 planted faults, each against its test (mutants-ci: the CI subset)
 make coverage    # line and branch coverage in Verilator (outside CI)
 make synth       # synthesis of the large build (outside CI)
 make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
