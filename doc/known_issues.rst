@@ -2,40 +2,25 @@
 Known issues
 ============
 
-Each line is a feature not yet built, a missed target, a failing test or a weakness that we know
-of, with its reason. Figures name the make target that measured them.
-
-Not built
-=========
-
-- Preemption by a priority doorbell, the save area and restore. The rules, the save area
-  (SAVE_BASE, SAVE_SIZE and the record) and the error outcomes are specified in
-  ``doc/interface.rst`` (Preemption, Save area), and the tests are planned in
-  ``doc/test_plan.rst``. SAVE_SIZE is stored and has no effect. The memory port honours the
-  ``exempt`` bit of a request, but no client sets it yet, so the exemption is not exercised at
-  the top. The priority time bucket of the grant order is built.
+Each line is a missed target, a failing test or a weakness that we know of, with its reason.
+Figures name the make target that measured them.
 
 Missed targets
 ==============
 
-- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 591 ps
-  (``make synth``), in the scoreboard's coverage read, with the texture unit's probe offset and
-  FP16 filter, the ROP's FP16 sum, the rasterizer, the memory port, tile fetch, chr_zs, the
-  scheduler and the tile buffer's load also short. The units and paths are in
-  ``doc/results.rst``. The scoreboard met the clock within 4 ps in the run before this one. Placement and routing (``make pnr``)
-  and the equivalence check of the routed netlist are not set up yet.
-- Fill rate of the large build: 6.75 pixels per clock against 7.2 (``make test``, test
-  ``fill_rate``), down from 6.84 before the new formats, the regulators and the per-context
-  memory queues went in. The cause of the drop has not been isolated. The test stays in the
-  suite, marked as a known failure. The small build reaches 3.68 against 3.6. The rest of the
-  loss is the cold phase of the texture cache and a hand-over bubble of about 45 to 60 clocks
-  between tiles inside RASTER.
-- Isolation: 0.615 on the large build and 0.634 on the small build against 0.90 (``make
-  test``, test ``isolation``, a known failure on both builds). Context 0's fill pass takes
-  127,509 clocks alone and 207,278 beside context 1 on the large build. Half the texture ways
-  make context 0's solo fill pass about 2.9 times slower than with all ways, and context 1
-  still holds memory-port clients that context 0 needs (``isolation_mem_port`` below).
-- Preemption: not measured, because preemption is not built.
+- Clock: CLOCK_LINE
+- Fill rate of the large build: 6.90 pixels per clock against 7.2 (``make test``, test
+  ``fill_rate``, a known failure). The next tile is now granted and its stream read while its
+  slot drains and stores, and the next slot is fed as soon as the previous one's last record has
+  been sent, which took the figure from 6.75 to 6.90. Tiles still follow about every 610 clocks
+  against about 552 for their quads at two per clock. Tile fetch runs dry near record 64 of a
+  tile, because the next stream read is issued too late for the memory latency, and then offers
+  one primitive every second clock until setup and the rasterizer refill. The small build
+  reaches 3.82 against 3.6.
+- Isolation: ISOLATION_LINE
+- The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
+  Preemption) holds in ``preempt_frequent``, but it is loose. On the small build the victim pass
+  took 878,836 clocks against 14,046 alone, 62 times longer, and still met it.
 
 Failing tests
 =============
@@ -43,40 +28,51 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
-- ``fill_rate`` on the large build (above).
-- ``isolation`` on both builds (above). A run takes about 15 minutes of simulation, far longer
-  than the 5 minutes we aim for, because the solo pass with half the ways is about 127,000
-  clocks on the large build and 235,000 on the small.
-- ``isolation_mem_port`` on both builds. A throttled context still holds a memory-port client
-  for another context: a client hands its requests and write data to the port in order, so
-  once a context's two-burst queue or 4 KiB write buffer at that client is full, the client
-  waits for every context. Context 1 took 255,801 clocks beside a regulated context against
-  8,942 beside an idle one (small build). Review row S6 stays open for the memory port.
+- ``fill_rate`` on the large build and ``isolation`` on both builds (above).
+- ``isolation_mem_port`` on both builds. ISOMEM_LINE
+- ``preempt_random`` on both builds. A victim context's second tile can be stopped and saved
+  while its first saved tile still waits for its restore, against the rule of one saved tile
+  per context, and in one run this left 23,779 wrong bytes in the victim's image. The large
+  build also ran into a stall with the next pass's tile and the priority tile both held in
+  PREPARE. The scheduler is the suspected unit. Neither fault has been traced to its cause.
+- ``preempt_late_z`` on both builds fails the same way (a second save before the restore).
+- ``save_regulated`` on both builds. The exempt save of a victim regulated to 4 bytes per clock
+  waits behind its own regulated tile store at the memory port, so the save takes 10,782 clocks
+  (12,315 on the small build) against the 4,000 the test allows. Review row R7 stays open.
+- PREEMPT_OTHER_LINE
+- ``handover_no_bubble`` on the large build. One of 62 tile boundaries leaves one clock
+  without a quad at the scoreboard while the next tile is in RASTER, because the next tile's
+  first primitive reaches setup four clocks after the feed switches. The small build passes.
+- ``sched_fairness`` on both builds. The test sees a tile of a context's next pass stored on
+  the bus before a tile of its previous pass, and on the small build 7 of 141 windows of 64
+  grants miss a context's share by more than 5%. Both appeared once the two slots' stores
+  could run at once in the tile buffer and the scheduler began to grant a slot's next tile
+  during its drain and store. The cause is not isolated.
 - ``texture_multi_context`` on the large build. Every texel return and image matches the
-  model, but the test's own check that the two contexts' texture requests overlap in time
-  fails, so the run no longer shows the case it was written for (review row R6). The scene
-  must be changed so that the contexts texture at once with the new memory-port timing.
-- ``regulator_fault`` on the large build and ``regulator_reset`` on both builds. Both check
-  that no burst leaves a regulated context's bucket below zero while the context faults or is
-  reset. The specification (Regulators) now lets the requests still queued for a halted
-  context go without tokens, so that the halt ends in bounded time, and the design does so.
-  The checks of these two tests must be changed to that rule.
+  model, but the two contexts' texture requests no longer overlap in time under the new grant
+  order, so the run does not show the case it was written for (review row R6).
 
 Weaknesses
 ==========
 
-- A regulated context issues at most one burst every second clock, because a burst is charged
-  the clock after it is issued. Rates above half a bus beat per clock are therefore not reached
-  with one-beat bursts.
+- Read clients present their requests to the memory port in order. A read client that serves
+  several contexts (the tile buffer's loads, tile fetch) can still hold a context behind one
+  that waits for tokens. Only the tile buffer's write client has per-context room.
+- A stop that reaches tile fetch while the fed tile's PRIM_END is already on its way to setup
+  is ignored there, but the rasterizer still cuts the fully sent tile, which is then saved and
+  restored. The result is correct and the save is not needed.
+- A next tile granted to a non-priority context while a priority tile is ready is taken back
+  later, and its table and stream reads are wasted.
+- The scheduler keeps the dropped and saved tiles of every context as whole tile jobs, about
+  3,700 of its 9,072 flops.
 - The memory port reserves a 4 KiB response buffer per read client and a 4 KiB write buffer
-  per write client and context, which is a large share of the block's RAM.
-- A texture line read that takes more than about 3,000 clocks, as it can for a context at a low
-  regulator rate, trips the age assertion ``waits_below_half_range`` of
-  ``chr_tex_cache_data``. AXI latency has no bound in the specification, so the age counter
-  must be made safe for any wait.
+  per write client and context, and the tile buffer now has one store engine per bank. Both
+  are a large share of the block's area.
 - A context with more than 16 texture requests waiting for its descriptor still holds the
   texture unit's request port for every context, and descriptor fills are served one at a time
   across contexts.
+- While the texture cache's age counter is paused for a long fill, steps of different contexts
+  are served in turn rather than strictly oldest first.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
   the other half are never queried by that job, so no result depends on it.
 - The probe positions of anisotropic filtering are not saturated to the signed 32-bit range
@@ -86,13 +82,17 @@ Weaknesses
 - QUAD_COUNT depends on timing: an early-state quad behind a pending late quad becomes late, and
   HiZ may reject late quads. The reference model returns a range for it.
 - Coverage misses its target: branches at 77.5% against 90% (``make coverage``, measured before
-  the review, texture and mutant tests were added, and not measured since). Because it misses,
-  it is not yet part of CI. The CHR_COVER points are reported and not enforced.
-- Mutants: m07, m16, m29, m33 and m39 survive their tests, each with the stimulus it needs in
-  the note column of ``dv/mutants/mutants.tsv``. They run outside CI. The first four were not
-  run again on the present RTL. The table was run once before it was first committed, which the
-  requirements do not allow.
+  the review, texture, mutant and preemption tests were added, and not measured since). Because
+  it misses, it is not yet part of CI. The CHR_COVER points are reported and not enforced.
+- Mutants: m16, m29, m33 and m39 survive their tests, each with the stimulus it needs in the
+  note column of ``dv/mutants/mutants.tsv``. They run outside CI, and the full table was not run
+  on the present RTL. The line of m07 in the grant unit is gone with the grant rewrite and the
+  row was removed without a replacement. The table was run once before it was first committed,
+  which the requirements do not allow.
 - A quad quota or scheduler configuration written while the block runs takes effect a few
   clocks later, because those fields are registered at the units' inputs.
 - The ordering proof of ``chr_order`` is bounded at 16 steps on a scoreboard of 8 entries, which
-  does not reach tag reuse. Simulation covers reuse.
+  does not reach tag reuse. Simulation covers reuse. On a loaded machine the proof needs more
+  than its 600-second limit.
+- The preemption tests take 15 to 30 minutes of simulation each on a loaded machine, far over
+  the 5 minutes we aim for, because the victim must stay busy for at least 16 doorbells.
