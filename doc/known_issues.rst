@@ -8,7 +8,16 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: CLOCK_LINE
+- Clock: the last synthesis of the large build at the ASAP7 slow corner (``make synth``) was
+  made before the present RTL and missed 2.6 ns by 591 ps, in the scoreboard's coverage read,
+  with the texture unit, the ROP's FP16 sum, the rasterizer, the memory port, tile fetch,
+  chr_zs, the scheduler and the tile buffer also short (``doc/results.rst``). The scoreboard,
+  rasterizer, scheduler, command, tile buffer and memory-port paths named there have since
+  been re-pipelined, and the texture unit's probe shift moved out of its multiply, but
+  ``make synth`` has not been run on the present RTL, so the clock of this RTL is not
+  measured. The texture unit's FP16 and blend paths and the ROP's FP16 sum were not reworked.
+  Placement and routing (``make pnr``) and the equivalence check of the routed netlist are not
+  set up yet.
 - Fill rate of the large build: 6.90 pixels per clock against 7.2 (``make test``, test
   ``fill_rate``, a known failure). The next tile is now granted and its stream read while its
   slot drains and stores, and the next slot is fed as soon as the previous one's last record has
@@ -20,7 +29,8 @@ Missed targets
 - Isolation: ISOLATION_LINE
 - The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
   Preemption) holds in ``preempt_frequent``, but it is loose. On the small build the victim pass
-  took 878,836 clocks against 14,046 alone, 62 times longer, and still met it.
+  took 921,807 clocks against 14,051 alone, 66 times longer, and still met its bound of
+  2,062,051 clocks.
 
 Failing tests
 =============
@@ -29,23 +39,25 @@ These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite report
 does not fail on them.
 
 - ``fill_rate`` on the large build and ``isolation`` on both builds (above).
-- ``isolation_mem_port`` on both builds. ISOMEM_LINE
+- ``isolation_mem_port`` on both builds. Context 1's pass no longer ends beside a tile of
+  context 0 held in DRAIN: 5 of its 6 tiles are stored and the pass is still open after 400,000
+  clocks, where it took 3,647 clocks alone (large build). We suspect the grant of a slot's next
+  tile during its drain and store, which can bind context 1's next tile to the held slot. The
+  memory port's side (per-context acceptance and write room, which the tile buffer follows) is
+  built, but the test does not reach its regulated phase, so review row S6 stays open for the
+  memory port.
 - ``preempt_random`` on both builds. A victim context's second tile can be stopped and saved
   while its first saved tile still waits for its restore, against the rule of one saved tile
   per context, and in one run this left 23,779 wrong bytes in the victim's image. The large
   build also ran into a stall with the next pass's tile and the priority tile both held in
   PREPARE. The scheduler is the suspected unit. Neither fault has been traced to its cause.
-- ``preempt_late_z`` on both builds fails the same way (a second save before the restore).
 - ``save_regulated`` on both builds. The exempt save of a victim regulated to 4 bytes per clock
   waits behind its own regulated tile store at the memory port, so the save takes 10,782 clocks
   (12,315 on the small build) against the 4,000 the test allows. Review row R7 stays open.
-- PREEMPT_OTHER_LINE
-- ``handover_no_bubble`` on the large build. One of 62 tile boundaries leaves one clock
-  without a quad at the scoreboard while the next tile is in RASTER, because the next tile's
-  first primitive reaches setup four clocks after the feed switches. The small build passes.
 - ``sched_fairness`` on both builds. The test sees a tile of a context's next pass stored on
-  the bus before a tile of its previous pass, and on the small build 7 of 141 windows of 64
-  grants miss a context's share by more than 5%. Both appeared once the two slots' stores
+  the bus before a tile of its previous pass, and 21 of 139 windows of 64 grants on the large
+  build (7 of 141 on the small) miss a context's share by more than 5%, with counts of 31 to 33
+  against a share of 32. Both appeared once the two slots' stores
   could run at once in the tile buffer and the scheduler began to grant a slot's next tile
   during its drain and store. The cause is not isolated.
 - ``texture_multi_context`` on the large build. Every texel return and image matches the

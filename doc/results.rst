@@ -17,25 +17,36 @@ Performance
      - target
      - measured by
    * - fill, pixels per clock (four times quads retired)
-     - 6.75
-     - 3.68
+     - 6.90
+     - 3.82
      - 7.2 and 3.6
      - ``make test`` (``fill_rate``)
    * - fill, covered pixels per clock
-     - 5.28
-     - 2.87
+     - 5.40
+     - 2.99
      - reported only
      - ``make test`` (``fill_rate``)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
-     - 32, 16, 8, 8 in all 139 windows
-     - 48, 16 in all 143 windows
+     - 31 to 33, 15 to 17, 7 to 9, 7 to 9; 21 of 139 windows off by more than 5%
+     - 47 to 49, 15 to 17; 7 of 141 windows off by more than 5%
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.615 (127,509 and 207,278 clocks)
-     - 0.634 (234,710 and 370,098 clocks)
+     - ISO_L
+     - ISO_S
      - 0.90
      - ``make test`` (``isolation``)
+   * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
+     - 0
+     - 0
+     - 0
+     - ``make test`` (``handover_no_bubble``)
+   * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
+       doorbells, fill scene at 500 clocks of shader latency
+     - LAT_L
+     - LAT_S
+     - 6,000 clocks
+     - ``make test`` (``preempt_latency``)
 
 Regulators
 ==========
@@ -50,13 +61,13 @@ includes the initial 1,024-byte bucket.
    * - REG_RATE, bytes per clock
      - measured
    * - 0.0625
-     - 0.0760
+     - 0.0770
    * - 0.25
-     - 0.2501
+     - 0.2481
    * - 0.75
-     - 0.7483
+     - 0.7523
    * - 1.5
-     - 1.4893
+     - 1.5053
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
 of context 1 was 200 clocks against 128 alone on the large build and 120 against 118 on the
@@ -85,22 +96,23 @@ Verification
        at 16 steps on 8 entries
      - ``make formal``
    * - mutants
-     - 24 of 30 killed, 1 proved equivalent by eqy, 5 survive (each with the stimulus it
-       needs in the table's note column). The 25 rows with ``ci`` set were run on the present
-       RTL. The survivors m07, m16, m29 and m33 were last run before the new formats and
-       regulators went in.
-     - ``make mutants``, ``make mutants-equiv``
+     - The 24 rows with ``ci`` set were run on the present RTL and all were killed
+       (``make mutants-ci``). Of the 29 rows, 1 is proved equivalent by eqy and m16, m29, m33
+       and m39 survived their last run, which for the first three was before the new formats
+       and regulators went in.
+     - ``make mutants-ci``, ``make mutants``, ``make mutants-equiv``
    * - line and branch coverage
      - lines 96.0%, branches 77.5% (target 90%), over the test list before the review,
-       texture and mutant tests were added
+       texture, mutant and preemption tests were added
      - ``make coverage``
 
 Synthesis
 =========
 
 The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). The run of the present RTL misses by 591 ps. Worst slack per unit, as read
-from the endpoint report of that run:
+(``make synth``). The last run was made on the RTL before preemption, the tile hand-over and
+the re-pipelining of the paths below, and misses by 591 ps. It has not been repeated on the
+present RTL. Worst slack per unit, as read from the endpoint report of that run:
 
 .. list-table::
    :header-rows: 1
