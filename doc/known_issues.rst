@@ -26,7 +26,16 @@ Missed targets
   tile, because the next stream read is issued too late for the memory latency, and then offers
   one primitive every second clock until setup and the rasterizer refill. The small build
   reaches 3.82 against 3.6.
-- Isolation: ISOLATION_LINE
+- Isolation: 0.515 on the large build and 0.574 on the small build against 0.90 (``make
+  test``, test ``isolation``, a known failure on both builds). Context 0's fill pass takes
+  125,750 clocks alone and 244,172 beside context 1 on the large build (229,326 and 399,434 on
+  the small). This is the second attempt at the target. Per-context texture address queues
+  with a step credit removed the stall of the shared address stage by context 1's steps (35 to
+  44% of the shared phase before), which measured 0.695 on the texture branch alone, but the
+  merged RTL measures lower than the 0.615 before this round. The remaining limiter seen is
+  context 1's quads waiting at the scoreboard for their quota while its tile holds the
+  rasterizer, so that context 0's tile waits behind it. The new grant of a slot's next tile
+  during its drain is suspected of the rest of the drop and was not measured apart.
 - The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
   Preemption) holds in ``preempt_frequent``, but it is loose. On the small build the victim pass
   took 921,807 clocks against 14,051 alone, 66 times longer, and still met its bound of
@@ -46,11 +55,11 @@ does not fail on them.
   memory port's side (per-context acceptance and write room, which the tile buffer follows) is
   built, but the test does not reach its regulated phase, so review row S6 stays open for the
   memory port.
-- ``preempt_random`` on both builds. A victim context's second tile can be stopped and saved
-  while its first saved tile still waits for its restore, against the rule of one saved tile
-  per context, and in one run this left 23,779 wrong bytes in the victim's image. The large
-  build also ran into a stall with the next pass's tile and the priority tile both held in
-  PREPARE. The scheduler is the suspected unit. Neither fault has been traced to its cause.
+- ``preempt_random`` on the small build. The victim's image differs from the model. On
+  earlier merges the test saw a victim context's second tile stopped and saved while its first
+  saved tile still waited for its restore, against the rule of one saved tile per context, and
+  a stall with the next pass's tile and the priority tile both held in PREPARE. The scheduler
+  is the suspected unit. The fault has not been traced to its cause. The large build passes.
 - ``save_regulated`` on both builds. The exempt save of a victim regulated to 4 bytes per clock
   waits behind its own regulated tile store at the memory port, so the save takes 10,782 clocks
   (12,315 on the small build) against the 4,000 the test allows. Review row R7 stays open.

@@ -32,8 +32,8 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - ISO_L
-     - ISO_S
+     - 0.515 (125,750 and 244,172 clocks)
+     - 0.574 (229,326 and 399,434 clocks)
      - 0.90
      - ``make test`` (``isolation``)
    * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
@@ -43,8 +43,8 @@ Performance
      - ``make test`` (``handover_no_bubble``)
    * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
        doorbells, fill scene at 500 clocks of shader latency
-     - LAT_L
-     - LAT_S
+     - 2,241 and 1,488 clocks
+     - 3,859 and 2,191 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
 
