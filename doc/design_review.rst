@@ -91,7 +91,8 @@ First review
      - target missed
      - At a priority doorbell a non-priority tile in PREPARE is dropped and its slot handed over.
      - ``preempt_drop_prepare`` and ``preempt_random`` (PREPARE tiles dropped at priority
-       doorbells, counted from the scheduler's ports), and ``preempt_latency`` (the priority
+       doorbells, counted from the scheduler's ports; ``preempt_random`` fails on the small build
+       and is listed in doc/known_issues.rst), and ``preempt_latency`` (the priority
        tile's delay to RASTER against the 6,000-clock target).
    * - R9
      - HiZ rejects a block for a state whose shader writes a nearer depth, and skips a
@@ -204,4 +205,5 @@ Second review
      - Texture part: ``texture_multi_context`` and ``isolation_tex_desc`` (a descriptor miss
        of one context at 400 clocks of latency beside another context's hits). Memory-port
        part: ``isolation_mem_port`` (a tile store of a context regulated to 1/16 byte per clock
-       beside another context's stores) and the memory-port unit test.
+       beside another context's stores), which fails and is listed in doc/known_issues.rst, and
+       the memory-port unit test.
