@@ -49,7 +49,7 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   discards their late load beats, the fed tile stops at the end of its 8x8 block and is saved
   with its resume point to the context's save area, restored before the context's other tiles
   once the save is answered, and protected until it has rasterized a block. Drain and save
-  requests are exempt from the victim's regulator.
+  requests carry the regulators' exempt bit. Open faults are listed in `doc/known_issues.rst`.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
 - 8x8 coarse rasterization with two quads per clock, one parallel-prefix adder shared by setup,
@@ -67,8 +67,7 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
 - AXI4 master with per-context IDs, window and permission checks, fault containment,
   per-context token-bucket regulators that can issue every clock, requests queued per client
-  and context, and write room per context that lets the tile buffer store one slot while the
-  other slot's context waits for tokens.
+  and context, and write room per context at the tile buffer's write client.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
