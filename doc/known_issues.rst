@@ -8,16 +8,13 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the last synthesis of the large build at the ASAP7 slow corner (``make synth``) was
-  made before the present RTL and missed 2.6 ns by 591 ps, in the scoreboard's coverage read,
-  with the texture unit, the ROP's FP16 sum, the rasterizer, the memory port, tile fetch,
-  chr_zs, the scheduler and the tile buffer also short (``doc/results.rst``). The scoreboard,
-  rasterizer, scheduler, command, tile buffer and memory-port paths named there have since
-  been re-pipelined, and the texture unit's probe shift moved out of its multiply, but
-  ``make synth`` has not been run on the present RTL, so the clock of this RTL is not
-  measured. The texture unit's FP16 and blend paths and the ROP's FP16 sum were not reworked.
-  Placement and routing (``make pnr``) and the equivalence check of the routed netlist are not
-  set up yet.
+- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 362 ps
+  (``make synth``), in the ROP's FP16 equation sum, with the texture unit's unorm bilinear
+  weights (-311 ps), chr_zs (-207), the rasterizer (-151), the memory port (-128), the
+  scheduler (-123), tile fetch (-78) and setup (-13) also short (``doc/results.rst``). The
+  scoreboard, which missed by 591 ps in the run before, and the tile buffer now meet it. The
+  scheduler's bucket was re-pipelined and is still short. Placement and routing (``make
+  pnr``) and the equivalence check of the routed netlist are not set up yet.
 - Fill rate of the large build: 6.90 pixels per clock against 7.2 (``make test``, test
   ``fill_rate``, a known failure). The next tile is now granted and its stream read while its
   slot drains and stores, and the next slot is fed as soon as the previous one's last record has

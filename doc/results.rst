@@ -110,9 +110,8 @@ Synthesis
 =========
 
 The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). The last run was made on the RTL before preemption, the tile hand-over and
-the re-pipelining of the paths below, and misses by 591 ps. It has not been repeated on the
-present RTL. Worst slack per unit, as read from the endpoint report of that run:
+(``make synth``). The run of the present RTL misses by 362 ps (591 ps in the run before this
+round's re-pipelining). Worst slack per unit, as read from the endpoint report of that run:
 
 .. list-table::
    :header-rows: 1
@@ -120,37 +119,35 @@ present RTL. Worst slack per unit, as read from the endpoint report of that run:
    * - unit
      - worst slack (ps)
      - path
-   * - chr_order
-     - -591
-     - issue register into the coverage RAM read of lane 0
-   * - texture unit
-     - -322
-     - probe offset multiply (``u_addr.u_texel``), and -258 in the FP16 filter accumulator
    * - chr_rop
-     - -292
+     - -362
      - FP16 product into the equation sum (``u_fp16``)
-   * - chr_raster
-     - -282
-     - remaining-block count into the coverage stage
-   * - chr_mem_port
-     - -134
-     - read queue head into the response credit
-   * - chr_tile_fetch
-     - -116
-     - table job pointer into the stream chunk count
+   * - texture unit
+     - -311
+     - unorm bilinear weights (``u_filter.u_unorm``)
    * - chr_zs
-     - -113
+     - -207
      - late result pointer into the late queue count
+   * - chr_raster
+     - -151
+     - coverage stage (``u_cover``), -282 before
+   * - chr_mem_port
+     - -128
+     - write beat charge into the read response credit, -134 before
    * - chr_ctx_sched
-     - -98
-     - priority time bucket
-   * - chr_tile_buf
-     - -64
-     - HiZ bound fold of the load
-   * - chr_setup, chr_dispatch
+     - -123
+     - priority time bucket, -98 before
+   * - chr_tile_fetch
+     - -78
+     - table job pointer into the stale flags, -116 before
+   * - chr_setup
+     - -13
+     - plane constant multiply
+   * - chr_order, chr_tile_buf, chr_dispatch
      - met
-     -
+     - chr_order +214 (-591 before), chr_tile_buf +80
 
 Units not named in the report's 20,000 worst endpoints met the clock. Cell area of the run is
-473,911 um2, RAM macros included, against 314,798 um2 before the new formats, the FP16 paths,
-the sRGB tables and the memory port's per-context buffers.
+518,751 um2, RAM macros included (473,911 um2 before, the growth mostly the second store
+engine of the tile buffer, the memory port's per-context queues, the texture units'
+per-context queues and the scheduler's waiting tiles).
