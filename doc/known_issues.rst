@@ -52,8 +52,9 @@ does not fail on them.
   memory port's side (per-context acceptance and write room, which the tile buffer follows) is
   built, but the test does not reach its regulated phase, so review row S6 stays open for the
   memory port.
-- ``preempt_random`` on the small build. The victim's image differs from the model. On
-  earlier merges the test saw a victim context's second tile stopped and saved while its first
+- ``preempt_random`` on the small build. The block stalls: the priority context's pass 14
+  does not end within 400,000 clocks and the victim's ring never completes. On earlier merges
+  the test also saw a victim context's second tile stopped and saved while its first
   saved tile still waited for its restore, against the rule of one saved tile per context, and
   a stall with the next pass's tile and the priority tile both held in PREPARE. The scheduler
   is the suspected unit. The fault has not been traced to its cause. The large build passes.
