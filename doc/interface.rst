@@ -824,6 +824,9 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
   below -65,536 bytes stops there. While a context is halted (``ctx_halt_i``, faulted or in
   reset), its requests, queued or new, are issued the same way, so that the halt ends in
   bounded time.
+- A request queued at a client ahead of an exempt request of its context is also issued
+  without waiting and still charged, so that an exempt request never waits behind a
+  regulated one of its own context.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
