@@ -824,9 +824,10 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
   below -65,536 bytes stops there. While a context is halted (``ctx_halt_i``, faulted or in
   reset), its requests, queued or new, are issued the same way, so that the halt ends in
   bounded time.
-- A request queued at a client ahead of an exempt request of its context is also issued
-  without waiting and still charged, so that an exempt request never waits behind a
-  regulated one of its own context.
+- While a preempted context drains and saves (``ctx_exempt_i``, Preemption), its requests,
+  queued or new, are issued the same way, and so is a request queued at a client ahead of an
+  exempt request of its context. An exempt request therefore never waits behind a regulated
+  one of its own context.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
@@ -951,6 +952,7 @@ port               dir type                                   meaning
 cfg_i              in  ctx_cfg_t [NumContexts]                windows, REG_RATE, REG_BURST
 ctx_reset_i        in  [NumContexts]                          context reset, fills the bucket
 ctx_halt_i         in  [NumContexts]                          context faulted or in reset
+ctx_exempt_i       in  [NumContexts]                          context drains and saves
 rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
 rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
 wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses

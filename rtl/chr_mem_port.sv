@@ -14,6 +14,7 @@ module chr_mem_port
     input ctx_cfg_t [NumContexts-1:0] cfg_i,
     input logic     [NumContexts-1:0] ctx_reset_i,
     input logic     [NumContexts-1:0] ctx_halt_i,   // faulted or in reset
+    input logic     [NumContexts-1:0] ctx_exempt_i, // preempted, drains and saves
 
     // READ CLIENTS
     input  logic        [NumRdClients-1:0] rd_req_valid_i,
@@ -97,14 +98,15 @@ module chr_mem_port
   end
 
   // REGULATORS
-  // A halted context's requests go without tokens, so that its halt ends.
+  // A halted context's requests go without tokens, so that its halt ends. So do those of a
+  // preempted context until its save is written, which may sit behind its regulated ones.
   logic [NumContexts-1:0] halt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       halt_q <= '0;
     end else begin
-      halt_q <= ctx_halt_i;
+      halt_q <= ctx_halt_i | ctx_exempt_i;
     end
   end
 

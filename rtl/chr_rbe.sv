@@ -276,6 +276,7 @@ module chr_rbe
     .cfg_i          (cfg),
     .ctx_reset_i    (ctx_reset),
     .ctx_halt_i     (ctx_halt),
+    .ctx_exempt_i   (ctx_exempt),
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
     .rd_req_i       (rd_req),

@@ -70,6 +70,7 @@ module tb_chr_mem_port
 
   chr_mem_port u_dut (
       .clk_i(clk_i), .rst_ni(rst_ni), .cfg_i(cfg), .ctx_reset_i(ctx_reset), .ctx_halt_i(ctx_halt),
+      .ctx_exempt_i('0),
       .rd_req_valid_i(rd_req_valid), .rd_req_ready_o(rd_req_ready), .rd_req_i(rd_req),
       .rd_rsp_valid_o(rd_rsp_valid), .rd_rsp_ready_i('1), .rd_rsp_o(rd_rsp),
       .wr_req_valid_i(wr_req_valid), .wr_req_ready_o(wr_req_ready), .wr_req_i(wr_req),
