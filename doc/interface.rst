@@ -970,7 +970,7 @@ when the port accepts a request of that context. A client that serves several co
 presents a context's request only while its room is high and can serve another context
 meanwhile, so a context that waits for tokens never holds the client. The tile buffer keeps
 its store progress per slot and switches slots at request boundaries, after the request's
-data.
+data. A save's request goes ahead of a store's.
 
 A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
 cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``

@@ -297,8 +297,11 @@ module chr_tile_buf
   // that request's data, so the engines switch at request boundaries. Only a
   // request whose context has write room is offered, and an offer stays with
   // its engine until the port takes it. Room falls only when the port takes a
-  // request of the context, so an offered request keeps its room.
+  // request of the context, so an offered request keeps its room. A save goes
+  // ahead of a store, so that the preempted context's save does not alternate
+  // with its own regulated store of the other slot.
   logic  [NumSlots-1:0] engine_eligible;
+  logic  [NumSlots-1:0] engine_urgent;
   logic  write_locked_q;
   slot_t write_owner_q;
   logic  offer_held_q;
@@ -309,12 +312,19 @@ module chr_tile_buf
 
   for (genvar slot = 0; slot < NumSlots; slot++) begin : g_eligible
     assign engine_eligible[slot] = engine_req_valid[slot] && wr_room_i[engine_req[slot].ctx];
+    assign engine_urgent[slot] = engine_eligible[slot] && engine_req[slot].exempt;
   end
 
   always_comb begin
     offer = write_owner_q;
     if (offer_held_q) begin
       offer = offer_q;
+    end else if (|engine_urgent) begin
+      for (int slot = NumSlots - 1; slot >= 0; slot--) begin
+        if (engine_urgent[slot]) begin
+          offer = slot_t'(slot);
+        end
+      end
     end else if (!engine_eligible[write_owner_q]) begin
       for (int slot = NumSlots - 1; slot >= 0; slot--) begin
         if (engine_eligible[slot]) begin
