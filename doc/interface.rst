@@ -781,7 +781,9 @@ with a PRIM_STATE of the saved state index. The triangle at the resume record is
 from the resume block on. A restore can itself be dropped in PREPARE, and stays a restore.
 
 A tile that has been dropped or preempted is protected at its next grant until it has
-rasterized one 8x8 block. The priority context takes the other slot meanwhile. Each
+rasterized one 8x8 block. The priority context takes the other slot meanwhile. Because one
+slot is fed at a time, a priority tile prepared in that slot still waits for the fed tile,
+which is then stopped as soon as it is no longer protected. Each
 preemption of a tile is therefore preceded by at least one block of its progress, and a
 victim pass whose triangles cover B blocks in all is preempted at most B times. With
 one-tile priority passes rung every 1,000 clocks or more, each preemption costs the victim
@@ -1056,6 +1058,13 @@ tile was stopped with work left, and the slot's store is then a save (``store_sa
 the resume point ``store_resume_o``. ``prep_drop_o`` drops a PREPARE slot (Preemption), and
 the slot is FREE in the next clock. A ``prep_done_i`` for that slot in the clock of the drop
 is ignored, and none follows it.
+
+A slot's next tile is granted while the slot drains and stores, so that its table entry and
+stream are read early. It is sent to tile fetch for the slot that the feed left last, one
+tile at a time. If the other slot becomes free first, the tile moves there: a preempt pulse
+for the old slot drops the job at tile fetch, which has not started sending it, and the job
+is sent again for the free slot and protected like a dropped tile. Restores and priority
+tiles are never moved.
 
 chr_tile_fetch
 --------------
