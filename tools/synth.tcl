@@ -1,6 +1,8 @@
 # Synthesis of one build for ASAP7 at the slow corner, with timing reports per unit.
-# Words: FILE_LIST OUT_DIR THREADS
-lassign $argv file_list out_dir threads
+# Words: FILE_LIST OUT_DIR THREADS [TOP SDC], by default the whole block under syn/chr_rbe.sdc
+lassign $argv file_list out_dir threads top sdc
+if {$top eq ""} { set top chr_rbe }
+if {$sdc eq ""} { set sdc syn/chr_rbe.sdc }
 file mkdir $out_dir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
@@ -26,18 +28,18 @@ foreach word [split [string trim [read [open $file_list]]] "\n"] {
     lappend sources $word
   }
 }
-set read_args [list -top chr_rbe -ignore_assertions]
+set read_args [list -top $top -ignore_assertions]
 foreach include $includes { lappend read_args -include $include }
 foreach define $defines { lappend read_args -define $define }
 read_rtl {*}$read_args {*}$sources
 
 set_keep_hierarchy -min_size 2000
 set_design_rules -same_polarity
-link_design chr_rbe
-read_sdc syn/chr_rbe.sdc
+link_design $top
+read_sdc $sdc
 synthesize -effort medium
 
-write_verilog $out_dir/chr_rbe.v
+write_verilog $out_dir/$top.v
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_wns -max > $out_dir/wns.rpt

@@ -15,3 +15,6 @@ sim_tests = tools/sim_tests.sh
 
 # Synthesis of one build: $(call synth_cmd,FILELIST,OUTDIR)
 synth_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) $(shell nproc)
+
+# Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
+synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
