@@ -10,7 +10,7 @@ include dv/cov/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab tables synth clean
+.PHONY: all lint test elab tables synth synth-unit clean
 
 all: lint elab test
 
@@ -32,6 +32,11 @@ test: regs-header
 # SYNTHESIS (outside CI)
 synth:
 	$(call synth_cmd,rtl/chr_large.f,$(OUT)/synth/large)
+
+# One unit of the large build, for example make synth-unit UNIT=chr_rop
+synth-unit:
+	test -n "$(UNIT)"
+	$(call synth_unit_cmd,rtl/chr_large.f,$(OUT)/synth/$(UNIT),$(UNIT))
 
 # GENERATED TABLES
 tables:
