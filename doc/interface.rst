@@ -1122,8 +1122,10 @@ pulses ``raster_done_o`` once every quad of the slot has been accepted. ``raster
 is high with it when a triangle was cut or dropped or the PRIM_END was ``cut``, and
 ``raster_done_resume_o`` gives the first of these: the cut triangle's record and next block,
 else the first dropped triangle's record with its ``first_block``, else the PRIM_END's ``rec`` with block
-0, each with its ``state_idx``. A pulse for a slot with no triangle in the rasterizer and no
-PRIM_END pending is ignored. ``raster_block_o`` pulses with the slot when the rasterizer
+0, each with its ``state_idx``. The rasterizer also takes ``raster_go_i`` and
+``raster_slot_i`` from chr_ctx_sched. A pulse for the fed slot always stops it, even before
+its first triangle has arrived. A pulse for another slot with no triangle in the rasterizer
+and no PRIM_END pending is ignored. ``raster_block_o`` pulses with the slot when the rasterizer
 finishes an 8x8 block of a triangle, covered or not. Blocks below ``first_block`` of a
 triangle are skipped.
 
