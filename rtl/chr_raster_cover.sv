@@ -27,24 +27,22 @@ module chr_raster_cover
 
   typedef struct packed {
     walk_item_t                       item;
-    logic [2:0][EdgeWidth-1:0]        edge_val;  // clamped, at the block origin
+    logic [2:0][3:0][TestWidth-1:0]   neg_sample;  // minus sample s of pixel (0, 0), no fraction
     coef_mul_t [2:0]                  a;
     coef_mul_t [2:0]                  b;
-    logic [2:0][3:0][OffsetWidth-1:0] offset;
-    zsum_t                            zlo;
-    zsum_t                            zhi;
+    logic [ZSumWidth-17:0]            zlo;         // rounded, whole units
+    logic [ZSumWidth-17:0]            zhi;
     logic [BlockSize-1:0]             cols;
     logic [BlockSize-1:0]             rows;
   } b1_t;
 
   typedef struct packed {
-    walk_item_t                          item;
-    logic [2:0][3:0][TestWidth-1:0]      neg_sample;  // minus sample s of pixel (0, 0), no fraction
-    coef_mul_t [2:0]                     a;
-    coef_mul_t [2:0]                     b;
-    depth_t                              zmin;
-    depth_t                              zmax;
-    logic [BlockSize-1:0][BlockSize-1:0] pixels;      // [y][x] inside the clip rectangle
+    walk_item_t                                item;
+    logic [2:0][BlockSize-1:0][3:0][TestWidth-1:0] row;  // [edge][y][sample], minus b*y
+    coef_mul_t [2:0]                           a;
+    depth_t                                    zmin;
+    depth_t                                    zmax;
+    logic [BlockSize-1:0][BlockSize-1:0]       pixels;  // [y][x] inside the clip rectangle
   } b2_t;
 
   function automatic coef_t times_small(input coef_mul_t m, input logic [2:0] k);
@@ -60,9 +58,7 @@ module chr_raster_cover
     endcase
   endfunction
 
-  function automatic depth_t depth_clamp(input zsum_t value, input zsum_t round);
-    logic signed [ZSumWidth-17:0] t;
-    t = (ZSumWidth - 16)'(($signed(value) + $signed(round)) >>> 16);
+  function automatic depth_t depth_clamp(input logic signed [ZSumWidth-17:0] t);
     if (t < 0) begin
       return '0;
     end else if (t > DepthMax) begin
@@ -71,37 +67,36 @@ module chr_raster_cover
     return depth_t'(t);
   endfunction
 
-  // Edge value at the block origin, saturated. Offsets inside a block stay
-  // below 2^38, so saturating keeps every sign. The three terms are reduced to
-  // two rows, and the upper two sections of their sum are formed for both
-  // carries with the saturation judged on each, because the adders come out
-  // as ripple chains.
+  // Saturation of the edge value at the block origin. Offsets inside a block
+  // stay below 2^38, so saturating keeps every sign. The three terms are
+  // reduced to two rows, and the upper two sections of their sum are formed
+  // for both carries with the saturation judged on each, because the adders
+  // come out as ripple chains.
   localparam int unsigned OriginLow = 15;
   localparam int unsigned OriginMid = 15;
   localparam int unsigned OriginHigh = WalkWidth - OriginLow - OriginMid;
   localparam int unsigned SatBit = EdgeWidth - 2;  // first bit that saturates
 
-  function automatic logic [EdgeWidth-1:0] edge_origin(input logic [WalkWidth-1:0] c,
-                                                       input logic [WalkWidth-1:0] x_step,
-                                                       input logic [WalkWidth-1:0] y_step);
-    logic [WalkWidth-1:0] sum;
-    logic [WalkWidth-1:0] carry;
+  typedef struct packed {
+    logic over;
+    logic under;
+  } limit_t;
+
+  function automatic limit_t edge_limit(input logic [WalkWidth-1:0] sum,
+                                        input logic [WalkWidth-1:0] carry);
     logic [OriginLow:0] low;
+    /* verilator lint_off UNUSEDSIGNAL */  // only the carries and the upper section are judged
     logic [OriginMid:0] mid_zero;
-    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only feeds the carry in
     logic [OriginMid+1:0] mid_one;
     /* verilator lint_on UNUSEDSIGNAL */
-    logic [OriginMid:0] mid;
+    logic mid_carry;
     logic [OriginHigh-1:0] high_zero;
     logic [OriginHigh:0] high_one;
-    logic [OriginHigh-1:0] high;
-    logic [EdgeWidth-1:0] total;
     logic over_zero;
     logic over_one;
     logic under_zero;
     logic under_one;
-    sum = c ^ x_step ^ y_step;
-    carry = ((c & x_step) | (c & y_step) | (x_step & y_step)) << 1;
+    limit_t limit;
     low = {1'b0, sum[OriginLow-1:0]} + {1'b0, carry[OriginLow-1:0]};
     mid_zero = {1'b0, sum[OriginLow+:OriginMid]} + {1'b0, carry[OriginLow+:OriginMid]};
     mid_one = {1'b0, sum[OriginLow+:OriginMid], 1'b1} + {1'b0, carry[OriginLow+:OriginMid], 1'b1};
@@ -111,15 +106,54 @@ module chr_raster_cover
     over_one = !high_one[OriginHigh] && (high_one[OriginHigh-1:SatBit-OriginLow-OriginMid+1] != '0);
     under_zero = high_zero[OriginHigh-1] && (high_zero[OriginHigh-2:SatBit-OriginLow-OriginMid] != '1);
     under_one = high_one[OriginHigh] && (high_one[OriginHigh-1:SatBit-OriginLow-OriginMid+1] != '1);
-    mid = low[OriginLow] ? mid_one[OriginMid+1:1] : mid_zero;
-    high = mid[OriginMid] ? high_one[OriginHigh:1] : high_zero;
-    total = EdgeWidth'({high, mid[OriginMid-1:0], low[OriginLow-1:0]});
-    if (mid[OriginMid] ? over_one : over_zero) begin
-      return EdgeWidth'(EdgeMax);
-    end else if (mid[OriginMid] ? under_one : under_zero) begin
-      return EdgeWidth'(EdgeMin);
+    mid_carry = low[OriginLow] ? mid_one[OriginMid+1] : mid_zero[OriginMid];
+    limit.over = mid_carry ? over_one : over_zero;
+    limit.under = mid_carry ? under_one : under_zero;
+    return limit;
+  endfunction
+
+  // Minus the edge value at one sample, without its fraction. The sample
+  // offset and the negation join the origin sum as further rows, because
+  // -(e + o) equals ~(e + o - 1), so a single add remains before the flop.
+  function automatic logic [TestWidth-1:0] negated_sample(input edge_val_t sum,
+                                                          input edge_val_t carry,
+                                                          input logic [OffsetWidth-1:0] offset,
+                                                          input limit_t limit);
+    edge_val_t extended;
+    edge_val_t sum_offset;
+    edge_val_t carry_offset;
+    edge_val_t sum_less;
+    edge_val_t carry_less;
+    edge_val_t total;
+    edge_val_t over;
+    edge_val_t under;
+    extended = EdgeWidth'($signed(offset));
+    sum_offset = sum ^ carry ^ extended;
+    carry_offset = ((sum & carry) | (sum & extended) | (carry & extended)) << 1;
+    sum_less = ~(sum_offset ^ carry_offset);
+    carry_less = (sum_offset | carry_offset) << 1;
+    total = ~EdgeWidth'(prefix_add(prefix_t'(sum_less), prefix_t'(carry_less), 1'b0));
+    over = -(EdgeWidth'(EdgeMax) + extended);
+    under = -(EdgeWidth'(EdgeMin) + extended);
+    if (limit.over) begin
+      return TestWidth'(over >> 8);
+    end else if (limit.under) begin
+      return TestWidth'(under >> 8);
     end
-    return total;
+    return TestWidth'(total >> 8);
+  endfunction
+
+  function automatic zsum_t z_origin(input zsum_t corner, input zsum_t x_step,
+                                     input zsum_t y_step, input zsum_t round);
+    zsum_t sum;
+    zsum_t carry;
+    zsum_t sum_round;
+    zsum_t carry_round;
+    sum = corner ^ x_step ^ y_step;
+    carry = ((corner & x_step) | (corner & y_step) | (x_step & y_step)) << 1;
+    sum_round = sum ^ carry ^ round;
+    carry_round = ((sum & carry) | (sum & round) | (carry & round)) << 1;
+    return ZSumWidth'(prefix_add(prefix_t'(sum_round), prefix_t'(carry_round), 1'b0));
   endfunction
 
   b1_t b1_d;
@@ -129,36 +163,41 @@ module chr_raster_cover
   block_cov_t b3_d;
   block_cov_t b3_q;
 
-  // STAGE 1: EDGES AT THE BLOCK ORIGIN
-  function automatic zsum_t z_origin(input zsum_t corner, input zsum_t x_step,
-                                     input zsum_t y_step);
-    zsum_t sum;
-    zsum_t carry;
-    sum   = corner ^ x_step ^ y_step;
-    carry = ((corner & x_step) | (corner & y_step) | (x_step & y_step)) << 1;
-    return ZSumWidth'(prefix_add(prefix_t'(sum), prefix_t'(carry), 1'b0));
-  endfunction
-
+  // STAGE 1: SAMPLE EDGE VALUES AT THE BLOCK ORIGIN, Z RANGE
   always_comb begin
     zsum_t zx_step;
     zsum_t zy_step;
+    /* verilator lint_off UNUSEDSIGNAL */  // the fraction only carries into the whole units
+    zsum_t zlo;
+    zsum_t zhi;
+    /* verilator lint_on UNUSEDSIGNAL */
 
     b1_d.item = item_i;
     for (int e = 0; e < 3; e++) begin
-      b1_d.edge_val[e] = edge_origin(
-        walk_i.edges[e].c,
-        WalkWidth'($signed(step_i.x[e])) << 11,
-        WalkWidth'($signed(step_i.y[e])) << 11
-      );
+      logic [WalkWidth-1:0] x_step;
+      logic [WalkWidth-1:0] y_step;
+      logic [WalkWidth-1:0] sum;
+      logic [WalkWidth-1:0] carry;
+      limit_t limit;
+      x_step = WalkWidth'($signed(step_i.x[e])) << 11;
+      y_step = WalkWidth'($signed(step_i.y[e])) << 11;
+      sum = walk_i.edges[e].c ^ x_step ^ y_step;
+      carry = ((walk_i.edges[e].c & x_step) | (walk_i.edges[e].c & y_step) | (x_step & y_step)) << 1;
+      limit = edge_limit(sum, carry);
+      for (int s = 0; s < 4; s++) begin
+        b1_d.neg_sample[e][s] = negated_sample(EdgeWidth'(sum), EdgeWidth'(carry),
+                                               walk_i.edges[e].offset[s], limit);
+      end
       b1_d.a[e] = walk_i.edges[e].a;
       b1_d.b[e] = walk_i.edges[e].b;
-      b1_d.offset[e] = walk_i.edges[e].offset;
     end
 
     zx_step = ZSumWidth'($signed(step_i.zx)) << 7;
     zy_step = ZSumWidth'($signed(step_i.zy)) << 7;
-    b1_d.zlo = z_origin(walk_i.zlo, zx_step, zy_step);
-    b1_d.zhi = z_origin(walk_i.zhi, zx_step, zy_step);
+    zlo = z_origin(walk_i.zlo, zx_step, zy_step, RoundDown);
+    zhi = z_origin(walk_i.zhi, zx_step, zy_step, RoundUp);
+    b1_d.zlo = zlo[ZSumWidth-1:16];
+    b1_d.zhi = zhi[ZSumWidth-1:16];
     b1_d.cols = walk_i.cols[item_i.bx*BlockSize+:BlockSize];
     b1_d.rows = walk_i.rows[item_i.by*BlockSize+:BlockSize];
   end
@@ -169,20 +208,27 @@ module chr_raster_cover
     end
   end
 
-  // STAGE 2: SAMPLE OFFSETS AND Z RANGE
+  // STAGE 2: SAMPLE ROWS AND DEPTH CLAMP
+  // A sample is inside an edge when a*x + b*y + c, with the top-left bias already
+  // in c, is positive. Each sample row holds its negated remainder, which the
+  // column term must exceed. The column and row steps are whole pixels, so the
+  // lowest eight bits never decide a test and are left out.
   always_comb begin
     b2_d.item = b1_q.item;
     for (int e = 0; e < 3; e++) begin
-      for (int s = 0; s < 4; s++) begin
-        edge_val_t negated;
-        negated = -(b1_q.edge_val[e] + EdgeWidth'($signed(b1_q.offset[e][s])));
-        b2_d.neg_sample[e][s] = TestWidth'(negated >> 8);
+      for (int y = 0; y < BlockSize; y++) begin
+        for (int s = 0; s < 4; s++) begin
+          b2_d.row[e][y][s] = TestWidth'(prefix_add(
+              prefix_t'(b1_q.neg_sample[e][s]),
+              ~prefix_t'(TestWidth'($signed(times_small(b1_q.b[e], 3'(y))))),
+              1'b1
+          ));
+        end
       end
     end
     b2_d.a = b1_q.a;
-    b2_d.b = b1_q.b;
-    b2_d.zmin = depth_clamp(b1_q.zlo, RoundDown);
-    b2_d.zmax = depth_clamp(b1_q.zhi, RoundUp);
+    b2_d.zmin = depth_clamp(b1_q.zlo);
+    b2_d.zmax = depth_clamp(b1_q.zhi);
     for (int y = 0; y < BlockSize; y++) begin
       for (int x = 0; x < BlockSize; x++) begin
         b2_d.pixels[y][x] = b1_q.rows[y] && b1_q.cols[x];
@@ -197,12 +243,7 @@ module chr_raster_cover
   end
 
   // STAGE 3: SAMPLE TESTS
-  // A sample is inside an edge when a*x + b*y + c, with the top-left bias already
-  // in c, is positive. Each sample row compares the column term against the row's
-  // negated remainder. The column and row steps are whole pixels, so the lowest
-  // eight bits never decide a test and are left out.
   logic [2:0][BlockSize-1:0][TestWidth-1:0] column;  // [edge][x]
-  logic [2:0][BlockSize-1:0][3:0][TestWidth-1:0] row;  // [edge][y][sample]
   logic [2:0][BlockSize-1:0][3:0][BlockSize-1:0] hit;  // [edge][y][sample][x]
 
   for (genvar e = 0; e < 3; e++) begin : g_edge
@@ -211,15 +252,8 @@ module chr_raster_cover
     end
     for (genvar y = 0; y < BlockSize; y++) begin : g_row
       for (genvar s = 0; s < 4; s++) begin : g_sample
-        assign row[e][y][s] = TestWidth'(prefix_add(
-            prefix_t'(b2_q.neg_sample[e][s]),
-            ~prefix_t'(TestWidth'($signed(
-                times_small(b2_q.b[e], 3'(y))
-            ))),
-            1'b1
-        ));
         for (genvar x = 0; x < BlockSize; x++) begin : g_test
-          assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(row[e][y][s]);
+          assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(b2_q.row[e][y][s]);
         end
       end
     end

@@ -27,7 +27,7 @@ module chr_raster_prep
     logic [7:0]                 state_idx;
     logic                       cut;
     logic [2:0][ConstWidth-1:0] c;
-    logic [2:0][ConstWidth-1:0] corner;     // largest a*x + b*y over a block
+    logic [2:0][ConstWidth-1:0] base;       // c plus the largest a*x + b*y over a block
     coef_mul_t [2:0]            a;
     coef_mul_t [2:0]            b;
     zsum_t                      zlo;
@@ -36,6 +36,8 @@ module chr_raster_prep
     zcoef_t                     zx3;
     zcoef_t                     zy1;
     zcoef_t                     zy3;
+    logic                       zy_below;   // z slope in y below and above zero
+    logic                       zy_above;
     logic [TileSize-1:0]        cols;
     logic [TileSize-1:0]        rows;
     logic [TileSize-1:0]        walk_cols;  // clip and bounding box
@@ -134,8 +136,19 @@ module chr_raster_prep
     p1_d.cut = tri_i.cut;
 
     for (int e = 0; e < 3; e++) begin
-      p1_d.c[e] = ConstWidth'($signed(tri_i.edges[e].c)) + ConstWidth'(tri_i.edges[e].top_left);
-      p1_d.corner[e] = corner(tri_i.edges[e].a) + corner(tri_i.edges[e].b);
+      logic [ConstWidth-1:0] c;
+      logic [ConstWidth-1:0] corner_a;
+      logic [ConstWidth-1:0] corner_b;
+      logic [ConstWidth-1:0] sum;
+      logic [ConstWidth-1:0] carry;
+      c = ConstWidth'($signed(tri_i.edges[e].c));
+      corner_a = corner(tri_i.edges[e].a);
+      corner_b = corner(tri_i.edges[e].b);
+      sum = c ^ corner_a ^ corner_b;
+      carry = ((c & corner_a) | (c & corner_b) | (corner_a & corner_b)) << 1;
+      p1_d.c[e] = c + ConstWidth'(tri_i.edges[e].top_left);
+      p1_d.base[e] = ConstWidth'(prefix_add(prefix_t'(sum), prefix_t'(carry),
+                                            tri_i.edges[e].top_left));
       p1_d.a[e] = multiples(tri_i.edges[e].a);
       p1_d.b[e] = multiples(tri_i.edges[e].b);
     end
@@ -150,6 +163,8 @@ module chr_raster_prep
     p1_d.zx3 = ZCoefWidth'(prefix_add(prefix_t'(zx_twice), prefix_t'(zx), 1'b0));
     p1_d.zy1 = zy;
     p1_d.zy3 = ZCoefWidth'(prefix_add(prefix_t'(zy_twice), prefix_t'(zy), 1'b0));
+    p1_d.zy_below = (zy < 0);
+    p1_d.zy_above = (zy > 0);
     p1_d.zlo = ZSumWidth'(prefix_add(prefix_t'(zc), (zx < 0) ? prefix_t'(zx_step) : '0, 1'b0));
     p1_d.zhi = ZSumWidth'(prefix_add(prefix_t'(zc), (zx > 0) ? prefix_t'(zx_step) : '0, 1'b0));
 
@@ -196,7 +211,7 @@ module chr_raster_prep
       p2_d.edges[e].c = saturate(p1_q.c[e]);
       p2_d.edges[e].a = p1_q.a[e];
       p2_d.edges[e].b = p1_q.b[e];
-      p2_d.base[e] = saturate(p1_q.c[e] + p1_q.corner[e]);
+      p2_d.base[e] = saturate(p1_q.base[e]);
 
       // Sample s sits at x = 6, 14, 2, 10 and y = 2, 6, 10, 14 in 1/16 pixel
       ax = '{p1_q.a[e].m3, p1_q.a[e].m7, p1_q.a[e].m1, p1_q.a[e].m5};
@@ -209,8 +224,10 @@ module chr_raster_prep
 
     zy = ZSumWidth'($signed(p1_q.zy1));
     zy_step = zy <<< 7;
-    p2_d.zlo = ZSumWidth'(prefix_add(prefix_t'(p1_q.zlo), (zy < 0) ? prefix_t'(zy_step) : '0, 1'b0));
-    p2_d.zhi = ZSumWidth'(prefix_add(prefix_t'(p1_q.zhi), (zy > 0) ? prefix_t'(zy_step) : '0, 1'b0));
+    p2_d.zlo = ZSumWidth'(prefix_add(prefix_t'(p1_q.zlo), p1_q.zy_below ? prefix_t'(zy_step) : '0,
+                                     1'b0));
+    p2_d.zhi = ZSumWidth'(prefix_add(prefix_t'(p1_q.zhi), p1_q.zy_above ? prefix_t'(zy_step) : '0,
+                                     1'b0));
     p2_d.zx1 = p1_q.zx1;
     p2_d.zx3 = p1_q.zx3;
     p2_d.zy1 = p1_q.zy1;
