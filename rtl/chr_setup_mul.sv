@@ -4,6 +4,7 @@ module chr_setup_mul
 #(
     parameter  int unsigned AWidth = 25,
     parameter  int unsigned BWidth = 25,
+    parameter  int unsigned LowWidth = 0,  // low product bits added in the first clock
     localparam int unsigned PWidth = AWidth + BWidth
 ) (
     input  logic                     clk_i,
@@ -86,38 +87,55 @@ module chr_setup_mul
     return {rows[1], rows[0]};
   endfunction
 
-  // STAGE 1: PARTIAL PRODUCTS IN CARRY-SAVE FORM, LOW BITS ADDED
-  // The low bits of the sum are completed here, so the second clock only
-  // propagates the carry through the upper bits.
-  localparam int unsigned LowWidth = (PWidth > 48) ? 24 : PWidth / 2;
-  localparam int unsigned HighWidth = PWidth - LowWidth;
-
-  product_t [1:0]                saved;
-  logic [LowWidth:0]             low_d;
-  logic [1:0][HighWidth-1:0]     saved_d;
-  logic [1:0][HighWidth-1:0]     saved_q;
-  logic [LowWidth-1:0]           low_q;
-  logic                          carry_q;
+  // STAGE 1: PARTIAL PRODUCTS IN CARRY-SAVE FORM
+  product_t [1:0] saved;
 
   assign saved = reduce(partial_rows(a_i, b_i, c_i));
-  assign low_d = (LowWidth + 1)'(prefix_add(prefix_t'(saved[0][LowWidth-1:0]),
-                                            prefix_t'(saved[1][LowWidth-1:0]), 1'b0));
-  assign saved_d[0] = saved[0][PWidth-1:LowWidth];
-  assign saved_d[1] = saved[1][PWidth-1:LowWidth];
 
   // STAGE 2: SUM
   logic signed [PWidth-1:0] p_d;
   logic signed [PWidth-1:0] p_q;
 
-  assign p_d = {HighWidth'(prefix_add(prefix_t'(saved_q[0]), prefix_t'(saved_q[1]), carry_q)), low_q};
+  if (LowWidth == 0) begin : g_whole
+    product_t [1:0] saved_q;
+
+    assign p_d = PWidth'(prefix_add(prefix_t'(saved_q[0]), prefix_t'(saved_q[1]), 1'b0));
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        saved_q <= saved;
+      end
+    end
+
+  end else begin : g_split
+    // The low bits of the sum are completed in the first clock, so the second
+    // only propagates the carry through the upper bits.
+    localparam int unsigned HighWidth = PWidth - LowWidth;
+
+    logic [LowWidth:0]         low_d;
+    logic [1:0][HighWidth-1:0] saved_q;
+    logic [LowWidth-1:0]       low_q;
+    logic                      carry_q;
+
+    assign low_d = (LowWidth + 1)'(prefix_add(prefix_t'(saved[0][LowWidth-1:0]),
+                                              prefix_t'(saved[1][LowWidth-1:0]), 1'b0));
+    assign p_d = {HighWidth'(prefix_add(prefix_t'(saved_q[0]), prefix_t'(saved_q[1]), carry_q)),
+                  low_q};
+
+    always_ff @(posedge clk_i) begin
+      if (en_i) begin
+        saved_q[0] <= saved[0][PWidth-1:LowWidth];
+        saved_q[1] <= saved[1][PWidth-1:LowWidth];
+        low_q      <= low_d[LowWidth-1:0];
+        carry_q    <= low_d[LowWidth];
+      end
+    end
+  end
 
   // Data is not reset
   always_ff @(posedge clk_i) begin
     if (en_i) begin
-      saved_q <= saved_d;
-      low_q   <= low_d[LowWidth-1:0];
-      carry_q <= low_d[LowWidth];
-      p_q     <= p_d;
+      p_q <= p_d;
     end
   end
 

@@ -149,8 +149,9 @@ module chr_setup_plane
 
   for (genvar i = 0; i < NumSlopes; i++) begin : g_const_mul
     chr_setup_mul #(
-        .AWidth(40),
-        .BWidth(25)
+        .AWidth  (40),
+        .BWidth  (25),
+        .LowWidth(24)
     ) u_mul (
         .clk_i(clk_i),
         .en_i (en_i),
