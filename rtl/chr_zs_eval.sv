@@ -115,16 +115,36 @@ module chr_zs_eval
     return {high, mid[SumMid-1:0], value.low[SumLow-1:DepthLow]};
   endfunction
 
-  // CORNER PRODUCTS
-  // Three times the gradients is formed here, so every sample offset below
-  // takes a single add.
-  sum_t    corner_d;
-  sum_t    corner_q;
-  sum_t    c_q;
-  sum_t    x_q;
-  sum_t    y_q;
-  sum_t    x3_q;
-  sum_t    y3_q;
+  // Gradient times an odd factor from 1 to 15, from a single add
+  function automatic sum_t odd_multiple(input sum_t one, input int unsigned factor);
+    sum_t [1:0] pair;
+    case (factor)
+      1: return one;
+      3: return add_fast(one <<< 1, one, 1'b0);
+      5: return add_fast(one <<< 2, one, 1'b0);
+      7: return add_fast(one <<< 3, ~one, 1'b1);
+      9: return add_fast(one <<< 3, one, 1'b0);
+      11: begin
+        pair = compress(one <<< 3, one <<< 1, one);
+        return add_fast(pair[0], pair[1], 1'b0);
+      end
+      13: begin
+        // 16 - 2 - 1, with the two missing units in the empty carry bit and the carry in
+        pair = compress(one <<< 4, ~(one <<< 1), ~one);
+        return add_fast(pair[0], pair[1] | sum_t'(1), 1'b1);
+      end
+      default: return add_fast(one <<< 4, ~one, 1'b1);
+    endcase
+  endfunction
+
+  // CORNER PRODUCTS AND GRADIENT MULTIPLES
+  // Every odd multiple of the gradients is formed here, so the offsets of the
+  // next clock are only selected.
+  sum_t       corner_d;
+  sum_t       corner_q;
+  sum_t       c_q;
+  sum_t [7:0] multiple_x_q;  // gradient times 1, 3, 5 up to 15
+  sum_t [7:0] multiple_y_q;
 
   sum_t [1:0] corner_pair;
 
@@ -136,26 +156,11 @@ module chr_zs_eval
   always_ff @(posedge clk_i) begin
     corner_q <= corner_d;
     c_q      <= sum_t'($signed(plane_i.c));
-    x_q      <= sum_t'($signed(plane_i.x));
-    y_q      <= sum_t'($signed(plane_i.y));
-    x3_q     <= add_fast(sum_t'($signed(plane_i.x)), sum_t'($signed(plane_i.x)) <<< 1, 1'b0);
-    y3_q     <= add_fast(sum_t'($signed(plane_i.y)), sum_t'($signed(plane_i.y)) <<< 1, 1'b0);
+    for (int unsigned index = 0; index < 8; index++) begin
+      multiple_x_q[index] <= odd_multiple(sum_t'($signed(plane_i.x)), 2 * index + 1);
+      multiple_y_q[index] <= odd_multiple(sum_t'($signed(plane_i.y)), 2 * index + 1);
+    end
   end
-
-  // Gradient times an odd factor from 1 to 15
-  function automatic sum_t odd_multiple(input sum_t one, input sum_t three,
-                                        input int unsigned factor);
-    case (factor)
-      1:       return one;
-      3:       return three;
-      5:       return add_fast(one <<< 2, one, 1'b0);
-      7:       return add_fast(one <<< 3, ~one, 1'b1);
-      9:       return add_fast(one <<< 3, one, 1'b0);
-      11:      return add_fast(one <<< 3, three, 1'b0);
-      13:      return add_fast(one <<< 4, ~three, 1'b1);
-      default: return add_fast(one <<< 4, ~one, 1'b1);
-    endcase
-  endfunction
 
   // BASE AND OFFSET TERMS
   // A quad step is 32 sample units, and the added half unit rounds.
@@ -173,8 +178,8 @@ module chr_zs_eval
 
   // Every offset is even, so the odd half is scaled and then doubled.
   for (genvar index = 0; index < 8; index++) begin : g_offsets
-    assign offset_x_d[index] = odd_multiple(x_q, x3_q, OffsetX[index] / 2) <<< 1;
-    assign offset_y_d[index] = odd_multiple(y_q, y3_q, OffsetY[index] / 2) <<< 1;
+    assign offset_x_d[index] = multiple_x_q[OffsetX[index] / 4] <<< 1;
+    assign offset_y_d[index] = multiple_y_q[OffsetY[index] / 4] <<< 1;
   end
 
   always_ff @(posedge clk_i) begin
