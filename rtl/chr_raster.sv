@@ -26,6 +26,8 @@ module chr_raster
     output slot_t                raster_block_slot_o,
     input  logic                 preempt_valid_i,
     input  slot_t                preempt_slot_i,
+    input  logic                 raster_go_i,    // tile fetch feeds raster_slot_i
+    input  slot_t                raster_slot_i,
 
     // HIZ
     output logic                           hiz_qry_valid_o,
@@ -582,8 +584,9 @@ module chr_raster
   // PREEMPTION
   // A stopped slot lets its blocks already in the coverage stages finish, closes the walked
   // triangle before its current block and walks none of its later triangles. A slot counts
-  // as live from its first triangle to its PRIM_END leaving the walk, so a pulse for a slot
-  // that has nothing here is ignored.
+  // as live from its first triangle to its PRIM_END leaving the walk. A pulse also stops the
+  // fed slot while none of its triangles has arrived, because they may still be in setup.
+  // Pulses for other slots are drops or next-tile moves and are ignored.
   assign in_push = tri_valid_i && tri_ready_o;
 
   always_comb begin
@@ -601,7 +604,8 @@ module chr_raster
       end
       held_d[s] = held_q[s] + 3'(in_push && (tri_i.slot == slot_t'(s))) -
           3'(w_done && (w_q.slot == slot_t'(s)));
-      if (preempt_valid_i && (preempt_slot_i == slot_t'(s)) && live[s]) begin
+      if (preempt_valid_i && (preempt_slot_i == slot_t'(s)) &&
+          (live[s] || (raster_go_i && (raster_slot_i == slot_t'(s))))) begin
         stop_d[s] = 1'b1;
       end
     end
@@ -664,8 +668,9 @@ module chr_raster
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
     `CHR_ASSERT(held_no_overflow, held_q[s] != '1)
-    `CHR_ASSERT(stop_only_live,
-                $rose(stop_q[s]) |-> $past(preempt_valid_i && (preempt_slot_i == s) && live[s]))
+    `CHR_ASSERT(stop_only_live_or_fed,
+                $rose(stop_q[s]) |-> $past(preempt_valid_i && (preempt_slot_i == s) &&
+                                           (live[s] || (raster_go_i && (raster_slot_i == s)))))
   end
 
 endmodule

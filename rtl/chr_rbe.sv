@@ -480,6 +480,8 @@ module chr_rbe
     .raster_block_slot_o(raster_block_slot),
     .preempt_valid_i   (preempt_valid),
     .preempt_slot_i    (preempt_slot),
+    .raster_go_i       (raster_go),
+    .raster_slot_i     (raster_slot),
     .hiz_qry_valid_o   (hiz_qry_valid),
     .hiz_qry_slot_o    (hiz_qry_slot),
     .hiz_qry_block_o   (hiz_qry_block),
