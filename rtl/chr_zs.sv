@@ -623,14 +623,9 @@ module chr_zs
   logic                          late_result_ready;
   result_t                       late_result_push;
   result_t                       late_result_head;
-  logic                          late_out_valid;
-  logic                          late_out_ready;
-  retire_t                       late_out;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy outputs of the queues are not needed
   logic         [CountWidth-1:0] queue_count        [4];
   logic                          queue_full         [4];
-  logic         [1:0]            out_count;
-  logic                          out_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   chr_fifo #(
@@ -718,35 +713,15 @@ module chr_zs
       .full_o      (queue_full[3])
   );
 
-  assign late_out_valid = late_queue_valid && late_result_valid;
-  assign late_queue_pop = late_out_valid && late_out_ready;
+  assign rop_valid_o = late_queue_valid && late_result_valid;
+  assign late_queue_pop = rop_valid_o && rop_ready_i;
 
   always_comb begin
-    late_out = late_queue_head;
+    rop_o = late_queue_head;
     if (late_result_head.replace) begin
-      late_out.coverage = late_result_head.coverage;
+      rop_o.coverage = late_result_head.coverage;
     end
   end
-
-  // ROP OUTPUT
-  // Retired quads pass a two-entry queue on their way to the ROP, whose ready
-  // depends on the quad it is offered. Its room comes from a flop, so that
-  // ready never reaches the pops of the late queue and its results.
-  chr_fifo #(
-      .Width($bits(retire_t)),
-      .Depth(2)
-  ) u_rop_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(late_out_valid),
-      .push_ready_o(late_out_ready),
-      .push_data_i (late_out),
-      .pop_valid_o (rop_valid_o),
-      .pop_ready_i (rop_ready_i),
-      .pop_data_o  (rop_o),
-      .count_o     (out_count),
-      .full_o      (out_full)
-  );
 
   // ASSERTIONS
   `CHR_ASSERT(early_payload_stable, early_valid_i && !early_ready_o |=> early_valid_i && $stable
