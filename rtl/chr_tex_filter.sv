@@ -22,9 +22,9 @@ module chr_tex_filter
 
   `include "chr_assert.svh"
 
-  localparam int unsigned UnormLatency = 5;
-  localparam int unsigned HalfLatency = 9;
-  localparam int unsigned RspDepth = 16;
+  localparam int unsigned UnormLatency = 8;
+  localparam int unsigned HalfLatency = 12;
+  localparam int unsigned RspDepth = 24;  // above the pipeline depth, so single steps go at full rate
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
 
   // Fields that ride from the decode stage to the return.

@@ -24,7 +24,7 @@ module chr_tex_filter_unorm
     output color_t [3:0] color_o
 );
 
-  localparam int unsigned Latency = 5;
+  localparam int unsigned Latency = 8;
 
   typedef struct packed {
     ctx_t                      ctx;
@@ -68,7 +68,7 @@ module chr_tex_filter_unorm
 
   // STEP INFO
   info_t info;
-  logic [3:1] valid_q;
+  logic [6:1] valid_q;
   info_t [Latency:1] info_q;
 
   assign info.ctx = ctx_i;
@@ -84,7 +84,7 @@ module chr_tex_filter_unorm
     if (!rst_ni) begin
       valid_q <= '0;
     end else begin
-      valid_q <= {valid_q[2:1], valid_i};
+      valid_q <= {valid_q[5:1], valid_i};
     end
   end
 
@@ -93,76 +93,127 @@ module chr_tex_filter_unorm
     info_q <= {info_q[Latency-1:1], info};
   end
 
-  logic [3:0][7:0] fv_q;
+  // Row and level weights are registered beside the values that wait for them.
+  logic [3:0][8:0] fu;
+  logic [3:0][8:0] fu_inverse;
+  logic [3:0][8:0] fv_q;
+  logic [3:0][8:0] fv_inverse_q;
+  logic [3:0][8:0] fv2_q;
+  logic [3:0][8:0] fv_inverse2_q;
+  logic [8:0]      mip_w_q;
+  logic [8:0]      mip_w_inverse_q;
+  logic [NumContexts-1:0] level_ctx_q;  // one-hot, so no decode sits before the level mux
+
+  for (genvar p = 0; p < 4; p++) begin : g_fu
+    assign fu[p] = {1'b0, fu_i[p]};
+    assign fu_inverse[p] = 9'd256 - {1'b0, fu_i[p]};
+  end
 
   always_ff @(posedge clk_i) begin
-    fv_q <= fv_i;
+    for (int p = 0; p < 4; p++) begin
+      fv_q[p] <= {1'b0, fv_i[p]};
+      fv_inverse_q[p] <= 9'd256 - {1'b0, fv_i[p]};
+    end
+    fv2_q <= fv_q;
+    fv_inverse2_q <= fv_inverse_q;
+    mip_w_q <= {1'b0, info_q[3].mip_w};
+    mip_w_inverse_q <= 9'd256 - {1'b0, info_q[3].mip_w};
+    for (int k = 0; k < NumContexts; k++) begin
+      level_ctx_q[k] <= (info_q[3].ctx == ctx_t'(k));
+    end
   end
 
   for (genvar c = 0; c < 4; c++) begin : g_channel
     localparam int unsigned Bits = channel_bits(c);
     localparam int unsigned RowBits = Bits + 8;
+    localparam int unsigned ColumnBits = RowBits + 9;
+    localparam int unsigned LevelBits = Bits + 9;
     localparam int unsigned SumBits = Bits + MaxProbeLog;
 
-    // U2: COLUMN WEIGHTS
+    // U2: COLUMN PRODUCTS
+    logic [3:0][3:0][RowBits-1:0] column_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < 4; p++) begin
+        for (int k = 0; k < 4; k++) begin
+          column_q[p][k] <= RowBits'(Bits'(channel(texel_i[4*p+k], c))) *
+              RowBits'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
+        end
+      end
+    end
+
+    // U3: COLUMN SUMS
     logic [3:0][RowBits-1:0] top_q;
     logic [3:0][RowBits-1:0] bottom_q;
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        logic [8:0] fu;
-        logic [8:0] fu_inv;
-        fu = {1'b0, fu_i[p]};
-        fu_inv = 9'd256 - fu;
-        top_q[p] <= RowBits'(Bits'(channel(texel_i[4*p+0], c))) * RowBits'(fu_inv) +
-            RowBits'(Bits'(channel(texel_i[4*p+1], c))) * RowBits'(fu);
-        bottom_q[p] <= RowBits'(Bits'(channel(texel_i[4*p+2], c))) * RowBits'(fu_inv) +
-            RowBits'(Bits'(channel(texel_i[4*p+3], c))) * RowBits'(fu);
+        top_q[p] <= column_q[p][0] + column_q[p][1];
+        bottom_q[p] <= column_q[p][2] + column_q[p][3];
       end
     end
 
-    // U3: ROW WEIGHTS
+    // U4: ROW PRODUCTS
+    logic [3:0][ColumnBits-1:0] top_product_q;
+    logic [3:0][ColumnBits-1:0] bottom_product_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < 4; p++) begin
+        top_product_q[p] <= ColumnBits'(top_q[p]) * ColumnBits'(fv_inverse2_q[p]);
+        bottom_product_q[p] <= ColumnBits'(bottom_q[p]) * ColumnBits'(fv2_q[p]);
+      end
+    end
+
+    // U5: ROW SUMS
     logic [3:0][Bits-1:0] bilinear_q;
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        logic [8:0] fv;
-        logic [8:0] fv_inv;
-        logic [RowBits+8:0] sum;
-        fv = {1'b0, fv_q[p]};
-        fv_inv = 9'd256 - fv;
-        sum = (RowBits + 9)'(top_q[p]) * (RowBits + 9)'(fv_inv) +
-            (RowBits + 9)'(bottom_q[p]) * (RowBits + 9)'(fv) + (RowBits + 9)'(32768);
+        logic [ColumnBits-1:0] sum;
+        sum = top_product_q[p] + bottom_product_q[p] + ColumnBits'(32768);
         bilinear_q[p] <= Bits'(sum >> 16);
       end
     end
 
-    // U4: LEVEL BLEND
+    // U6: LEVEL PRODUCTS
+    // The first level of two is held per context for the step after it, which may follow
+    // on the next clock.
     logic [NumContexts-1:0][3:0][Bits-1:0] level_q;
-    logic [3:0][Bits-1:0] blend;
-    logic [3:0][Bits-1:0] blend_q;
+    logic [3:0][Bits-1:0] held;
+    logic [3:0][LevelBits-1:0] held_product_q;
+    logic [3:0][LevelBits-1:0] bilinear_product_q;
+    logic [3:0][Bits-1:0] bilinear2_q;
 
     always_comb begin
-      for (int p = 0; p < 4; p++) begin
-        logic [8:0] w;
-        logic [8:0] w_inv;
-        logic [Bits+8:0] sum;
-        w = {1'b0, info_q[2].mip_w};
-        w_inv = 9'd256 - w;
-        sum = (Bits + 9)'(level_q[info_q[2].ctx][p]) * (Bits + 9)'(w_inv) +
-            (Bits + 9)'(bilinear_q[p]) * (Bits + 9)'(w) + (Bits + 9)'(128);
-        blend[p] = info_q[2].two_level ? Bits'(sum >> 8) : bilinear_q[p];
+      held = '0;
+      for (int k = 0; k < NumContexts; k++) begin
+        held = held | (level_q[k] & {(4 * Bits){level_ctx_q[k]}});
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (valid_q[2] && info_q[2].hold) begin
-        level_q[info_q[2].ctx] <= bilinear_q;
+      if (valid_q[4] && info_q[4].hold) begin
+        level_q[info_q[4].ctx] <= bilinear_q;
       end
-      blend_q <= blend;
+      for (int p = 0; p < 4; p++) begin
+        held_product_q[p] <= LevelBits'(held[p]) * LevelBits'(mip_w_inverse_q);
+        bilinear_product_q[p] <= LevelBits'(bilinear_q[p]) * LevelBits'(mip_w_q);
+      end
+      bilinear2_q <= bilinear_q;
     end
 
-    // U5: PROBE SUM
+    // U7: LEVEL SUMS
+    logic [3:0][Bits-1:0] blend_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int p = 0; p < 4; p++) begin
+        logic [LevelBits-1:0] sum;
+        sum = held_product_q[p] + bilinear_product_q[p] + LevelBits'(128);
+        blend_q[p] <= info_q[5].two_level ? Bits'(sum >> 8) : bilinear2_q[p];
+      end
+    end
+
+    // U8: PROBE SUM
     logic [NumContexts-1:0][3:0][SumBits-1:0] sum_q;
     logic [3:0][SumBits-1:0] sum_d;
     logic [3:0][SumBits-1:0] total_q;
@@ -170,19 +221,19 @@ module chr_tex_filter_unorm
     always_comb begin
       for (int p = 0; p < 4; p++) begin
         logic [SumBits-1:0] base;
-        base = info_q[3].first ? '0 : sum_q[info_q[3].ctx][p];
-        sum_d[p] = base + (info_q[3].produce ? SumBits'(blend_q[p]) : '0);
+        base = info_q[6].first ? '0 : sum_q[info_q[6].ctx][p];
+        sum_d[p] = base + (info_q[6].produce ? SumBits'(blend_q[p]) : '0);
       end
     end
 
     always_ff @(posedge clk_i) begin
-      if (valid_q[3]) begin
-        sum_q[info_q[3].ctx] <= sum_d;
+      if (valid_q[6]) begin
+        sum_q[info_q[6].ctx] <= sum_d;
       end
       total_q <= sum_d;
     end
 
-    // U6: PROBE MEAN AND UNORM16
+    // U9: PROBE MEAN AND UNORM16
     localparam int unsigned FieldBits = (c == 0) ? RedBits : 16;
     logic [3:0][FieldBits-1:0] field_q;
 
@@ -190,9 +241,9 @@ module chr_tex_filter_unorm
       for (int p = 0; p < 4; p++) begin
         logic [SumBits-1:0] round;
         logic [Bits-1:0] mean;
-        round = SumBits'((1 << info_q[4].probe_log) >> 1);
-        mean = Bits'((total_q[p] + round) >> info_q[4].probe_log);
-        case (result_bits(info_q[4].format, c))
+        round = SumBits'((1 << info_q[7].probe_log) >> 1);
+        mean = Bits'((total_q[p] + round) >> info_q[7].probe_log);
+        case (result_bits(info_q[7].format, c))
           8: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 8));
           10: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 10));
           12: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 12));
