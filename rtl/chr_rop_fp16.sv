@@ -232,10 +232,16 @@ module chr_rop_fp16
   end
 
   // STAGE 5: FACTOR PICK AND PRODUCTS
-  // A saturate factor holds s.a from stage 3. The product with 1 - d.a is formed beside it
-  // and chosen by min(s.a, 1 - d.a), so the compare runs parallel to the multipliers.
+  // A saturate factor holds s.a from stage 3. The product with 1 - d.a is formed beside it,
+  // and stage 6 picks one by min(s.a, 1 - d.a), so the compare runs beside the multipliers
+  // and its wide fanout starts from a flop.
   half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_src_product_q;
   half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_dst_product_q;
+  half_prod_t [SamplesPerWideWord-1:0][2:0]             s6_src_saturated_q;
+  half_prod_t [SamplesPerWideWord-1:0][2:0]             s6_dst_saturated_q;
+  logic       [SamplesPerWideWord-1:0]                  s6_inverse_smaller_q;
+  logic       [2:0]                                     s6_src_saturate_q;
+  logic       [2:0]                                     s6_dst_saturate_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_raw_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_src_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s6_dst_q;
@@ -252,45 +258,41 @@ module chr_rop_fp16
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product
     half_t src_alpha;
     half_t alpha_inverse;
-    logic  inverse_smaller;  // min(s.a, 1 - d.a) is 1 - d.a, NaN included
 
     assign src_alpha = s5_src_q[sample][3];
     assign alpha_inverse = s5_dst_inverse_q[sample][3];
-    assign inverse_smaller = half_is_nan(alpha_inverse) ||
-        (!half_is_nan(src_alpha) && half_less(alpha_inverse, src_alpha));
+
+    // min(s.a, 1 - d.a) is 1 - d.a, NaN included
+    always_ff @(posedge clk_i) begin
+      s6_inverse_smaller_q[sample] <= half_is_nan(alpha_inverse) ||
+          (!half_is_nan(src_alpha) && half_less(alpha_inverse, src_alpha));
+    end
 
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      half_prod_t src_product;
-      half_prod_t dst_product;
-
-      assign src_product = half_mul_start(s5_src_q[sample][channel], pick_factor(
-          s5_src_pick_q[channel], channel, s5_src_factor_q[sample][channel],
-          s5_dst_inverse_q[sample]));
-      assign dst_product = half_mul_start(s5_dst_q[sample][channel], pick_factor(
-          s5_dst_pick_q[channel], channel, s5_dst_factor_q[sample][channel],
-          s5_dst_inverse_q[sample]));
+      always_ff @(posedge clk_i) begin
+        s6_src_product_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel],
+            pick_factor(s5_src_pick_q[channel], channel, s5_src_factor_q[sample][channel],
+                        s5_dst_inverse_q[sample]));
+        s6_dst_product_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel],
+            pick_factor(s5_dst_pick_q[channel], channel, s5_dst_factor_q[sample][channel],
+                        s5_dst_inverse_q[sample]));
+      end
 
       if (channel < 3) begin : g_saturate
-        half_prod_t src_saturated;
-        half_prod_t dst_saturated;
-
-        assign src_saturated = half_mul_start(s5_src_q[sample][channel], alpha_inverse);
-        assign dst_saturated = half_mul_start(s5_dst_q[sample][channel], alpha_inverse);
-
         always_ff @(posedge clk_i) begin
-          s6_src_product_q[sample][channel] <=
-              (s5_src_pick_q[channel] == PICK_SATURATE && inverse_smaller) ? src_saturated :
-              src_product;
-          s6_dst_product_q[sample][channel] <=
-              (s5_dst_pick_q[channel] == PICK_SATURATE && inverse_smaller) ? dst_saturated :
-              dst_product;
-        end
-      end else begin : g_plain
-        always_ff @(posedge clk_i) begin
-          s6_src_product_q[sample][channel] <= src_product;
-          s6_dst_product_q[sample][channel] <= dst_product;
+          s6_src_saturated_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel],
+                                                                alpha_inverse);
+          s6_dst_saturated_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel],
+                                                                alpha_inverse);
         end
       end
+    end
+  end
+
+  for (genvar channel = 0; channel < 3; channel++) begin : g_saturate_pick
+    always_ff @(posedge clk_i) begin
+      s6_src_saturate_q[channel] <= (s5_src_pick_q[channel] == PICK_SATURATE);
+      s6_dst_saturate_q[channel] <= (s5_dst_pick_q[channel] == PICK_SATURATE);
     end
   end
 
@@ -300,21 +302,41 @@ module chr_rop_fp16
     s6_dst_q <= s5_dst_q;
   end
 
-  // STAGE 6: PRODUCT ROUNDING
-  pixel_t [SamplesPerWideWord-1:0] s7_src_product_q;
-  pixel_t [SamplesPerWideWord-1:0] s7_dst_product_q;
-  pixel_t [SamplesPerWideWord-1:0] s7_raw_q;
-  pixel_t [SamplesPerWideWord-1:0] s7_fixed_q;  // MIN, MAX or s
+  // STAGE 6: SATURATE PICK, PRODUCT ROUNDING AND EQUATION ORDER
+  half_order_t [SamplesPerWideWord-1:0][NumChannels-1:0] s7_order_q;
+  pixel_t      [SamplesPerWideWord-1:0]                  s7_raw_q;
+  pixel_t      [SamplesPerWideWord-1:0]                  s7_fixed_q;  // MIN, MAX or s
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product_round
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      blend_eq_e equation;
+      blend_eq_e  equation;
+      half_prod_t src_exact;
+      half_prod_t dst_exact;
+      half_t      src_product;
+      half_t      dst_product;
+
+      if (channel < 3) begin : g_saturate
+        assign src_exact = (s6_src_saturate_q[channel] && s6_inverse_smaller_q[sample]) ?
+            s6_src_saturated_q[sample][channel] : s6_src_product_q[sample][channel];
+        assign dst_exact = (s6_dst_saturate_q[channel] && s6_inverse_smaller_q[sample]) ?
+            s6_dst_saturated_q[sample][channel] : s6_dst_product_q[sample][channel];
+      end else begin : g_plain
+        assign src_exact = s6_src_product_q[sample][channel];
+        assign dst_exact = s6_dst_product_q[sample][channel];
+      end
 
       assign equation = (channel == 3) ? s6_blend_q.eq_alpha : s6_blend_q.eq_rgb;
+      assign src_product = half_mul_round(src_exact);
+      assign dst_product = half_mul_round(dst_exact);
 
       always_ff @(posedge clk_i) begin
-        s7_src_product_q[sample][channel] <= half_mul_round(s6_src_product_q[sample][channel]);
-        s7_dst_product_q[sample][channel] <= half_mul_round(s6_dst_product_q[sample][channel]);
+        case (equation)
+          BEQ_SUB:     s7_order_q[sample][channel] <= half_add_order(src_product,
+                                                                     half_negate(dst_product));
+          BEQ_REV_SUB: s7_order_q[sample][channel] <= half_add_order(dst_product,
+                                                                     half_negate(src_product));
+          default:     s7_order_q[sample][channel] <= half_add_order(src_product, dst_product);
+        endcase
         s7_fixed_q[sample][channel] <= (equation == BEQ_MIN) ?
             half_min(s6_src_q[sample][channel], s6_dst_q[sample][channel]) :
             half_max(s6_src_q[sample][channel], s6_dst_q[sample][channel]);
@@ -326,9 +348,9 @@ module chr_rop_fp16
     s7_raw_q <= s6_raw_q;
   end
 
-  // STAGE 7: EQUATION ALIGNMENT
+  // STAGE 7: EQUATION SUM
   half_sum_t [SamplesPerWideWord-1:0][NumChannels-1:0] s8_sum_q;
-  logic      [NumChannels-1:0]                     s8_arith_q;
+  logic      [NumChannels-1:0]                         s8_arith_q;
   pixel_t    [SamplesPerWideWord-1:0]                  s8_raw_q;
   pixel_t    [SamplesPerWideWord-1:0]                  s8_fixed_q;
 
@@ -342,22 +364,8 @@ module chr_rop_fp16
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_sum
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      blend_eq_e equation;
-      half_t     src_product;
-      half_t     dst_product;
-
-      assign equation = (channel == 3) ? s7_blend_q.eq_alpha : s7_blend_q.eq_rgb;
-      assign src_product = s7_src_product_q[sample][channel];
-      assign dst_product = s7_dst_product_q[sample][channel];
-
       always_ff @(posedge clk_i) begin
-        case (equation)
-          BEQ_SUB:     s8_sum_q[sample][channel] <= half_add_align(src_product,
-                                                                   half_negate(dst_product));
-          BEQ_REV_SUB: s8_sum_q[sample][channel] <= half_add_align(dst_product,
-                                                                   half_negate(src_product));
-          default:     s8_sum_q[sample][channel] <= half_add_align(src_product, dst_product);
-        endcase
+        s8_sum_q[sample][channel] <= half_add_sum(s7_order_q[sample][channel]);
       end
     end
   end

@@ -312,46 +312,78 @@ module chr_rop_unorm
   end
 
   // STAGE 6: EQUATION
+  // The equation and its rounding term are decoded in stage 5, so the wide selects below
+  // start from flops. Both differences are formed beside their compares.
+  typedef struct packed {
+    logic               enable;
+    logic               add;
+    logic               sub;
+    logic               rev_sub;
+    logic               min;
+    logic [SumBits-1:0] half;
+  } equation_ctl_t;
+
+  equation_ctl_t [NumChannels-1:0] s6_equation_q;
+
+  for (genvar channel = 0; channel < NumChannels; channel++) begin : g_equation_ctl
+    blend_eq_e equation;
+
+    assign equation = (channel == 3) ? s5_ctl_q.blend.eq_alpha : s5_ctl_q.blend.eq_rgb;
+
+    always_ff @(posedge clk_i) begin
+      s6_equation_q[channel] <= '{
+          enable: s5_ctl_q.blend.enable,
+          add: (equation == BEQ_ADD),
+          sub: (equation == BEQ_SUB),
+          rev_sub: (equation == BEQ_REV_SUB),
+          min: (equation == BEQ_MIN),
+          half: SumBits'(1) << (precision_of(s5_ctl_q.fmt, channel) - 4'd1)
+      };
+    end
+  end
+
   channel_sum_t [SamplesPerQuad-1:0][NumChannels-1:0] s7_sum_d;
   channel_sum_t [SamplesPerQuad-1:0][NumChannels-1:0] s7_sum_q;
 
   for (genvar sample = 0; sample < SamplesPerQuad; sample++) begin : g_equation
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
-      blend_eq_e          equation;
+      equation_ctl_t      control;
       logic [SumBits-1:0] src_product;
       logic [SumBits-1:0] dst_product;
-      logic [SumBits-1:0] difference;
-      logic [SumBits-1:0] half;
+      logic [SumBits-1:0] total;
+      logic [SumBits-1:0] src_minus_dst;
+      logic [SumBits-1:0] dst_minus_src;
       unorm_t             src;
       unorm_t             dst;
 
-      assign equation = (channel == 3) ? s6_ctl_q.blend.eq_alpha : s6_ctl_q.blend.eq_rgb;
+      assign control = s6_equation_q[channel];
       assign src_product = SumBits'(s6_src_product_q[sample][channel]);
       assign dst_product = SumBits'(s6_dst_product_q[sample][channel]);
-      assign half = SumBits'(1) << (precision_of(s6_ctl_q.fmt, channel) - 4'd1);
+      assign total = src_product + dst_product + control.half;
+      assign src_minus_dst = src_product - dst_product + control.half;
+      assign dst_minus_src = dst_product - src_product + control.half;
       assign src = s6_src_q[sample][channel];
       assign dst = s6_dst_q[sample][channel];
 
       always_comb begin
         s7_sum_d[sample][channel] = '0;
-        difference = '0;
-        if (!s6_ctl_q.blend.enable) begin
+        if (!control.enable) begin
           s7_sum_d[sample][channel].fixed = src;
+        end else if (control.add) begin
+          s7_sum_d[sample][channel].arith = 1'b1;
+          s7_sum_d[sample][channel].sum = total;
+        end else if (control.sub) begin
+          s7_sum_d[sample][channel].arith = 1'b1;
+          s7_sum_d[sample][channel].sum = (src_product < dst_product) ? control.half :
+              src_minus_dst;
+        end else if (control.rev_sub) begin
+          s7_sum_d[sample][channel].arith = 1'b1;
+          s7_sum_d[sample][channel].sum = (dst_product < src_product) ? control.half :
+              dst_minus_src;
+        end else if (control.min) begin
+          s7_sum_d[sample][channel].fixed = (dst < src) ? dst : src;
         end else begin
-          case (equation)
-            BEQ_ADD: begin
-              s7_sum_d[sample][channel].arith = 1'b1;
-              s7_sum_d[sample][channel].sum   = src_product + dst_product + half;
-            end
-            BEQ_SUB, BEQ_REV_SUB: begin
-              difference = (equation == BEQ_SUB) ? src_product - dst_product :
-                  dst_product - src_product;
-              s7_sum_d[sample][channel].arith = 1'b1;
-              s7_sum_d[sample][channel].sum = difference[SumBits-1] ? half : difference + half;
-            end
-            BEQ_MIN: s7_sum_d[sample][channel].fixed = (dst < src) ? dst : src;
-            default: s7_sum_d[sample][channel].fixed = (dst > src) ? dst : src;
-          endcase
+          s7_sum_d[sample][channel].fixed = (dst > src) ? dst : src;
         end
       end
     end
