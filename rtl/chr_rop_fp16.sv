@@ -213,11 +213,19 @@ module chr_rop_fp16
   pick_e  [NumChannels-1:0]        s5_src_pick_q;
   pick_e  [NumChannels-1:0]        s5_dst_pick_q;
 
+  // 1 - d.a is registered twice. The copy feeds only the six saturate multipliers, to
+  // keep their operand fanout off the other products.
+  half_t [SamplesPerWideWord-1:0] s5_alpha_inverse_q;
+
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_late
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
         s5_dst_inverse_q[sample][channel] <= half_add_round(s4_dst_inverse_q[sample][channel]);
       end
+    end
+
+    always_ff @(posedge clk_i) begin
+      s5_alpha_inverse_q[sample] <= half_add_round(s4_dst_inverse_q[sample][3]);
     end
   end
 
@@ -281,9 +289,9 @@ module chr_rop_fp16
       if (channel < 3) begin : g_saturate
         always_ff @(posedge clk_i) begin
           s6_src_saturated_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel],
-                                                                alpha_inverse);
+                                                                s5_alpha_inverse_q[sample]);
           s6_dst_saturated_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel],
-                                                                alpha_inverse);
+                                                                s5_alpha_inverse_q[sample]);
         end
       end
     end
@@ -302,10 +310,11 @@ module chr_rop_fp16
     s6_dst_q <= s5_dst_q;
   end
 
-  // STAGE 6: SATURATE PICK, PRODUCT ROUNDING AND EQUATION ORDER
-  half_order_t [SamplesPerWideWord-1:0][NumChannels-1:0] s7_order_q;
-  pixel_t      [SamplesPerWideWord-1:0]                  s7_raw_q;
-  pixel_t      [SamplesPerWideWord-1:0]                  s7_fixed_q;  // MIN, MAX or s
+  // STAGE 6: SATURATE PICK, PRODUCT ROUNDING AND EQUATION OPERANDS
+  pixel_t [SamplesPerWideWord-1:0] s7_first_q;   // ps, or pd for REV_SUB
+  pixel_t [SamplesPerWideWord-1:0] s7_second_q;  // pd, -pd or -ps
+  pixel_t [SamplesPerWideWord-1:0] s7_raw_q;
+  pixel_t [SamplesPerWideWord-1:0] s7_fixed_q;   // MIN, MAX or s
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product_round
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
@@ -331,11 +340,18 @@ module chr_rop_fp16
 
       always_ff @(posedge clk_i) begin
         case (equation)
-          BEQ_SUB:     s7_order_q[sample][channel] <= half_add_order(src_product,
-                                                                     half_negate(dst_product));
-          BEQ_REV_SUB: s7_order_q[sample][channel] <= half_add_order(dst_product,
-                                                                     half_negate(src_product));
-          default:     s7_order_q[sample][channel] <= half_add_order(src_product, dst_product);
+          BEQ_SUB: begin
+            s7_first_q[sample][channel] <= src_product;
+            s7_second_q[sample][channel] <= half_negate(dst_product);
+          end
+          BEQ_REV_SUB: begin
+            s7_first_q[sample][channel] <= dst_product;
+            s7_second_q[sample][channel] <= half_negate(src_product);
+          end
+          default: begin
+            s7_first_q[sample][channel] <= src_product;
+            s7_second_q[sample][channel] <= dst_product;
+          end
         endcase
         s7_fixed_q[sample][channel] <= (equation == BEQ_MIN) ?
             half_min(s6_src_q[sample][channel], s6_dst_q[sample][channel]) :
@@ -365,7 +381,8 @@ module chr_rop_fp16
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_sum
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
-        s8_sum_q[sample][channel] <= half_add_sum(s7_order_q[sample][channel]);
+        s8_sum_q[sample][channel] <= half_add_align(s7_first_q[sample][channel],
+                                                    s7_second_q[sample][channel]);
       end
     end
   end

@@ -175,45 +175,76 @@ package chr_rop_pkg;
     return {1'b0, exponent, rounded[11] ? rounded[10:1] : rounded[9:0]};
   endfunction
 
-  // Operands of an addition ordered by exponent, with the special cases already decided.
-  typedef struct packed {
-    logic       fixed;
-    half_t      fixed_value;
-    logic       apart;     // the exponents differ
-    logic       subtract;
-    half_t      larger;    // a when the exponents are equal
-    half_t      smaller;
-    logic [4:0] distance;
-  } half_order_t;
+  // Significand of a flushed operand aligned to an exponent larger by distance, with the
+  // bits shifted out kept as sticky in bit 0
+  function automatic logic [14:0] half_align(input logic [9:0] fraction,
+                                             input logic [4:0] distance);
+    logic [30:0] shifted;
+    logic [14:0] aligned;
+    shifted = {1'b1, fraction, 20'd0} >> distance;
+    aligned = {1'b0, shifted[30:17]};
+    aligned[0] = aligned[0] | (shifted[16:0] != '0);
+    return aligned;
+  endfunction
 
-  // First step of an addition of flushed operands: special cases and the operand order.
-  // Operands are ordered by exponent alone, and both differences are formed so that the
-  // order picks the distance rather than waiting for it.
-  function automatic half_order_t half_add_order(input half_t a, input half_t b);
-    half_order_t result;
+  // First half of an addition of flushed operands: special cases, alignment and the sum.
+  // Each operand is aligned to the other and both sums are formed, so the exponent compare
+  // only picks a result and never steers a shifter. Equal exponents take a path without a
+  // shift that subtracts both ways.
+  function automatic half_sum_t half_add_align(input half_t a, input half_t b);
+    half_sum_t   result;
     logic        a_zero;
     logic        b_zero;
     logic        swap;
-    logic [5:0]  a_minus_b;  // borrow in bit 5
-    logic [5:0]  b_minus_a;
+    logic        subtract;
+    logic [5:0]  a_over_b;  // exponent difference, borrow in bit 5
+    logic [5:0]  b_over_a;
+    logic [14:0] a_wide;
+    logic [14:0] b_wide;
+    logic [14:0] a_aligned;
+    logic [14:0] b_aligned;
+    logic [14:0] a_larger_sum;
+    logic [14:0] b_larger_sum;
+    logic [14:0] a_minus_b;
+    logic [14:0] b_minus_a;
+    half_t       larger;
     result = '0;
     a_zero = (a[14:10] == '0);
     b_zero = (b[14:10] == '0);
-    a_minus_b = {1'b0, a[14:10]} - {1'b0, b[14:10]};
-    b_minus_a = {1'b0, b[14:10]} - {1'b0, a[14:10]};
-    swap = a_minus_b[5];
-    result.apart = (a[14:10] != b[14:10]);
-    result.subtract = (a[15] != b[15]);
-    result.larger = swap ? b : a;
-    result.smaller = swap ? a : b;
-    result.distance = swap ? b_minus_a[4:0] : a_minus_b[4:0];
-    if (half_is_nan(a) || half_is_nan(b) || (half_is_inf(a) && half_is_inf(b) &&
-                                             result.subtract)) begin
+    subtract = (a[15] != b[15]);
+    a_over_b = {1'b0, a[14:10]} - {1'b0, b[14:10]};
+    b_over_a = {1'b0, b[14:10]} - {1'b0, a[14:10]};
+    swap = a_over_b[5];
+    larger = swap ? b : a;
+    a_wide = {2'b01, a[9:0], 3'd0};
+    b_wide = {2'b01, b[9:0], 3'd0};
+    a_aligned = half_align(a[9:0], b_over_a[4:0]);
+    b_aligned = half_align(b[9:0], a_over_b[4:0]);
+    a_larger_sum = subtract ? (a_wide - b_aligned) : (a_wide + b_aligned);
+    b_larger_sum = subtract ? (b_wide - a_aligned) : (b_wide + a_aligned);
+    a_minus_b = {2'b00, a[9:0], 3'd0} - {2'b00, b[9:0], 3'd0};
+    b_minus_a = {2'b00, b[9:0], 3'd0} - {2'b00, a[9:0], 3'd0};
+    result.exponent = larger[14:10];
+    if (a[14:10] != b[14:10]) begin
+      result.sign = larger[15];
+      result.sum = swap ? b_larger_sum : a_larger_sum;
+    end else if (!subtract) begin
+      result.sign = a[15];
+      result.sum = a_wide + b_wide;
+    end else if (b_minus_a[14]) begin
+      result.sign = a[15];
+      result.sum = a_minus_b;
+    end else begin
+      result.sign = b[15];
+      result.sum = b_minus_a;
+    end
+    if (half_is_nan(a) || half_is_nan(b) || (half_is_inf(a) && half_is_inf(b) && subtract))
+    begin
       result.fixed = 1'b1;
       result.fixed_value = HalfNan;
-    end else if (half_is_inf(result.larger)) begin
+    end else if (half_is_inf(larger)) begin
       result.fixed = 1'b1;
-      result.fixed_value = result.larger;
+      result.fixed_value = larger;
     end else if (a_zero && b_zero) begin
       result.fixed = 1'b1;
       result.fixed_value = {a[15] && b[15], 15'd0};
@@ -222,47 +253,6 @@ package chr_rop_pkg;
       result.fixed_value = a_zero ? b : a;
     end
     return result;
-  endfunction
-
-  // Second step of an addition: alignment and the sum. Equal exponents take a path without
-  // a shift that subtracts both ways, so no magnitude compare precedes the adder.
-  function automatic half_sum_t half_add_sum(input half_order_t value);
-    half_sum_t   result;
-    logic [30:0] shifted;
-    logic [14:0] aligned;
-    logic [14:0] larger;
-    logic [14:0] smaller;
-    logic [14:0] larger_minus_smaller;
-    logic [14:0] smaller_minus_larger;
-    result = '0;
-    result.fixed = value.fixed;
-    result.fixed_value = value.fixed_value;
-    result.exponent = value.larger[14:10];
-    larger = {2'b01, value.larger[9:0], 3'd0};
-    smaller = {2'b01, value.smaller[9:0], 3'd0};
-    shifted = {1'b1, value.smaller[9:0], 20'd0} >> value.distance;
-    aligned = {1'b0, shifted[30:17]};
-    aligned[0] = aligned[0] | (shifted[16:0] != '0);
-    larger_minus_smaller = {2'b00, value.larger[9:0], 3'd0} - {2'b00, value.smaller[9:0], 3'd0};
-    smaller_minus_larger = {2'b00, value.smaller[9:0], 3'd0} - {2'b00, value.larger[9:0], 3'd0};
-    if (value.apart) begin
-      result.sign = value.larger[15];
-      result.sum = value.subtract ? (larger - aligned) : (larger + aligned);
-    end else if (!value.subtract) begin
-      result.sign = value.larger[15];
-      result.sum = larger + smaller;
-    end else if (smaller_minus_larger[14]) begin
-      result.sign = value.larger[15];
-      result.sum = larger_minus_smaller;
-    end else begin
-      result.sign = value.smaller[15];
-      result.sum = smaller_minus_larger;
-    end
-    return result;
-  endfunction
-
-  function automatic half_sum_t half_add_align(input half_t a, input half_t b);
-    return half_add_sum(half_add_order(a, b));
   endfunction
 
   // Second half of an addition: normalization and rounding. Exact cancellation gives +0.
