@@ -154,13 +154,23 @@ module chr_tex_filter_unorm
     end
 
     // U4: ROW PRODUCTS
-    logic [3:0][ColumnBits-1:0] top_product_q;
-    logic [3:0][ColumnBits-1:0] bottom_product_q;
+    // Each row value is multiplied in two halves, so no product holds a carry chain across
+    // the full width. U5 adds the four parts.
+    localparam int unsigned LowBits = (RowBits > 16) ? 16 : RowBits;
+    localparam int unsigned HighBits = (RowBits > 16) ? RowBits - 16 : 1;
+    logic [3:0][1:0][LowBits+8:0]  low_product_q;   // top, bottom
+    logic [3:0][1:0][HighBits+8:0] high_product_q;
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        top_product_q[p] <= ColumnBits'(top_q[p]) * ColumnBits'(fv_inverse2_q[p]);
-        bottom_product_q[p] <= ColumnBits'(bottom_q[p]) * ColumnBits'(fv2_q[p]);
+        low_product_q[p][0] <= (LowBits + 9)'(top_q[p][LowBits-1:0]) *
+            (LowBits + 9)'(fv_inverse2_q[p]);
+        low_product_q[p][1] <= (LowBits + 9)'(bottom_q[p][LowBits-1:0]) *
+            (LowBits + 9)'(fv2_q[p]);
+        high_product_q[p][0] <= (HighBits + 9)'(ColumnBits'(top_q[p]) >> LowBits) *
+            (HighBits + 9)'(fv_inverse2_q[p]);
+        high_product_q[p][1] <= (HighBits + 9)'(ColumnBits'(bottom_q[p]) >> LowBits) *
+            (HighBits + 9)'(fv2_q[p]);
       end
     end
 
@@ -170,7 +180,9 @@ module chr_tex_filter_unorm
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
         logic [ColumnBits-1:0] sum;
-        sum = top_product_q[p] + bottom_product_q[p] + ColumnBits'(32768);
+        sum = ColumnBits'(low_product_q[p][0]) + ColumnBits'(low_product_q[p][1]) +
+            (ColumnBits'(high_product_q[p][0]) << LowBits) +
+            (ColumnBits'(high_product_q[p][1]) << LowBits) + ColumnBits'(32768);
         bilinear_q[p] <= Bits'(sum >> 16);
       end
     end
