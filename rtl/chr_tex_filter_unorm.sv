@@ -131,13 +131,22 @@ module chr_tex_filter_unorm
     localparam int unsigned SumBits = Bits + MaxProbeLog;
 
     // U2: COLUMN PRODUCTS
-    logic [3:0][3:0][RowBits-1:0] column_q;
+    // Texel values wider than 12 bits are multiplied in two halves, for the same reason as
+    // the row products below.
+    localparam int unsigned TexelLowBits = (Bits > 12) ? 12 : Bits;
+    localparam int unsigned TexelHighBits = (Bits > 12) ? Bits - 12 : 1;
+    logic [3:0][3:0][TexelLowBits+8:0]  column_low_q;
+    logic [3:0][3:0][TexelHighBits+8:0] column_high_q;
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
-          column_q[p][k] <= RowBits'(Bits'(channel(texel_i[4*p+k], c))) *
-              RowBits'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
+          logic [RedBits-1:0] value;
+          value = RedBits'(Bits'(channel(texel_i[4*p+k], c)));
+          column_low_q[p][k] <= (TexelLowBits + 9)'(value[TexelLowBits-1:0]) *
+              (TexelLowBits + 9)'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
+          column_high_q[p][k] <= (TexelHighBits + 9)'(value >> TexelLowBits) *
+              (TexelHighBits + 9)'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
         end
       end
     end
@@ -148,8 +157,12 @@ module chr_tex_filter_unorm
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        top_q[p] <= column_q[p][0] + column_q[p][1];
-        bottom_q[p] <= column_q[p][2] + column_q[p][3];
+        top_q[p] <= RowBits'(column_low_q[p][0]) + RowBits'(column_low_q[p][1]) +
+            (RowBits'(column_high_q[p][0]) << TexelLowBits) +
+            (RowBits'(column_high_q[p][1]) << TexelLowBits);
+        bottom_q[p] <= RowBits'(column_low_q[p][2]) + RowBits'(column_low_q[p][3]) +
+            (RowBits'(column_high_q[p][2]) << TexelLowBits) +
+            (RowBits'(column_high_q[p][3]) << TexelLowBits);
       end
     end
 
