@@ -175,45 +175,62 @@ package chr_rop_pkg;
     return {1'b0, exponent, rounded[11] ? rounded[10:1] : rounded[9:0]};
   endfunction
 
+  // Significand of a flushed operand aligned to an exponent larger by distance, with the
+  // bits shifted out kept as sticky in bit 0
+  function automatic logic [14:0] half_align(input logic [9:0] fraction,
+                                             input logic [4:0] distance);
+    logic [30:0] shifted;
+    logic [14:0] aligned;
+    shifted = {1'b1, fraction, 20'd0} >> distance;
+    aligned = {1'b0, shifted[30:17]};
+    aligned[0] = aligned[0] | (shifted[16:0] != '0);
+    return aligned;
+  endfunction
+
   // First half of an addition of flushed operands: special cases, alignment and the sum.
-  // Operands are ordered by exponent alone, and equal exponents take a path without a shift
-  // that subtracts both ways, so no full magnitude compare precedes the shifter.
+  // Each operand is aligned to the other and both sums are formed, so the exponent compare
+  // only picks a result and never steers a shifter. Equal exponents take a path without a
+  // shift that subtracts both ways.
   function automatic half_sum_t half_add_align(input half_t a, input half_t b);
     half_sum_t   result;
     logic        a_zero;
     logic        b_zero;
     logic        swap;
     logic        subtract;
-    half_t       larger;
-    half_t       smaller;
-    logic [4:0]  distance;
-    logic [30:0] shifted;
-    logic [14:0] aligned;
-    logic [14:0] apart_sum;
+    logic [5:0]  a_over_b;  // exponent difference, borrow in bit 5
+    logic [5:0]  b_over_a;
+    logic [14:0] a_wide;
+    logic [14:0] b_wide;
+    logic [14:0] a_aligned;
+    logic [14:0] b_aligned;
+    logic [14:0] a_larger_sum;
+    logic [14:0] b_larger_sum;
     logic [14:0] a_minus_b;
     logic [14:0] b_minus_a;
+    half_t       larger;
     result = '0;
     a_zero = (a[14:10] == '0);
     b_zero = (b[14:10] == '0);
     subtract = (a[15] != b[15]);
-    swap = (b[14:10] > a[14:10]);
+    a_over_b = {1'b0, a[14:10]} - {1'b0, b[14:10]};
+    b_over_a = {1'b0, b[14:10]} - {1'b0, a[14:10]};
+    swap = a_over_b[5];
     larger = swap ? b : a;
-    smaller = swap ? a : b;
-    distance = swap ? (b[14:10] - a[14:10]) : (a[14:10] - b[14:10]);
-    shifted = {1'b1, smaller[9:0], 20'd0} >> distance;
-    aligned = {1'b0, shifted[30:17]};
-    aligned[0] = aligned[0] | (shifted[16:0] != '0);
-    apart_sum = subtract ? ({2'b01, larger[9:0], 3'd0} - aligned) :
-        ({2'b01, larger[9:0], 3'd0} + aligned);
+    a_wide = {2'b01, a[9:0], 3'd0};
+    b_wide = {2'b01, b[9:0], 3'd0};
+    a_aligned = half_align(a[9:0], b_over_a[4:0]);
+    b_aligned = half_align(b[9:0], a_over_b[4:0]);
+    a_larger_sum = subtract ? (a_wide - b_aligned) : (a_wide + b_aligned);
+    b_larger_sum = subtract ? (b_wide - a_aligned) : (b_wide + a_aligned);
     a_minus_b = {2'b00, a[9:0], 3'd0} - {2'b00, b[9:0], 3'd0};
     b_minus_a = {2'b00, b[9:0], 3'd0} - {2'b00, a[9:0], 3'd0};
     result.exponent = larger[14:10];
     if (a[14:10] != b[14:10]) begin
       result.sign = larger[15];
-      result.sum = apart_sum;
+      result.sum = swap ? b_larger_sum : a_larger_sum;
     end else if (!subtract) begin
       result.sign = a[15];
-      result.sum = {2'b01, a[9:0], 3'd0} + {2'b01, b[9:0], 3'd0};
+      result.sum = a_wide + b_wide;
     end else if (b_minus_a[14]) begin
       result.sign = a[15];
       result.sum = a_minus_b;
