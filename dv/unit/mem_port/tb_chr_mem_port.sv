@@ -1,4 +1,4 @@
-// Unit test of chr_mem_port: regulated read rates above half a beat per clock, and write room.
+// Unit test of chr_mem_port: regulated read rates, write room, and the exempt and halt windows.
 module tb_chr_mem_port
   import chr_pkg::*;
 ;
@@ -17,6 +17,8 @@ module tb_chr_mem_port
   localparam int unsigned SlowBurst = 64;
   localparam longint unsigned WrLimit = 6000;
   localparam longint unsigned HaltLimit = 2000;
+  localparam longint unsigned ExemptCycles = 1000;
+  localparam longint unsigned AfterCycles = 2000;
   localparam addr_t Base[2] = '{32'h1000_0000, 32'h2000_0000};
 
   logic clk_i = 1'b0;
@@ -37,6 +39,7 @@ module tb_chr_mem_port
   ctx_cfg_t [NumContexts-1:0] cfg;
   logic [NumContexts-1:0] ctx_reset = '0;
   logic [NumContexts-1:0] ctx_halt = '0;
+  logic [NumContexts-1:0] ctx_exempt = '0;
   logic [NumRdClients-1:0] rd_req_valid;
   logic [NumRdClients-1:0] rd_req_ready;
   mem_rd_req_t [NumRdClients-1:0] rd_req;
@@ -70,7 +73,7 @@ module tb_chr_mem_port
 
   chr_mem_port u_dut (
       .clk_i(clk_i), .rst_ni(rst_ni), .cfg_i(cfg), .ctx_reset_i(ctx_reset), .ctx_halt_i(ctx_halt),
-      .ctx_exempt_i('0),
+      .ctx_exempt_i(ctx_exempt),
       .rd_req_valid_i(rd_req_valid), .rd_req_ready_o(rd_req_ready), .rd_req_i(rd_req),
       .rd_rsp_valid_o(rd_rsp_valid), .rd_rsp_ready_i('1), .rd_rsp_o(rd_rsp),
       .wr_req_valid_i(wr_req_valid), .wr_req_ready_o(wr_req_ready), .wr_req_i(wr_req),
@@ -192,6 +195,7 @@ module tb_chr_mem_port
   logic read_on = 1'b0;
   addr_t read_addr = Base[0];
   longint unsigned ar_bytes[NumContexts];
+  longint unsigned aw_bytes[NumContexts];
 
   always_comb begin
     rd_req_valid = '0;
@@ -207,6 +211,7 @@ module tb_chr_mem_port
   always @(posedge clk_i) begin
     if (rd_req_valid[Client] && rd_req_ready[Client]) read_addr <= read_addr + AxiBeatBytes;
     if (arvalid && arready) ar_bytes[arid] += (longint'(arlen) + 1) * AxiBeatBytes;
+    if (awvalid && awready) aw_bytes[awid] += (longint'(awlen) + 1) * AxiBeatBytes;
   end
 
   // WRITE CLIENT
@@ -318,6 +323,7 @@ module tb_chr_mem_port
     for (int unsigned c = 0; c < NumContexts; c++) begin
       cfg[c] = open_cfg(0, 0);
       ar_bytes[c] = 0;
+      aw_bytes[c] = 0;
     end
     repeat (5) @(posedge clk_i);
     rst_ni <= 1'b1;
@@ -376,16 +382,56 @@ module tb_chr_mem_port
       if (wr_sent[0] >= WrRequests) fail("context 0 was never held by its room");
     end
 
+    // Exempt window. Context 0's reads queue behind its regulator first.
+    // While ctx_exempt_i is high its queued and new reads and writes must go
+    // at the bus rate, and after it falls the debt must hold them.
+    read_on = 1'b1;
+    repeat (200) @(posedge clk_i);
+    ctx_exempt[0] <= 1'b1;
+    begin
+      longint unsigned start;
+      longint start_bytes;
+      longint issued;
+      start = cycle;
+      start_bytes = ar_bytes[0];
+      repeat (ExemptCycles) @(posedge clk_i);
+      issued = ar_bytes[0] - start_bytes;
+      checks++;
+      $display("exempt: %0d read bytes in %0d clocks, writes of context 0 done %0d of %0d",
+               issued, ExemptCycles, wr_done[0], WrRequests);
+      if (issued * 10 < longint'(ExemptCycles) * AxiBeatBytes * 9) begin
+        fail("an exempt context's reads still wait for tokens");
+      end
+      checks++;
+      if (wr_done[0] < WrRequests) fail("an exempt context's writes still wait for tokens");
+      // Bursts granted before the registered exempt bit fell leave within a
+      // few clocks, so counting starts after them.
+      ctx_exempt[0] <= 1'b0;
+      repeat (10) @(posedge clk_i);
+      start_bytes = ar_bytes[0] + aw_bytes[0];
+      repeat (AfterCycles) @(posedge clk_i);
+      issued = ar_bytes[0] + aw_bytes[0] - start_bytes;
+      checks++;
+      $display("after the exempt window: %0d bytes in %0d clocks", issued, AfterCycles);
+      if (issued != 0) fail("requests went without tokens after the exempt window");
+      do @(negedge clk_i); while (!rd_req_ready[Client]);
+      @(posedge clk_i);
+      read_on <= 1'b0;
+      repeat (100) @(posedge clk_i);
+    end
+
     // Halt. Context 0's queued and later requests must go without tokens.
+    wr_want[0] = 2 * WrRequests;
+    repeat (200) @(posedge clk_i);
     ctx_halt[0] <= 1'b1;
     begin
       longint unsigned start;
       start = cycle;
-      while (wr_done[0] < WrRequests && cycle < start + HaltLimit) @(posedge clk_i);
+      while (wr_done[0] < 2 * WrRequests && cycle < start + HaltLimit) @(posedge clk_i);
       checks++;
-      $display("halt: context 0 done %0d of %0d in %0d clocks", wr_done[0], WrRequests,
+      $display("halt: context 0 done %0d of %0d in %0d clocks", wr_done[0], 2 * WrRequests,
                cycle - start);
-      if (wr_done[0] < WrRequests) fail("a halted context's writes still wait for tokens");
+      if (wr_done[0] < 2 * WrRequests) fail("a halted context's writes still wait for tokens");
     end
 
     $display("tb_chr_mem_port: %0d checks, %0d errors", checks, errors);
