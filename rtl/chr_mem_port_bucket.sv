@@ -47,25 +47,28 @@ module chr_mem_port_bucket
   end
 
   // CHARGES
-  // A burst is charged the clock after its issue. Its beats are shown as
-  // pending meanwhile, and the arbiters take them off the bucket. When both
+  // A burst is charged to the bucket the clock after its issue. When both
   // directions were charged in one clock, which only exempt bursts cause,
-  // the context is blocked for that clock instead.
-  beats_t [NumContexts-1:0] rd_beats_q;
-  beats_t [NumContexts-1:0] wr_beats_q;
+  // the context is blocked for that clock.
+  logic [NumContexts-1:0] rd_charged_q;
+  logic [NumContexts-1:0] wr_charged_q;
+  len_t [NumContexts-1:0] rd_len_q;
+  len_t [NumContexts-1:0] wr_len_q;
   logic [NumContexts-1:0] turn_wr_d, turn_wr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_beats_q <= '0;
-      wr_beats_q <= '0;
+      rd_charged_q <= '0;
+      wr_charged_q <= '0;
+      rd_len_q <= '0;
+      wr_len_q <= '0;
       turn_wr_q <= '0;
     end else begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        rd_beats_q[c] <= (rd_charge_i[c].valid && on_q[c]) ?
-            beats_t'(rd_charge_i[c].len) + 1'b1 : '0;
-        wr_beats_q[c] <= (wr_charge_i[c].valid && on_q[c]) ?
-            beats_t'(wr_charge_i[c].len) + 1'b1 : '0;
+        rd_charged_q[c] <= rd_charge_i[c].valid && on_q[c];
+        wr_charged_q[c] <= wr_charge_i[c].valid && on_q[c];
+        rd_len_q[c] <= (rd_charge_i[c].valid && on_q[c]) ? rd_charge_i[c].len : '0;
+        wr_len_q[c] <= (wr_charge_i[c].valid && on_q[c]) ? wr_charge_i[c].len : '0;
       end
       turn_wr_q <= turn_wr_d;
     end
@@ -93,9 +96,9 @@ module chr_mem_port_bucket
     logic at_cap;
     logic charged;
 
-    assign rd_cost = bucket_t'(rd_beats_q[c]) <<< CostShift;
-    assign wr_cost = bucket_t'(wr_beats_q[c]) <<< CostShift;
-    assign charged = (rd_beats_q[c] != '0) || (wr_beats_q[c] != '0);
+    assign rd_cost = rd_charged_q[c] ? (bucket_t'(rd_len_q[c]) + 1'b1) <<< CostShift : '0;
+    assign wr_cost = wr_charged_q[c] ? (bucket_t'(wr_len_q[c]) + 1'b1) <<< CostShift : '0;
+    assign charged = rd_charged_q[c] || wr_charged_q[c];
     assign at_cap = (bucket_q[c] >= limit_q[c]);
     assign left = at_cap ? cap_q[c] - rd_cost - wr_cost :
         bucket_q[c] + bucket_t'(rate_q[c]) - rd_cost - wr_cost;
@@ -112,10 +115,11 @@ module chr_mem_port_bucket
 
     assign state_o[c] = '{
             on: on_q[c],
-            blocked: (rd_beats_q[c] != '0) && (wr_beats_q[c] != '0),
-            pending: rd_beats_q[c] | wr_beats_q[c],
+            blocked: rd_charged_q[c] && wr_charged_q[c],
+            charged: charged,
             turn_wr: turn_wr_q[c],
             full: full_q[c],
+            charged_len: rd_len_q[c] | wr_len_q[c],
             beats: bucket_q[c][BucketWidth-1:CostShift],
             burst_beats: cap_q[c][CostShift+BurstBeatsWidth-1:CostShift]
         };

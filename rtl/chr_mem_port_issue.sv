@@ -32,7 +32,6 @@ module chr_mem_port_issue
   `include "chr_assert.svh"
 
   localparam int unsigned NumQueues = NumClients * NumContexts;
-  localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
 
   // ELIGIBILITY
   // The regulated heads of a context take turns by client, and its reads and
@@ -98,22 +97,39 @@ module chr_mem_port_issue
   end
 
   // ARBITRATION
-  /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
-  logic [QueueWidth-1:0] grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Round robin in one-hot form. The queues after the last grant are kept as
+  // a mask, and the first eligible queue is found with a prefix OR, so the
+  // grant is only a few gate levels behind the eligible bits.
+  function automatic logic [NumQueues-1:0] prefix_or(input logic [NumQueues-1:0] bits);
+    logic [NumQueues-1:0] seen;
+    seen = bits;
+    for (int unsigned step = 1; step < NumQueues; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return seen;
+  endfunction
+
+  logic [NumQueues-1:0] after_d, after_q;  // queues behind the last grant
+  logic [NumQueues-1:0] after_eligible;
+  logic [NumQueues-1:0] after_seen;
+  logic [NumQueues-1:0] any_seen;
+  logic after_any;
 
   assign issue_o = |eligible;
+  assign after_eligible = eligible & after_q;
+  assign after_seen = prefix_or(after_eligible);
+  assign any_seen = prefix_or(eligible);
+  assign after_any = after_seen[NumQueues-1];
+  assign grant = after_any ? (after_eligible & ~(after_seen << 1)) : (eligible & ~(any_seen << 1));
+  assign after_d = issue_o ? ((after_any ? after_seen : any_seen) & ~grant) : after_q;
 
-  chr_rr_arb #(
-      .N(NumQueues)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .accept_i (issue_o),
-      .gnt_o    (grant),
-      .gnt_idx_o(grant_idx)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q <= '1;
+    end else begin
+      after_q <= after_d;
+    end
+  end
 
   always_comb begin
     issue_burst_o = '0;
@@ -148,6 +164,7 @@ module chr_mem_port_issue
   // ASSERTIONS
   `CHR_ASSERT(grant_eligible, (grant & ~eligible) == '0)
   `CHR_ASSERT(one_issue, $onehot0(grant))
+  `CHR_ASSERT(issue_when_eligible, issue_o |-> (grant != '0))
   for (genvar k = 0; k < NumClients; k++) begin : g_check
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       `CHR_ASSERT(head_in_queue, head_valid_i[k][c] |-> (head_i[k][c].ctx == ctx_t'(c)))

@@ -14,6 +14,8 @@ package chr_mem_port_pkg;
   localparam int unsigned CostShift = BeatShift + 8;  // beats to 1/256 byte
   localparam int unsigned BucketBeatsWidth = BucketWidth - CostShift;
   localparam int unsigned BurstBeatsWidth = 16 - BeatShift;
+  localparam int unsigned LeftWidth = BeatsWidth + 2;  // token compare, signed
+  localparam int unsigned SignWidth = LeftWidth - chr_pkg::MemLenWidth;
 
   localparam int unsigned RdClientWidth = (chr_pkg::NumRdClients > 1) ?
       $clog2(chr_pkg::NumRdClients) : 1;
@@ -22,9 +24,9 @@ package chr_mem_port_pkg;
 
   /* verilator lint_on UNUSEDPARAM */
 
-  typedef logic [BeatsWidth-1:0] beats_t;
-
   // One AXI burst of a client request, after the window check and the 4 KiB split.
+  typedef logic [chr_pkg::MemLenWidth-1:0] len_t;  // beats minus one
+
   typedef struct packed {
     chr_pkg::ctx_t                   ctx;
     chr_pkg::addr_t                  addr;
@@ -104,30 +106,69 @@ package chr_mem_port_pkg;
 
   // Regulator state of one context as the arbiters see it
   typedef struct packed {
-    logic                               on;       // REG_RATE is not zero
-    logic                               blocked;  // both directions charged a clock ago
-    beats_t                             pending;  // beats charged a clock ago, not yet in beats
-    logic                               turn_wr;  // writes go first on a tie with reads
+    logic                               on;           // REG_RATE is not zero
+    logic                               blocked;      // both directions charged a clock ago
+    logic                               charged;      // a burst was charged a clock ago
+    len_t                               charged_len;  // its beats minus one, not yet in beats
+    logic                               turn_wr;      // writes go first on a tie with reads
     logic                               full;
-    logic signed [BucketBeatsWidth-1:0] beats;    // whole beats in the bucket, rounded down
+    logic signed [BucketBeatsWidth-1:0] beats;        // whole beats in the bucket, rounded down
     logic [BurstBeatsWidth-1:0]         burst_beats;
   } bucket_state_t;
+
+  // Sign of a + b + c. The three are reduced to two by a carry-save stage,
+  // and the carry into the sign bit comes from a prefix tree. Written out
+  // this way because synthesis builds a ripple adder from a + b + c.
+  function automatic logic sum_negative(input logic [LeftWidth-1:0] a,
+                                        input logic [LeftWidth-1:0] b,
+                                        input logic [LeftWidth-1:0] c);
+    logic [LeftWidth-1:0] sum;
+    logic [LeftWidth-1:0] carry;
+    logic [LeftWidth-2:0] generate_bits;
+    logic [LeftWidth-2:0] propagate_bits;
+    logic [LeftWidth-2:0] generate_next;
+    logic [LeftWidth-2:0] propagate_next;
+    sum = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) << 1;
+    generate_bits = sum[LeftWidth-2:0] & carry[LeftWidth-2:0];
+    propagate_bits = sum[LeftWidth-2:0] | carry[LeftWidth-2:0];
+    for (int unsigned step = 1; step < LeftWidth - 1; step = step * 2) begin
+      generate_next = generate_bits;
+      propagate_next = propagate_bits;
+      for (int unsigned i = step; i < LeftWidth - 1; i++) begin
+        generate_next[i] = generate_bits[i] | (propagate_bits[i] & generate_bits[i-step]);
+        propagate_next[i] = propagate_bits[i] & propagate_bits[i-step];
+      end
+      generate_bits = generate_next;
+      propagate_bits = propagate_next;
+    end
+    return sum[LeftWidth-1] ^ carry[LeftWidth-1] ^ generate_bits[LeftWidth-2];
+  endfunction
 
   // These helpers read a few fields of their arguments.
   /* verilator lint_off UNUSEDSIGNAL */
   // The bucket holds the cost after the pending charge, or it is full and
   // smaller than the cost. The pending charge is taken here as a third
   // operand of the compare, so a burst can follow the last one in the next
-  // clock.
-  function automatic logic bucket_allows(input bucket_state_t state,
-                                         input logic [chr_pkg::MemLenWidth-1:0] len);
-    logic [BucketBeatsWidth+1:0] left;  // beats - pending - (len + 1)
+  // clock. Pending charge and cost together never exceed 2^BeatsWidth beats,
+  // so a bucket at or above that always holds them, a negative one never
+  // does, and only the low bits of the bucket go into the add. Both charges
+  // enter as beats minus one, inverted, which saves an increment.
+  function automatic logic bucket_allows(input bucket_state_t state, input len_t len);
+    logic [LeftWidth-1:0] low;
+    logic [LeftWidth-1:0] pending;  // minus the pending beats
+    logic [LeftWidth-1:0] cost;  // minus the burst's beats
+    logic negative;
+    logic rich;
     logic holds;
     logic oversize;
-    left = {{2{state.beats[BucketBeatsWidth-1]}}, state.beats} -
-        (BucketBeatsWidth+2)'(state.pending) - (BucketBeatsWidth+2)'(len) - 1'b1;
-    holds = !left[BucketBeatsWidth+1];
-    oversize = state.full && (state.pending == '0) &&
+    negative = state.beats[BucketBeatsWidth-1];
+    rich = !negative && (|state.beats[BucketBeatsWidth-2:BeatsWidth]);
+    low = LeftWidth'(state.beats[BeatsWidth-1:0]);
+    pending = {LeftWidth{state.charged}} & {{SignWidth{1'b1}}, ~state.charged_len};
+    cost = {{SignWidth{1'b1}}, ~len};
+    holds = rich || (!negative && !sum_negative(low, pending, cost));
+    oversize = state.full && !state.charged &&
         (BurstBeatsWidth'(state.burst_beats) <= BurstBeatsWidth'(len));
     return holds || oversize;
   endfunction

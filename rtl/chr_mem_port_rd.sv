@@ -93,24 +93,29 @@ module chr_mem_port_rd
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A burst of len + 1 beats fits when len is below the credits. Beats
-  // freed by the client come back a clock late, so that the new count for
-  // every context's head is formed from flops alongside the arbitration,
-  // which then only selects.
+  // freed by the client come back a clock late, and the count after each
+  // head's issue is formed from flops alongside the arbitration. The grant
+  // then selects it with an AND-OR, which must not become a shared adder
+  // behind the grant.
   logic [NumRdClients-1:0] freed_q;
+  logic [NumRdClients-1:0][CreditWidth-1:0] credit_base;
+  logic [NumRdClients-1:0][NumContexts-1:0][CreditWidth-1:0] credit_left;
 
-  always_comb begin
-    for (int unsigned k = 0; k < NumRdClients; k++) begin
-      logic [CreditWidth-1:0] base;
-      base = credit_q[k] + CreditWidth'(freed_q[k]);
-      credit_d[k] = base;
+  for (genvar k = 0; k < NumRdClients; k++) begin : g_credit
+    assign credit_base[k] = credit_q[k] + CreditWidth'(freed_q[k]);
+
+    for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
+      assign room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+      assign credit_left[k][c] = credit_base[k] + ~CreditWidth'(head[k][c].len);
+    end
+
+    always_comb begin
+      logic [CreditWidth-1:0] taken;
+      taken = '0;
       for (int unsigned c = 0; c < NumContexts; c++) begin
-        room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+        taken = taken | ({CreditWidth{head_pop[k][c]}} & credit_left[k][c]);
       end
-      for (int unsigned c = 0; c < NumContexts; c++) begin
-        if (head_pop[k][c]) begin
-          credit_d[k] = base + ~CreditWidth'(head[k][c].len);
-        end
-      end
+      credit_d[k] = (|head_pop[k]) ? taken : credit_base[k];
     end
   end
 

@@ -239,7 +239,20 @@ module chr_mem_port_req
 
     assign write_d = behind_push ? ((write_q == LastPtr) ? '0 : write_q + 1'b1) : write_q;
     assign read_d = behind_pop ? ((read_q == LastPtr) ? '0 : read_q + 1'b1) : read_q;
-    assign count_d = count_q + BehindWidth'(behind_push) - BehindWidth'(behind_pop);
+
+    // The count with and without a pop is formed from flops, and the pop
+    // only selects it through an AND-OR, which keeps the add off the grant.
+    logic [BehindWidth-1:0] count_popped;
+    logic [BehindWidth-1:0] count_kept;
+    logic kept_free;
+
+    assign kept_free = !head_valid_q;
+    assign count_popped = count_q + BehindWidth'(push && behind_valid) -
+        BehindWidth'(behind_valid);
+    assign count_kept = count_q + BehindWidth'(push && !(kept_free && !behind_valid)) -
+        BehindWidth'(kept_free && behind_valid);
+    assign count_d = ({BehindWidth{head_pop_i[c]}} & count_popped) |
+        ({BehindWidth{!head_pop_i[c]}} & count_kept);
 
     always_comb begin
       head_valid_d = head_valid_q && !head_pop_i[c];
