@@ -33,6 +33,16 @@ module chr_mem_port_issue
 
   localparam int unsigned NumQueues = NumClients * NumContexts;
 
+  // Bit i of the result is the OR of bits 0 to i
+  function automatic logic [NumQueues-1:0] prefix_or(input logic [NumQueues-1:0] bits);
+    logic [NumQueues-1:0] seen;
+    seen = bits;
+    for (int unsigned step = 1; step < NumQueues; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return seen;
+  endfunction
+
   // ELIGIBILITY
   // The regulated heads of a context take turns by client, and its reads and
   // writes take turns by direction. A head whose turn it is holds the others
@@ -68,10 +78,17 @@ module chr_mem_port_issue
     end
   end
 
+  // The turn of each context is a round robin over its clients in the same
+  // one-hot form. A turn that was not taken stays put while its head waits.
   for (genvar c = 0; c < NumContexts; c++) begin : g_turn
-    /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
-    logic [ClientWidth-1:0] turn_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NumClients-1:0] after_d, after_q;  // clients behind the last turn taken
+    logic [NumClients-1:0] held_d, held_q;  // turn not yet taken
+    logic [NumClients-1:0] after_req;
+    logic [NumClients-1:0] after_seen;
+    logic [NumClients-1:0] any_seen;
+    logic [NumClients-1:0] picked;
+    logic after_any;
+    logic keep;
 
     assign want_o[c] = |turn_req[c];
     assign allowed[c] = !bucket_i[c].blocked &&
@@ -84,31 +101,36 @@ module chr_mem_port_issue
       end
     end
 
-    chr_rr_arb #(
-        .N(NumClients)
-    ) u_turn_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (turn_req[c]),
-        .accept_i (turn_taken[c]),
-        .gnt_o    (turn_gnt[c]),
-        .gnt_idx_o(turn_idx)
-    );
+    assign after_req = turn_req[c] & after_q;
+    assign after_seen = NumClients'(prefix_or(NumQueues'(after_req)));
+    assign any_seen = NumClients'(prefix_or(NumQueues'(turn_req[c])));
+    assign after_any = after_seen[NumClients-1];
+    assign picked = after_any ? (after_req & ~(after_seen << 1)) :
+        (turn_req[c] & ~(any_seen << 1));
+    assign keep = |(held_q & turn_req[c]);
+    assign turn_gnt[c] = keep ? held_q : picked;
+    assign held_d = turn_taken[c] ? '0 : turn_gnt[c];
+    assign after_d = turn_taken[c] ?
+        (NumClients'(prefix_or(NumQueues'(turn_gnt[c]))) & ~turn_gnt[c]) : after_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        after_q <= '1;
+        held_q <= '0;
+      end else begin
+        after_q <= after_d;
+        held_q <= held_d;
+      end
+    end
+
+    `CHR_ASSERT(turn_onehot, $onehot0(turn_gnt[c]))
+    `CHR_ASSERT(turn_requested, (turn_gnt[c] & ~turn_req[c]) == '0)
   end
 
   // ARBITRATION
   // Round robin in one-hot form. The queues after the last grant are kept as
   // a mask, and the first eligible queue is found with a prefix OR, so the
   // grant is only a few gate levels behind the eligible bits.
-  function automatic logic [NumQueues-1:0] prefix_or(input logic [NumQueues-1:0] bits);
-    logic [NumQueues-1:0] seen;
-    seen = bits;
-    for (int unsigned step = 1; step < NumQueues; step = step * 2) begin
-      seen = seen | (seen << step);
-    end
-    return seen;
-  endfunction
-
   logic [NumQueues-1:0] after_d, after_q;  // queues behind the last grant
   logic [NumQueues-1:0] after_eligible;
   logic [NumQueues-1:0] after_seen;

@@ -145,6 +145,12 @@ package chr_mem_port_pkg;
     return sum[LeftWidth-1] ^ carry[LeftWidth-1] ^ generate_bits[LeftWidth-2];
   endfunction
 
+  // A burst of len + 1 beats fits in count free beats, compared in the same
+  // form as the tokens
+  function automatic logic len_fits(input len_t len, input logic [LeftWidth-2:0] count);
+    return sum_negative(LeftWidth'(len), ~LeftWidth'(count), LeftWidth'(1));
+  endfunction
+
   // These helpers read a few fields of their arguments.
   /* verilator lint_off UNUSEDSIGNAL */
   // The bucket holds the cost after the pending charge, or it is full and

@@ -105,7 +105,7 @@ module chr_mem_port_rd
     assign credit_base[k] = credit_q[k] + CreditWidth'(freed_q[k]);
 
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
-      assign room[k][c] = CreditWidth'(head[k][c].len) < credit_q[k];
+      assign room[k][c] = len_fits(head[k][c].len, (LeftWidth-1)'(credit_q[k]));
       assign credit_left[k][c] = credit_base[k] + ~CreditWidth'(head[k][c].len);
     end
 

@@ -252,7 +252,7 @@ module chr_mem_port_wr
         logic [AvailWidth-1:0] issued;
         kept = avail_q[k][c] + AvailWidth'(buf_push[k][c]);
         issued = avail_q[k][c] + ~AvailWidth'(head[k][c].len) + AvailWidth'(buf_push[k][c]);
-        room[k][c] = send_push_ready && (AvailWidth'(head[k][c].len) < avail_q[k][c]);
+        room[k][c] = send_push_ready && len_fits(head[k][c].len, (LeftWidth-1)'(avail_q[k][c]));
         avail_d[k][c] = head_pop[k][c] ? issued : kept;
       end
     end
