@@ -55,6 +55,7 @@ package chr_mem_port_pkg;
 
   typedef struct packed {
     chr_pkg::ctx_t                    id;
+    logic [chr_pkg::NumContexts-1:0]  hit;   // id, one-hot
     logic [chr_pkg::AxiDataWidth-1:0] data;
     logic                             err;
     logic                             last;

@@ -220,7 +220,15 @@ module chr_mem_port_rd
   logic beat_pop;
   rd_beat_t beat;
 
+  // The ID is decoded on its way in, so that the pop of a route queue needs
+  // no mux on it.
+  logic [NumContexts-1:0] r_hit;
+
   assign r_ready_o = active_i && beat_push_ready;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_hit
+    assign r_hit[c] = (r_id_i == ctx_t'(c));
+  end
 
   chr_fifo #(
       .Width($bits(rd_beat_t)),
@@ -230,7 +238,13 @@ module chr_mem_port_rd
       .rst_ni      (rst_ni),
       .push_valid_i(r_valid_i && r_ready_o),
       .push_ready_o(beat_push_ready),
-      .push_data_i (rd_beat_t'{id: r_id_i, data: r_data_i, err: r_resp_i[1], last: r_last_i}),
+      .push_data_i (rd_beat_t'{
+          id: r_id_i,
+          hit: r_hit,
+          data: r_data_i,
+          err: r_resp_i[1],
+          last: r_last_i
+      }),
       .pop_valid_o (beat_valid),
       .pop_ready_i (beat_pop),
       .pop_data_o  (beat),
@@ -248,6 +262,9 @@ module chr_mem_port_rd
   /* verilator lint_on UNUSEDSIGNAL */
   logic beat_can;
   logic [NumContexts-1:0] internal_req;
+  logic [NumContexts-1:0] internal_gnt;
+  logic [NumContexts-1:0] beat_open;  // route head takes AXI beats
+  logic [NumContexts-1:0] entry_end;  // internal answer at its last beat
   logic [CtxWidth-1:0] internal_idx;
   logic internal_any;
   logic beat_go;
@@ -258,10 +275,12 @@ module chr_mem_port_rd
   logic [NumContexts-1:0] burst_err_d, burst_err_q;
 
   assign beat_route = route_head[beat.id];
-  assign beat_can = beat_valid && route_valid[beat.id] && !beat_route.internal;
+  assign beat_can = beat_valid && |(beat.hit & beat_open);
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_internal_req
     assign internal_req[c] = route_valid[c] && route_head[c].internal;
+    assign beat_open[c] = route_valid[c] && !route_head[c].internal;
+    assign entry_end[c] = (count_q[c] == route_head[c].len);
   end
 
   assign internal_any = |internal_req;
@@ -277,7 +296,7 @@ module chr_mem_port_rd
       .rst_ni   (rst_ni),
       .req_i    (internal_req),
       .accept_i (internal_go),
-      .gnt_o    (),
+      .gnt_o    (internal_gnt),
       .gnt_idx_o(internal_idx)
   );
 
@@ -307,14 +326,26 @@ module chr_mem_port_rd
     end
   end
 
+  // Pops and beat counts are formed per context from the one-hot ID and
+  // grant, away from the delivered beat's mux.
   always_comb begin
-    route_pop = '0;
-    count_d = count_q;
+    for (int unsigned c = 0; c < NumContexts; c++) begin
+      logic by_beat;
+      logic by_internal;
+      by_beat = beat_go && beat.hit[c];
+      by_internal = internal_go && internal_gnt[c];
+      route_pop[c] = (by_beat && beat.last) || (by_internal && entry_end[c]);
+      count_d[c] = count_q[c];
+      if (by_beat || by_internal) begin
+        count_d[c] = route_pop[c] ? '0 : count_q[c] + 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
     req_err_d = req_err_q;
     burst_err_d = burst_err_q;
     if (deliver) begin
-      route_pop[deliver_ctx] = deliver_entry_end;
-      count_d[deliver_ctx]   = deliver_entry_end ? '0 : count_q[deliver_ctx] + 1'b1;
       req_err_d[deliver_ctx] = !deliver_rsp.last && deliver_rsp.err;
     end
     if (beat_go) begin
@@ -393,6 +424,8 @@ module chr_mem_port_rd
   `CHR_ASSERT(issue_ctx_matches, iss_valid_q |-> iss_ctx_q[iss_burst_q.ctx] && $onehot(iss_ctx_q))
   `CHR_ASSERT(beat_count_matches, beat_go |-> (beat.last == (count_q[beat.id] == beat_route.len)))
   `CHR_ASSERT(internal_grant_valid, internal_go |-> internal_req[internal_idx])
+  `CHR_ASSERT(beat_hit_matches, beat_valid |-> (beat.hit == (NumContexts'(1) << beat.id)))
+  `CHR_ASSERT(pop_matches, deliver |-> (route_pop[deliver_ctx] == deliver_entry_end))
   `CHR_ASSERT(one_delivery, !(beat_go && internal_go))
   `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
