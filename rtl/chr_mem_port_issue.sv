@@ -102,11 +102,12 @@ module chr_mem_port_issue
     end
 
     assign after_req = turn_req[c] & after_q;
+    // Shifts are done at the queue width, which a single client would overflow
     assign after_seen = NumClients'(prefix_or(NumQueues'(after_req)));
     assign any_seen = NumClients'(prefix_or(NumQueues'(turn_req[c])));
     assign after_any = after_seen[NumClients-1];
-    assign picked = after_any ? (after_req & ~(after_seen << 1)) :
-        (turn_req[c] & ~(any_seen << 1));
+    assign picked = after_any ? (after_req & ~NumClients'(NumQueues'(after_seen) << 1)) :
+        (turn_req[c] & ~NumClients'(NumQueues'(any_seen) << 1));
     assign keep = |(held_q & turn_req[c]);
     assign turn_gnt[c] = keep ? held_q : picked;
     assign held_d = turn_taken[c] ? '0 : turn_gnt[c];
