@@ -32,7 +32,16 @@ module chr_mem_port_issue
   `include "chr_assert.svh"
 
   localparam int unsigned NumQueues = NumClients * NumContexts;
-  localparam int unsigned QueueWidth = (NumQueues > 1) ? $clog2(NumQueues) : 1;
+
+  // Bit i of the result is the OR of bits 0 to i
+  function automatic logic [NumQueues-1:0] prefix_or(input logic [NumQueues-1:0] bits);
+    logic [NumQueues-1:0] seen;
+    seen = bits;
+    for (int unsigned step = 1; step < NumQueues; step = step * 2) begin
+      seen = seen | (seen << step);
+    end
+    return seen;
+  endfunction
 
   // ELIGIBILITY
   // The regulated heads of a context take turns by client, and its reads and
@@ -69,10 +78,17 @@ module chr_mem_port_issue
     end
   end
 
+  // The turn of each context is a round robin over its clients in the same
+  // one-hot form. A turn that was not taken stays put while its head waits.
   for (genvar c = 0; c < NumContexts; c++) begin : g_turn
-    /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
-    logic [ClientWidth-1:0] turn_idx;
-    /* verilator lint_on UNUSEDSIGNAL */
+    logic [NumClients-1:0] after_d, after_q;  // clients behind the last turn taken
+    logic [NumClients-1:0] held_d, held_q;  // turn not yet taken
+    logic [NumClients-1:0] after_req;
+    logic [NumClients-1:0] after_seen;
+    logic [NumClients-1:0] any_seen;
+    logic [NumClients-1:0] picked;
+    logic after_any;
+    logic keep;
 
     assign want_o[c] = |turn_req[c];
     assign allowed[c] = !bucket_i[c].blocked &&
@@ -85,35 +101,58 @@ module chr_mem_port_issue
       end
     end
 
-    chr_rr_arb #(
-        .N(NumClients)
-    ) u_turn_arb (
-        .clk_i    (clk_i),
-        .rst_ni   (rst_ni),
-        .req_i    (turn_req[c]),
-        .accept_i (turn_taken[c]),
-        .gnt_o    (turn_gnt[c]),
-        .gnt_idx_o(turn_idx)
-    );
+    assign after_req = turn_req[c] & after_q;
+    // Shifts are done at the queue width, which a single client would overflow
+    assign after_seen = NumClients'(prefix_or(NumQueues'(after_req)));
+    assign any_seen = NumClients'(prefix_or(NumQueues'(turn_req[c])));
+    assign after_any = after_seen[NumClients-1];
+    assign picked = after_any ? (after_req & ~NumClients'(NumQueues'(after_seen) << 1)) :
+        (turn_req[c] & ~NumClients'(NumQueues'(any_seen) << 1));
+    assign keep = |(held_q & turn_req[c]);
+    assign turn_gnt[c] = keep ? held_q : picked;
+    assign held_d = turn_taken[c] ? '0 : turn_gnt[c];
+    assign after_d = turn_taken[c] ?
+        (NumClients'(prefix_or(NumQueues'(turn_gnt[c]))) & ~turn_gnt[c]) : after_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        after_q <= '1;
+        held_q <= '0;
+      end else begin
+        after_q <= after_d;
+        held_q <= held_d;
+      end
+    end
+
+    `CHR_ASSERT(turn_onehot, $onehot0(turn_gnt[c]))
+    `CHR_ASSERT(turn_requested, (turn_gnt[c] & ~turn_req[c]) == '0)
   end
 
   // ARBITRATION
-  /* verilator lint_off UNUSEDSIGNAL */  // the one-hot grant selects
-  logic [QueueWidth-1:0] grant_idx;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Round robin in one-hot form. The queues after the last grant are kept as
+  // a mask, and the first eligible queue is found with a prefix OR, so the
+  // grant is only a few gate levels behind the eligible bits.
+  logic [NumQueues-1:0] after_d, after_q;  // queues behind the last grant
+  logic [NumQueues-1:0] after_eligible;
+  logic [NumQueues-1:0] after_seen;
+  logic [NumQueues-1:0] any_seen;
+  logic after_any;
 
   assign issue_o = |eligible;
+  assign after_eligible = eligible & after_q;
+  assign after_seen = prefix_or(after_eligible);
+  assign any_seen = prefix_or(eligible);
+  assign after_any = after_seen[NumQueues-1];
+  assign grant = after_any ? (after_eligible & ~(after_seen << 1)) : (eligible & ~(any_seen << 1));
+  assign after_d = issue_o ? ((after_any ? after_seen : any_seen) & ~grant) : after_q;
 
-  chr_rr_arb #(
-      .N(NumQueues)
-  ) u_arb (
-      .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
-      .req_i    (eligible),
-      .accept_i (issue_o),
-      .gnt_o    (grant),
-      .gnt_idx_o(grant_idx)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q <= '1;
+    end else begin
+      after_q <= after_d;
+    end
+  end
 
   always_comb begin
     issue_burst_o = '0;
@@ -148,6 +187,7 @@ module chr_mem_port_issue
   // ASSERTIONS
   `CHR_ASSERT(grant_eligible, (grant & ~eligible) == '0)
   `CHR_ASSERT(one_issue, $onehot0(grant))
+  `CHR_ASSERT(issue_when_eligible, issue_o |-> (grant != '0))
   for (genvar k = 0; k < NumClients; k++) begin : g_check
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       `CHR_ASSERT(head_in_queue, head_valid_i[k][c] |-> (head_i[k][c].ctx == ctx_t'(c)))
