@@ -43,10 +43,14 @@ module chr_tile_fetch
   localparam int unsigned BankWidth = $clog2(BeatsPerRec);
   localparam int unsigned RecsPerChunk = 8;
   localparam int unsigned ChunkShift = $clog2(RecsPerChunk);
-  localparam int unsigned ChunksPerBuf = 8;  // reads in flight per job
+  // Sixteen chunks per slot hold a whole tile of a typical pass before it is fed, and
+  // leave the slot in RASTER enough records for a refill that waits behind the next
+  // job's reads (about 550 clocks at a memory latency of 256).
+  localparam int unsigned ChunksPerBuf = 16;  // reads in flight per job
   localparam int unsigned RecsPerBuf = RecsPerChunk * ChunksPerBuf;
   localparam int unsigned RecIdxWidth = $clog2(RecsPerBuf);
   localparam int unsigned ChunkIdxWidth = $clog2(ChunksPerBuf);
+  localparam int unsigned OutstandingWidth = $clog2(ChunksPerBuf + 1);
   localparam int unsigned BufDepth = NumSlots * RecsPerBuf;
   localparam int unsigned SlotWidth = $bits(slot_t);
   localparam int unsigned StepWidth = 17;  // step 0 is state 0, step j+1 is record j
@@ -130,8 +134,8 @@ module chr_tile_fetch
   step_t [NumSlots-1:0] arrived_q;
   step_t [NumSlots-1:0] committed_d;  // records sent on
   step_t [NumSlots-1:0] committed_q;
-  logic [NumSlots-1:0][3:0] outstanding_d;  // stream reads in flight
-  logic [NumSlots-1:0][3:0] outstanding_q;
+  logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_d;  // stream reads in flight
+  logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_q;
   logic [NumSlots-1:0] dropped_d;  // closes once its reads are back
   logic [NumSlots-1:0] dropped_q;
   logic [NumSlots-1:0] stop_d;  // ends with a cut PRIM_END
@@ -599,8 +603,9 @@ module chr_tile_fetch
 
   // Fixed priority: state records, table lines, then the stream of the slot
   // in RASTER ahead of the other. A job waiting for RASTER fills its whole buffer,
-  // because a tile's first records last fewer clocks than one memory latency, and
-  // the priority keeps its reads from delaying the refills of the job in RASTER.
+  // because a tile's first records last fewer clocks than one memory latency.
+  // Responses return in request order, so a refill issued after those reads
+  // still waits for them.
   always_comb begin
     state_grant = 1'b0;
     table_grant = 1'b0;
@@ -940,7 +945,7 @@ module chr_tile_fetch
   `CHR_COVER(job_killed, end_now && killed_q[act])
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
-    `CHR_ASSERT(outstanding_bounded, outstanding_q[s] <= 4'(ChunksPerBuf))
+    `CHR_ASSERT(outstanding_bounded, outstanding_q[s] <= OutstandingWidth'(ChunksPerBuf))
     `CHR_ASSERT(arrived_in_count, open_q[s] && known_q[s] |-> arrived_q[s] <= step_t'(count_q[s]))
     `CHR_ASSERT(committed_arrived, committed_q[s] <= arrived_q[s])
   end
