@@ -161,14 +161,10 @@ module chr_tile_fetch
   logic job_take;
   logic table_job_ready;
   logic [15:0] job_tile;
-  logic [15:0] job_tiles;
-  logic [15:0] job_next_tile;
 
   assign job_ready_o = !open_q[job_i.slot] && (outstanding_q[job_i.slot] == '0) && table_job_ready;
   assign job_take = job_valid_i && job_ready_o;
-  assign job_tile = 16'(job_i.ty) * 16'(job_i.pass.tiles_x) + 16'(job_i.tx);
-  assign job_tiles = 16'(job_i.pass.tiles_x) * 16'(job_i.pass.tiles_y);
-  assign job_next_tile = {job_tile[15:3], 3'b111} + 1'b1;
+  assign job_tile = job_i.index;
 
   // TABLE
   logic entry_valid;
@@ -201,7 +197,9 @@ module chr_tile_fetch
       .job_slot_i      (job_i.slot),
       .job_ctx_i       (job_i.pass.ctx),
       .job_entry_addr_i(job_i.pass.tile_table + {13'b0, job_tile, 3'b0}),
-      .job_more_i      (job_next_tile < job_tiles),
+      .job_group_i     (job_tile[15:3]),
+      .job_tiles_x_i   (job_i.pass.tiles_x),
+      .job_tiles_y_i   (job_i.pass.tiles_y),
       .job_first_i     (job_i.first_of_pass),
       .killed_i        (killed_q),
       .inval_i         (halt_q),

@@ -235,6 +235,14 @@ module chr_tile_fetch_state
 
   assign use_hint = !miss_alloc_i && hint_pop_valid && !hint_present;
   assign alloc_key = miss_alloc_i ? look_key : hint_head;
+
+  // Both record lines are summed ahead of the choice, which keeps the adder
+  // off the path from the decode's miss to the request.
+  line_t look_line;
+  line_t hint_line;
+
+  assign look_line = look_base_i + line_t'(look_idx_i);
+  assign hint_line = hint_head.base + line_t'(hint_head.idx);
   assign want_o = (miss_alloc_i || use_hint) && victim_found;
   assign alloc = want_o && grant_i;
   assign hint_pop = !miss_alloc_i && hint_pop_valid && (hint_present || alloc);
@@ -243,7 +251,7 @@ module chr_tile_fetch_state
 
   always_comb begin
     req_o.ctx  = alloc_key.ctx;
-    req_o.addr = {alloc_key.base + line_t'(alloc_key.idx), 6'b0};
+    req_o.addr = {miss_alloc_i ? look_line : hint_line, 6'b0};
     req_o.len  = MemLenWidth'(BeatsPerRec - 1);
     req_o.tag  = {TagState, (MemTagWidth - 2)'(victim)};
     req_o.exempt = 1'b0;

@@ -16,7 +16,9 @@ module chr_tile_fetch_table
     input  slot_t                   job_slot_i,
     input  ctx_t                    job_ctx_i,
     input  addr_t                   job_entry_addr_i,  // TILE_TABLE + 8k
-    input  logic                    job_more_i,        // the next line holds entries of the pass
+    input  logic  [           12:0] job_group_i,       // k / 8
+    input  logic  [            7:0] job_tiles_x_i,
+    input  logic  [            7:0] job_tiles_y_i,
     input  logic                    job_first_i,       // first tile of its pass
     input  logic  [   NumSlots-1:0] killed_i,
     input  logic  [NumContexts-1:0] inval_i,
@@ -56,12 +58,21 @@ module chr_tile_fetch_table
   typedef logic [AddrWidth-7:0] line_t;
 
   typedef struct packed {
-    slot_t slot;
-    ctx_t  ctx;
-    addr_t entry_addr;
-    logic  more;
-    logic  first;
+    slot_t       slot;
+    ctx_t        ctx;
+    addr_t       entry_addr;
+    logic [12:0] group;
+    logic [7:0]  tiles_x;
+    logic [7:0]  tiles_y;
+    logic        first;
   } job_t;
+
+  typedef struct packed {
+    slot_t      slot;
+    ctx_t       ctx;
+    logic [2:0] entry;  // entry within its line
+    logic       first;
+  } head_t;
 
   typedef enum logic [2:0] {
     TAB_IDLE,
@@ -72,14 +83,16 @@ module chr_tile_fetch_table
 
   // JOB QUEUE
   logic queue_valid;
-  logic queue_pop;
-  job_t head;
+  job_t queue_head;
   job_t job_in;
+  logic head_load;
 
   assign job_in.slot = job_slot_i;
   assign job_in.ctx = job_ctx_i;
   assign job_in.entry_addr = job_entry_addr_i;
-  assign job_in.more = job_more_i;
+  assign job_in.group = job_group_i;
+  assign job_in.tiles_x = job_tiles_x_i;
+  assign job_in.tiles_y = job_tiles_y_i;
   assign job_in.first = job_first_i;
 
   /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
@@ -93,12 +106,52 @@ module chr_tile_fetch_table
       .push_ready_o(job_ready_o),
       .push_data_i (job_in),
       .pop_valid_o (queue_valid),
-      .pop_ready_i (queue_pop),
-      .pop_data_o  (head),
+      .pop_ready_i (head_load),
+      .pop_data_o  (queue_head),
       .count_o     (),
       .full_o      ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
+
+  // HEAD JOB
+  // The oldest job is moved into flops, with its line and the next line formed
+  // there, so that the queue's read mux and the line increment stay out of the
+  // line compares and the request grant.
+  logic head_valid_q;
+  logic head_done;
+  head_t head;
+  line_t head_line;
+  line_t next_line;
+  logic head_more;  // the next line holds entries of the pass
+  logic [15:0] queue_next_tile;
+  logic [15:0] queue_tiles;
+
+  assign queue_next_tile = {queue_head.group, 3'b111} + 1'b1;
+  assign queue_tiles = 16'(queue_head.tiles_x) * 16'(queue_head.tiles_y);
+  assign head_load = queue_valid && !head_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_valid_q <= 1'b0;
+    end else if (head_load) begin
+      head_valid_q <= 1'b1;
+    end else if (head_done) begin
+      head_valid_q <= 1'b0;
+    end
+  end
+
+  // Data is not reset
+  always_ff @(posedge clk_i) begin
+    if (head_load) begin
+      head.slot  <= queue_head.slot;
+      head.ctx   <= queue_head.ctx;
+      head.entry <= queue_head.entry_addr[5:3];
+      head.first <= queue_head.first;
+      head_line  <= queue_head.entry_addr[AddrWidth-1:6];
+      next_line  <= queue_head.entry_addr[AddrWidth-1:6] + 1'b1;
+      head_more  <= queue_next_tile < queue_tiles;
+    end
+  end
 
   // LINES
   logic [NumContexts-1:0][1:0] valid_d;
@@ -119,9 +172,7 @@ module chr_tile_fetch_table
   logic [AxiDataWidth-1:0] beat_d;
   logic [AxiDataWidth-1:0] beat_q;
 
-  line_t head_line;
   logic head_parity;
-  line_t next_line;
   logic head_present;
   logic head_pending;
   logic next_present;
@@ -130,9 +181,7 @@ module chr_tile_fetch_table
   logic fill_next;  // want the line after it
   logic forget;
 
-  assign head_line = head.entry_addr[AddrWidth-1:6];
   assign head_parity = head_line[0];
-  assign next_line = head_line + 1'b1;
 
   assign head_present = valid_q[head.ctx][head_parity] &&
       (addr_q[head.ctx][head_parity] == head_line);
@@ -141,11 +190,11 @@ module chr_tile_fetch_table
       !stale_q[head.ctx][!head_parity] && (addr_q[head.ctx][!head_parity] == next_line);
   assign next_busy = pending_q[head.ctx][!head_parity];
 
-  assign forget = (state_q == TAB_IDLE) && queue_valid && !killed_i[head.slot] && head.first &&
+  assign forget = (state_q == TAB_IDLE) && head_valid_q && !killed_i[head.slot] && head.first &&
       !forgot_q;
-  assign fill_line = (state_q == TAB_IDLE) && queue_valid && !killed_i[head.slot] && !forget &&
+  assign fill_line = (state_q == TAB_IDLE) && head_valid_q && !killed_i[head.slot] && !forget &&
       !head_present && !head_pending;
-  assign fill_next = (state_q == TAB_PREFETCH) && head.more && !next_present && !next_busy;
+  assign fill_next = (state_q == TAB_PREFETCH) && head_more && !next_present && !next_busy;
   assign want_o = fill_line || fill_next;
 
   always_comb begin
@@ -163,8 +212,8 @@ module chr_tile_fetch_table
   logic [AxiDataWidth-1:0] ram_rdata;
   logic [2:0] head_slot_in_line;
 
-  assign head_slot_in_line = head.entry_addr[5:3];
-  assign ram_read = (state_q == TAB_IDLE) && queue_valid && !killed_i[head.slot] && !forget &&
+  assign head_slot_in_line = head.entry;
+  assign ram_read = (state_q == TAB_IDLE) && head_valid_q && !killed_i[head.slot] && !forget &&
       head_present;
 
   assign ram_raddr = {
@@ -197,13 +246,13 @@ module chr_tile_fetch_table
     state_d = state_q;
     forgot_d = forgot_q;
     beat_d = beat_q;
-    queue_pop = 1'b0;
+    head_done = 1'b0;
     entry_valid_o = 1'b0;
     entry_skip_o = 1'b0;
     unique case (state_q)
       TAB_IDLE: begin
-        if (queue_valid && killed_i[head.slot]) begin
-          queue_pop = 1'b1;
+        if (head_valid_q && killed_i[head.slot]) begin
+          head_done = 1'b1;
           entry_valid_o = 1'b1;
           entry_skip_o = 1'b1;
           forgot_d = 1'b0;
@@ -223,7 +272,7 @@ module chr_tile_fetch_table
       end
       default: begin
         if (!fill_next || grant_i) begin
-          queue_pop = 1'b1;
+          head_done = 1'b1;
           forgot_d  = 1'b0;
           state_d   = TAB_IDLE;
         end
@@ -313,6 +362,6 @@ module chr_tile_fetch_table
   `CHR_ASSERT(no_valid_pending, (valid_q & pending_q) == '0)
   `CHR_ASSERT_KNOWN(state_known, state_q)
   `CHR_COVER(prefetched, fill_next && grant_i)
-  `CHR_COVER(entry_on_chip, (state_q == TAB_IDLE) && queue_valid && head_present && !forget)
+  `CHR_COVER(entry_on_chip, (state_q == TAB_IDLE) && head_valid_q && head_present && !forget)
 
 endmodule
