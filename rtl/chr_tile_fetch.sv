@@ -56,6 +56,7 @@ module chr_tile_fetch
   localparam int unsigned StepWidth = 17;  // step 0 is state 0, step j+1 is record j
   localparam int unsigned ChunkWidth = 15;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
   localparam int unsigned StateEntries = 8;
   localparam int unsigned StateEntryWidth = $clog2(StateEntries);
   localparam logic [1:0] TagTable = 2'd0;
@@ -443,11 +444,17 @@ module chr_tile_fetch
   prim_t out_push_data;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic [$clog2(OutDepth+1)-1:0] in_flight;
+  logic out_trim;
+  logic stop_now;  // the fed job is stopped
+  prim_t out_head;
+  logic [OutPtrWidth-1:0] out_second;  // entry behind the head
   fault_evt_t fault_d;
   fault_evt_t fault_q;
 
-  assign end_now = act_on && act_end && out_push_ready;
-  assign decode_now = p2_valid_q && !end_now;
+  assign stop_now = preempt_valid_i && open_q[preempt_slot_i] && raster_go_i &&
+      (raster_slot_i == preempt_slot_i);
+  assign end_now = act_on && act_end && out_push_ready && !out_trim;
+  assign decode_now = p2_valid_q && !end_now && !out_trim;
   assign miss = decode_now && (decode == DEC_MISS);
   assign close = end_now || (decode_now && (decode inside {DEC_END, DEC_FAULT, DEC_POISON}));
   assign flush = close || miss;
@@ -549,23 +556,54 @@ module chr_tile_fetch
 
   assign out_push_valid = end_now || (decode_now && (decode != DEC_MISS));
 
-  chr_fifo #(
-      .Width($bits(prim_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(out_push_valid),
-      .push_ready_o(out_push_ready),
-      .push_data_i (out_push_data),
-      .pop_valid_o (prim_valid_o),
-      .pop_ready_i (prim_ready_i),
-      .pop_data_o  (prim_o),
-      .count_o     (out_count),
-      /* verilator lint_off PINCONNECTEMPTY */  // credits use the count
-      .full_o      ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // OUTPUT QUEUE
+  // In the clock after a stop the queue is cut back to the entry already
+  // offered to setup, and the PRIM_END follows a clock later. The first
+  // triangle of a restore is kept when it starts past block 0, because a
+  // PRIM_END resumes at block 0. The stop is registered for the cut, which
+  // keeps the fed slot's number out of the queue control. A job that closes
+  // in the clock of its stop already has its PRIM_END queued and is not cut.
+  prim_t [OutDepth-1:0] out_q;
+  logic trim_q;
+  logic [OutPtrWidth-1:0] out_rptr_q;
+  logic [OutPtrWidth-1:0] out_wptr_q;
+  logic [OutPtrWidth-1:0] out_wptr;
+  logic [$clog2(OutDepth+1)-1:0] out_count_q;
+  logic [$clog2(OutDepth+1)-1:0] out_kept;
+  logic out_pop;
+
+  assign out_head = out_q[out_rptr_q];
+  assign out_second = out_rptr_q + 1'b1;
+  assign out_trim = trim_q && (out_count_q > 1) &&
+      !((out_q[out_second].kind == PRIM_TRI) && (out_q[out_second].first_block != '0));
+  assign out_kept = out_trim ? $bits(out_kept)'(1) : out_count_q;
+  assign out_wptr = out_trim ? out_second : out_wptr_q;
+  assign out_pop = prim_valid_o && prim_ready_i;
+  assign out_push_ready = (out_count_q != $bits(out_count_q)'(OutDepth));
+  assign out_count = out_count_q;
+  assign prim_valid_o = (out_count_q != '0);
+  assign prim_o = out_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_q      <= 1'b0;
+      out_rptr_q  <= '0;
+      out_wptr_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      trim_q      <= stop_now && !close;
+      out_rptr_q  <= out_rptr_q + OutPtrWidth'(out_pop);
+      out_wptr_q  <= out_wptr + OutPtrWidth'(out_push_valid);
+      out_count_q <= out_kept - $bits(out_kept)'(out_pop) + $bits(out_kept)'(out_push_valid);
+    end
+  end
+
+  // Data is not reset
+  always_ff @(posedge clk_i) begin
+    if (out_push_valid) begin
+      out_q[out_wptr] <= out_push_data;
+    end
+  end
 
   // READ REQUESTS
   logic [NumSlots-1:0] stream_want;
@@ -749,6 +787,10 @@ module chr_tile_fetch
     if (decode_now && (decode == DEC_STATE)) begin
       state_idx_d[act] = look_idx;
     end
+    if (out_trim) begin
+      next_rec_d[out_head.slot]  = out_q[out_second].rec;
+      state_idx_d[out_head.slot] = out_head.state_idx;
+    end
     if (close) begin
       open_d[act] = 1'b0;
     end
@@ -758,7 +800,7 @@ module chr_tile_fetch
     // dropped: it is killed, sends nothing, and closes once its stream
     // reads have returned. A job already closed has sent its PRIM_END.
     if (preempt_valid_i && open_q[preempt_slot_i]) begin
-      if (raster_go_i && (raster_slot_i == preempt_slot_i)) begin
+      if (stop_now) begin
         stop_d[preempt_slot_i] = 1'b1;
       end else begin
         killed_d[preempt_slot_i]  = 1'b1;
@@ -960,6 +1002,9 @@ module chr_tile_fetch
   `CHR_COVER(job_dropped, preempt_valid_i && open_q[preempt_slot_i] &&
              !(raster_go_i && (raster_slot_i == preempt_slot_i)))
   `CHR_COVER(job_cut, out_push_valid && out_push_data.cut)
+  `CHR_COVER(stop_trimmed, out_trim)
+  `CHR_ASSERT(trim_one_job, out_trim |-> (out_head.slot == act) &&
+              (out_q[out_second].slot == act) && (out_q[out_second].kind != PRIM_END))
   `CHR_COVER(restore_sent, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI))
 
   // FETCH DONE
