@@ -243,6 +243,7 @@ module chr_tile_fetch_state
 
   assign look_line = look_base_i + line_t'(look_idx_i);
   assign hint_line = hint_head.base + line_t'(hint_head.idx);
+
   assign want_o = (miss_alloc_i || use_hint) && victim_found;
   assign alloc = want_o && grant_i;
   assign hint_pop = !miss_alloc_i && hint_pop_valid && (hint_present || alloc);
