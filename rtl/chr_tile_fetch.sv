@@ -43,7 +43,10 @@ module chr_tile_fetch
   localparam int unsigned BankWidth = $clog2(BeatsPerRec);
   localparam int unsigned RecsPerChunk = 8;
   localparam int unsigned ChunkShift = $clog2(RecsPerChunk);
-  localparam int unsigned ChunksPerBuf = 8;  // reads in flight per job
+  // Sixteen chunks per slot hold a whole tile of a typical pass before it is fed, and
+  // leave the slot in RASTER enough records for a refill that waits behind the next
+  // job's reads (about 550 clocks at a memory latency of 256).
+  localparam int unsigned ChunksPerBuf = 16;  // reads in flight per job
   localparam int unsigned RecsPerBuf = RecsPerChunk * ChunksPerBuf;
   localparam int unsigned RecIdxWidth = $clog2(RecsPerBuf);
   localparam int unsigned ChunkIdxWidth = $clog2(ChunksPerBuf);
