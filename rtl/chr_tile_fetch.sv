@@ -43,15 +43,20 @@ module chr_tile_fetch
   localparam int unsigned BankWidth = $clog2(BeatsPerRec);
   localparam int unsigned RecsPerChunk = 8;
   localparam int unsigned ChunkShift = $clog2(RecsPerChunk);
-  localparam int unsigned ChunksPerBuf = 8;  // reads in flight per job
+  // Sixteen chunks per slot hold a whole tile of a typical pass before it is fed, and
+  // leave the slot in RASTER enough records for a refill that waits behind the next
+  // job's reads (about 550 clocks at a memory latency of 256).
+  localparam int unsigned ChunksPerBuf = 16;  // reads in flight per job
   localparam int unsigned RecsPerBuf = RecsPerChunk * ChunksPerBuf;
   localparam int unsigned RecIdxWidth = $clog2(RecsPerBuf);
   localparam int unsigned ChunkIdxWidth = $clog2(ChunksPerBuf);
+  localparam int unsigned OutstandingWidth = $clog2(ChunksPerBuf + 1);
   localparam int unsigned BufDepth = NumSlots * RecsPerBuf;
   localparam int unsigned SlotWidth = $bits(slot_t);
   localparam int unsigned StepWidth = 17;  // step 0 is state 0, step j+1 is record j
   localparam int unsigned ChunkWidth = 15;
   localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutPtrWidth = $clog2(OutDepth);
   localparam int unsigned StateEntries = 8;
   localparam int unsigned StateEntryWidth = $clog2(StateEntries);
   localparam logic [1:0] TagTable = 2'd0;
@@ -130,8 +135,8 @@ module chr_tile_fetch
   step_t [NumSlots-1:0] arrived_q;
   step_t [NumSlots-1:0] committed_d;  // records sent on
   step_t [NumSlots-1:0] committed_q;
-  logic [NumSlots-1:0][3:0] outstanding_d;  // stream reads in flight
-  logic [NumSlots-1:0][3:0] outstanding_q;
+  logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_d;  // stream reads in flight
+  logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_q;
   logic [NumSlots-1:0] dropped_d;  // closes once its reads are back
   logic [NumSlots-1:0] dropped_q;
   logic [NumSlots-1:0] stop_d;  // ends with a cut PRIM_END
@@ -157,14 +162,10 @@ module chr_tile_fetch
   logic job_take;
   logic table_job_ready;
   logic [15:0] job_tile;
-  logic [15:0] job_tiles;
-  logic [15:0] job_next_tile;
 
   assign job_ready_o = !open_q[job_i.slot] && (outstanding_q[job_i.slot] == '0) && table_job_ready;
   assign job_take = job_valid_i && job_ready_o;
-  assign job_tile = 16'(job_i.ty) * 16'(job_i.pass.tiles_x) + 16'(job_i.tx);
-  assign job_tiles = 16'(job_i.pass.tiles_x) * 16'(job_i.pass.tiles_y);
-  assign job_next_tile = {job_tile[15:3], 3'b111} + 1'b1;
+  assign job_tile = job_i.index;
 
   // TABLE
   logic entry_valid;
@@ -197,7 +198,9 @@ module chr_tile_fetch
       .job_slot_i      (job_i.slot),
       .job_ctx_i       (job_i.pass.ctx),
       .job_entry_addr_i(job_i.pass.tile_table + {13'b0, job_tile, 3'b0}),
-      .job_more_i      (job_next_tile < job_tiles),
+      .job_group_i     (job_tile[15:3]),
+      .job_tiles_x_i   (job_i.pass.tiles_x),
+      .job_tiles_y_i   (job_i.pass.tiles_y),
       .job_first_i     (job_i.first_of_pass),
       .killed_i        (killed_q),
       .inval_i         (halt_q),
@@ -441,11 +444,17 @@ module chr_tile_fetch
   prim_t out_push_data;
   logic [$clog2(OutDepth+1)-1:0] out_count;
   logic [$clog2(OutDepth+1)-1:0] in_flight;
+  logic out_trim;
+  logic stop_now;  // the fed job is stopped
+  prim_t out_head;
+  logic [OutPtrWidth-1:0] out_second;  // entry behind the head
   fault_evt_t fault_d;
   fault_evt_t fault_q;
 
-  assign end_now = act_on && act_end && out_push_ready;
-  assign decode_now = p2_valid_q && !end_now;
+  assign stop_now = preempt_valid_i && open_q[preempt_slot_i] && raster_go_i &&
+      (raster_slot_i == preempt_slot_i);
+  assign end_now = act_on && act_end && out_push_ready && !out_trim;
+  assign decode_now = p2_valid_q && !end_now && !out_trim;
   assign miss = decode_now && (decode == DEC_MISS);
   assign close = end_now || (decode_now && (decode inside {DEC_END, DEC_FAULT, DEC_POISON}));
   assign flush = close || miss;
@@ -547,23 +556,54 @@ module chr_tile_fetch
 
   assign out_push_valid = end_now || (decode_now && (decode != DEC_MISS));
 
-  chr_fifo #(
-      .Width($bits(prim_t)),
-      .Depth(OutDepth)
-  ) u_out (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(out_push_valid),
-      .push_ready_o(out_push_ready),
-      .push_data_i (out_push_data),
-      .pop_valid_o (prim_valid_o),
-      .pop_ready_i (prim_ready_i),
-      .pop_data_o  (prim_o),
-      .count_o     (out_count),
-      /* verilator lint_off PINCONNECTEMPTY */  // credits use the count
-      .full_o      ()
-      /* verilator lint_on PINCONNECTEMPTY */
-  );
+  // OUTPUT QUEUE
+  // In the clock after a stop the queue is cut back to the entry already
+  // offered to setup, and the PRIM_END follows a clock later. The first
+  // triangle of a restore is kept when it starts past block 0, because a
+  // PRIM_END resumes at block 0. The stop is registered for the cut, which
+  // keeps the fed slot's number out of the queue control. A job that closes
+  // in the clock of its stop already has its PRIM_END queued and is not cut.
+  prim_t [OutDepth-1:0] out_q;
+  logic trim_q;
+  logic [OutPtrWidth-1:0] out_rptr_q;
+  logic [OutPtrWidth-1:0] out_wptr_q;
+  logic [OutPtrWidth-1:0] out_wptr;
+  logic [$clog2(OutDepth+1)-1:0] out_count_q;
+  logic [$clog2(OutDepth+1)-1:0] out_kept;
+  logic out_pop;
+
+  assign out_head = out_q[out_rptr_q];
+  assign out_second = out_rptr_q + 1'b1;
+  assign out_trim = trim_q && (out_count_q > 1) &&
+      !((out_q[out_second].kind == PRIM_TRI) && (out_q[out_second].first_block != '0));
+  assign out_kept = out_trim ? $bits(out_kept)'(1) : out_count_q;
+  assign out_wptr = out_trim ? out_second : out_wptr_q;
+  assign out_pop = prim_valid_o && prim_ready_i;
+  assign out_push_ready = (out_count_q != $bits(out_count_q)'(OutDepth));
+  assign out_count = out_count_q;
+  assign prim_valid_o = (out_count_q != '0);
+  assign prim_o = out_head;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trim_q      <= 1'b0;
+      out_rptr_q  <= '0;
+      out_wptr_q  <= '0;
+      out_count_q <= '0;
+    end else begin
+      trim_q      <= stop_now && !close;
+      out_rptr_q  <= out_rptr_q + OutPtrWidth'(out_pop);
+      out_wptr_q  <= out_wptr + OutPtrWidth'(out_push_valid);
+      out_count_q <= out_kept - $bits(out_kept)'(out_pop) + $bits(out_kept)'(out_push_valid);
+    end
+  end
+
+  // Data is not reset
+  always_ff @(posedge clk_i) begin
+    if (out_push_valid) begin
+      out_q[out_wptr] <= out_push_data;
+    end
+  end
 
   // READ REQUESTS
   logic [NumSlots-1:0] stream_want;
@@ -599,8 +639,9 @@ module chr_tile_fetch
 
   // Fixed priority: state records, table lines, then the stream of the slot
   // in RASTER ahead of the other. A job waiting for RASTER fills its whole buffer,
-  // because a tile's first records last fewer clocks than one memory latency, and
-  // the priority keeps its reads from delaying the refills of the job in RASTER.
+  // because a tile's first records last fewer clocks than one memory latency.
+  // Responses return in request order, so a refill issued after those reads
+  // still waits for them.
   always_comb begin
     state_grant = 1'b0;
     table_grant = 1'b0;
@@ -746,6 +787,10 @@ module chr_tile_fetch
     if (decode_now && (decode == DEC_STATE)) begin
       state_idx_d[act] = look_idx;
     end
+    if (out_trim) begin
+      next_rec_d[out_head.slot]  = out_q[out_second].rec;
+      state_idx_d[out_head.slot] = out_head.state_idx;
+    end
     if (close) begin
       open_d[act] = 1'b0;
     end
@@ -755,7 +800,7 @@ module chr_tile_fetch
     // dropped: it is killed, sends nothing, and closes once its stream
     // reads have returned. A job already closed has sent its PRIM_END.
     if (preempt_valid_i && open_q[preempt_slot_i]) begin
-      if (raster_go_i && (raster_slot_i == preempt_slot_i)) begin
+      if (stop_now) begin
         stop_d[preempt_slot_i] = 1'b1;
       end else begin
         killed_d[preempt_slot_i]  = 1'b1;
@@ -940,7 +985,7 @@ module chr_tile_fetch
   `CHR_COVER(job_killed, end_now && killed_q[act])
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
-    `CHR_ASSERT(outstanding_bounded, outstanding_q[s] <= 4'(ChunksPerBuf))
+    `CHR_ASSERT(outstanding_bounded, outstanding_q[s] <= OutstandingWidth'(ChunksPerBuf))
     `CHR_ASSERT(arrived_in_count, open_q[s] && known_q[s] |-> arrived_q[s] <= step_t'(count_q[s]))
     `CHR_ASSERT(committed_arrived, committed_q[s] <= arrived_q[s])
   end
@@ -957,6 +1002,9 @@ module chr_tile_fetch
   `CHR_COVER(job_dropped, preempt_valid_i && open_q[preempt_slot_i] &&
              !(raster_go_i && (raster_slot_i == preempt_slot_i)))
   `CHR_COVER(job_cut, out_push_valid && out_push_data.cut)
+  `CHR_COVER(stop_trimmed, out_trim)
+  `CHR_ASSERT(trim_one_job, out_trim |-> (out_head.slot == act) &&
+              (out_q[out_second].slot == act) && (out_q[out_second].kind != PRIM_END))
   `CHR_COVER(restore_sent, out_push_valid && restore_q[act] && (out_push_data.kind == PRIM_TRI))
 
   // FETCH DONE
