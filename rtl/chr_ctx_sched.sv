@@ -235,6 +235,8 @@ module chr_ctx_sched
   slot_t free_slot;
   logic take;
   logic take_wait;
+  logic move_now;  // a next tile moves to the other slot
+  slot_t move_to;
 
   always_comb begin
     stopping = '0;
@@ -245,7 +247,8 @@ module chr_ctx_sched
     end
   end
 
-  // A context with a saved tile not yet granted again is not stopped twice.
+  // A context is not stopped twice while its save area still holds a tile,
+  // which lasts until the restore has been prepared.
   logic [NumContexts-1:0] saved_held;
 
   always_comb begin
@@ -255,6 +258,14 @@ module chr_ctx_sched
         if (wait_valid_q[c][w] && wait_job_q[c][w].restore) begin
           saved_held[c] = 1'b1;
         end
+      end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if ((state_q[s] == SLOT_PREPARE) && job_q[s].restore) begin
+        saved_held[slot_ctx[s]] = 1'b1;
+      end
+      if (pre_valid_q[s] && pre_job_q[s].restore) begin
+        saved_held[pre_ctx[s]] = 1'b1;
       end
     end
   end
@@ -269,10 +280,16 @@ module chr_ctx_sched
   assign prio_ready = eligible & prio_q;
   assign grant_set = (owed_q && (prio_ready != '0)) ? prio_ready : eligible;
 
+  // Only the slot that the feed left last takes a next tile, and only one
+  // next tile waits at a time. The older slot can be held in DRAIN or STORE
+  // by its own context for as long as that context is regulated or stalled.
   logic [NumSlots-1:0] pre_open;  // can take a next tile
   logic pre_any;
   slot_t pre_slot;
+  slot_t unfed_slot;
   slot_t target;
+
+  assign unfed_slot = fed_q ? (slot_t'(NumSlots - 1) - fed_slot_q) : fed_slot_q;
 
   always_comb begin
     free_any  = 1'b0;
@@ -280,9 +297,9 @@ module chr_ctx_sched
     pre_any   = 1'b0;
     pre_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      pre_open[s] = !pre_valid_q[s] && (((state_q[s] == SLOT_RASTER) &&
-          !(fed_q && (fed_slot_q == slot_t'(s)))) || (state_q[s] == SLOT_DRAIN) ||
-          (state_q[s] == SLOT_STORE));
+      pre_open[s] = (pre_valid_q == '0) && (unfed_slot == slot_t'(s)) &&
+          ((state_q[s] == SLOT_RASTER) || (state_q[s] == SLOT_DRAIN) ||
+           (state_q[s] == SLOT_STORE));
       if ((state_q[s] == SLOT_FREE) && !pre_valid_q[s]) begin
         free_any  = 1'b1;
         free_slot = slot_t'(s);
@@ -297,7 +314,7 @@ module chr_ctx_sched
   assign target = free_any ? free_slot : pre_slot;
   // The grant's choice is a clock old, so it is checked against the current set.
   assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || pre_any) &&
-      !fetch_valid_q;
+      !fetch_valid_q && !move_now;
   assign take_wait = wait_valid_q[grant_ctx][0];
 
   chr_ctx_sched_grant u_grant (
@@ -342,15 +359,26 @@ module chr_ctx_sched
   end
 
   // PREPARE ORDER
-  // Slots leave PREPARE in grant order because tile_fetch serves its jobs in
-  // that order. With two slots the older one is the one not granted last.
+  // Tiles enter RASTER in grant order, a next tile still waiting for its
+  // slot included. With two slots the older of two waiting tiles is the one
+  // not granted last. A tile of another context whose pass cannot start yet
+  // is passed, because it may wait for a tile that needs this slot.
   logic [NumSlots-1:0] in_prepare;
+  logic [NumSlots-1:0] waiting;  // granted, not yet in RASTER
+  logic [NumSlots-1:0] blocked;  // held until an older pass of its context ends
   logic [NumSlots-1:0] oldest_prepare;
+  logic [NumSlots-1:0] feed_ok;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_prepare
     assign in_prepare[s] = state_q[s] == SLOT_PREPARE;
+    assign waiting[s] = in_prepare[s] || pre_valid_q[s];
+    assign blocked[s] = pre_valid_q[s] ? (pre_seq_q[s] != old_seq_q[pre_ctx[s]]) :
+        (in_prepare[s] && (seq_q[s] != old_seq_q[slot_ctx[s]]));
     assign oldest_prepare[s] = in_prepare[s] &&
-        (!in_prepare[NumSlots-1-s] || (slot_t'(s) != last_grant_q));
+        (!waiting[NumSlots-1-s] || (slot_t'(s) != last_grant_q));
+    assign feed_ok[s] = oldest_prepare[s] || (in_prepare[s] && blocked[NumSlots-1-s] &&
+        ((pre_valid_q[NumSlots-1-s] ? pre_ctx[NumSlots-1-s] : slot_ctx[NumSlots-1-s]) !=
+         slot_ctx[s]));
   end
 
   // PREEMPTION
@@ -404,12 +432,27 @@ module chr_ctx_sched
          (wait_valid_q[pre_ctx[s]][0] && !pre_guard_q[s]));
   end
 
+  // NEXT TILE MOVE
+  // A next tile moves to the other slot when that one frees first. Tile
+  // fetch drops the job on the preempt pulse and takes it again for the new
+  // slot. The pulse is safe only once the rasterizer is done with the old slot.
+  logic [NumSlots-1:0] move_ok;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_move
+    assign move_ok[s] = pre_valid_q[s] && !pre_drop_ok[s] &&
+        ((state_q[s] == SLOT_DRAIN) || (state_q[s] == SLOT_STORE)) &&
+        (state_q[NumSlots-1-s] == SLOT_FREE) && !pre_valid_q[NumSlots-1-s] && !fetch_valid_q;
+  end
+
   assign drop_now = active_q && (drop_ok != '0);
   assign pre_now = active_q && !drop_now && (pre_drop_ok != '0);
   assign stop_now = active_q && !drop_now && !pre_now && (stop_ok != '0);
+  assign move_now = active_q && !drop_now && !pre_now && !stop_now && (move_ok != '0);
+  assign move_to = move_ok[0] ? slot_t'(1) : slot_t'(0);
   // The older tile goes first, so a context's waiting tiles stay in grant order.
   assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
-      slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) : fed_slot_q;
+      slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) :
+      stop_now ? fed_slot_q : (move_ok[0] ? slot_t'(0) : slot_t'(1));
 
   // A drop for a slot dooms every other exposed tile in PREPARE as well, and
   // a stop dooms the younger tiles of its context, which must not rasterize
@@ -468,7 +511,9 @@ module chr_ctx_sched
   end
 
   assign store_load = active_q && (|store_want) && !store_valid_q;
-  assign store_pick = store_want[0] ? slot_t'(0) : slot_t'(1);
+  // The slot fed last holds the younger tile.
+  assign store_pick = (store_want[0] && (!store_want[1] || (fed_slot_q != slot_t'(0)))) ?
+      slot_t'(0) : slot_t'(1);
   assign store_take = store_valid_q && store_ready_i;
 
   // PASS END
@@ -808,6 +853,23 @@ module chr_ctx_sched
     if (pre_now) begin
       pre_valid_d[victim] = 1'b0;
     end
+    if (move_now) begin
+      state_d[move_to] = SLOT_PREPARE;
+      job_d[move_to] = pre_job_q[victim];
+      job_d[move_to].slot = move_to;
+      seq_d[move_to] = pre_seq_q[victim];
+      prep_sent_d[move_to] = 1'b0;
+      prepared_d[move_to] = 1'b0;
+      store_asked_d[move_to] = 1'b0;
+      guard_d[move_to] = pre_guard_q[victim];
+      stopped_d[move_to] = 1'b0;
+      cut_d[move_to] = 1'b0;
+      pre_valid_d[victim] = 1'b0;
+      last_grant_d = move_to;
+      fetch_valid_d = 1'b1;
+      fetch_slot_d = move_to;
+      fetch_pre_d = 1'b0;
+    end
 
     // preparation
     if (prep_load) begin
@@ -834,7 +896,7 @@ module chr_ctx_sched
       // PREPARE to RASTER
       // The job must have reached tile fetch, which may still be closing
       // a dropped job of the same slot.
-      if (in_prepare[s] && prepared_q[s] && oldest_prepare[s] && (!fed_q || fed_end) &&
+      if (in_prepare[s] && prepared_q[s] && feed_ok[s] && (!fed_q || fed_end) &&
           !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
           !(drop_now && (victim == slot_t'(s)))) begin
         state_d[s] = SLOT_RASTER;
@@ -931,7 +993,7 @@ module chr_ctx_sched
   assign tile_cnt_o = tile_cnt_q;
   assign fault_rec_o = fault_rec_q;
   assign ctx_halt_o = halt_q;
-  assign preempt_valid_o = drop_now || pre_now || stop_now;
+  assign preempt_valid_o = drop_now || pre_now || stop_now || move_now;
   assign preempt_slot_o = victim;
   assign prep_drop_o = drop_now;
   assign prep_drop_slot_o = victim;

@@ -197,8 +197,11 @@ module chr_ctx_sched_grant
   // The choice and the credits it leads to are registered, so a grant is
   // taken one clock after it is formed. Credits change only at a take, and
   // no grant is offered in the clock after one, so a registered choice is
-  // never formed from stale credits.
+  // never formed from stale credits. A choice is also withheld for a clock
+  // when the eligible set has changed since it was formed, to keep the
+  // round-robin sequence exact.
   credit_t [NumContexts-1:0] after_d, after_q;  // credits once the choice is taken
+  logic [NumContexts-1:0] formed_q;  // eligible set the choice was formed from
   logic choice_valid_d, choice_valid_q;
   ctx_t choice_ctx_d, choice_ctx_q;
   logic took_q;
@@ -220,7 +223,7 @@ module chr_ctx_sched_grant
   assign choice_ctx_d = urgent_any ? urgent_ctx : best_ctx;
   assign credit_d = take_i ? after_q : credit_q;
 
-  assign grant_valid_o = choice_valid_q && !took_q;
+  assign grant_valid_o = choice_valid_q && !took_q && (formed_q == eligible_i);
   assign grant_ctx_o   = choice_ctx_q;
 
   // REGISTERS
@@ -237,6 +240,7 @@ module chr_ctx_sched_grant
       positive_q <= '0;
       credit_q <= '0;
       after_q <= '0;
+      formed_q <= '0;
       choice_valid_q <= 1'b0;
       choice_ctx_q <= '0;
       took_q <= 1'b0;
@@ -252,6 +256,7 @@ module chr_ctx_sched_grant
       positive_q <= positive_d;
       credit_q <= credit_d;
       after_q <= after_d;
+      formed_q <= eligible_i;
       choice_valid_q <= choice_valid_d;
       choice_ctx_q <= choice_ctx_d;
       took_q <= take_i;
