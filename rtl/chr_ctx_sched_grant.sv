@@ -29,19 +29,46 @@ module chr_ctx_sched_grant
   typedef logic signed [CreditWidth-1:0] credit_t;
   typedef logic signed [BucketWidth-1:0] bucket_t;
 
-  localparam int unsigned BucketLow = BucketWidth / 2;
+  localparam int unsigned PrefixWidth = BucketWidth + 2;
 
-  // Bucket add in halves, the upper one formed for both carries
-  function automatic bucket_t add_select(input bucket_t a, input bucket_t b);
-    logic [BucketLow:0] low;
-    logic [BucketWidth-BucketLow-1:0] high_zero;
-    /* verilator lint_off UNUSEDSIGNAL */  // bit 0 only feeds the carry in
-    logic [BucketWidth-BucketLow:0] high_one;
-    /* verilator lint_on UNUSEDSIGNAL */
-    low = {1'b0, a[BucketLow-1:0]} + {1'b0, b[BucketLow-1:0]};
-    high_zero = a[BucketWidth-1:BucketLow] + b[BucketWidth-1:BucketLow];
-    high_one = {a[BucketWidth-1:BucketLow], 1'b1} + {b[BucketWidth-1:BucketLow], 1'b1};
-    return {low[BucketLow] ? high_one[BucketWidth-BucketLow:1] : high_zero, low[BucketLow-1:0]};
+  typedef logic [PrefixWidth-1:0] prefix_t;
+
+  // Bucket add and compares on a Sklansky carry tree
+  // Synthesis maps a plain add to a ripple chain, which misses the clock at
+  // the slow corner, so the carries are written out as a prefix tree.
+  function automatic prefix_t prefix_add(input prefix_t a, input prefix_t b,
+                                         input logic carry_in);
+    prefix_t generate_bits;
+    prefix_t propagate_bits;
+    prefix_t group_generate;
+    prefix_t group_propagate;
+    prefix_t next_generate;
+    prefix_t next_propagate;
+    prefix_t sum;
+
+    generate_bits = a & b;
+    propagate_bits = a ^ b;
+    group_generate = generate_bits;
+    group_propagate = propagate_bits;
+    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+
+    for (int level = 0; (1 << level) < PrefixWidth; level++) begin
+      next_generate  = group_generate;
+      next_propagate = group_propagate;
+      for (int i = 0; i < PrefixWidth; i++) begin
+        if (((i >> level) & 1) == 1) begin
+          int j;
+          j = ((i >> (level + 1)) << (level + 1)) + (1 << level) - 1;
+          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
+          next_propagate[i] = group_propagate[i] & group_propagate[j];
+        end
+      end
+      group_generate  = next_generate;
+      group_propagate = next_propagate;
+    end
+
+    sum = propagate_bits ^ {group_generate[PrefixWidth-2:0], carry_in};
+    return sum;
   endfunction
 
   logic [NumContexts-1:0][WeightWidth-1:0] weight;
@@ -105,9 +132,18 @@ module chr_ctx_sched_grant
       assign top_d[c][option] = wide_t'(limit_q[c]) - delta_d[c][option];
       assign bottom_d[c][option] = wide_t'(BucketFloor) - delta_d[c][option];
 
-      assign sum = add_select(bucket_q[c], bucket_t'(delta_q[c][option]));
-      assign above = wide_t'(bucket_q[c]) > top_q[c][option];
-      assign below = wide_t'(bucket_q[c]) < bottom_q[c][option];
+      /* verilator lint_off UNUSEDSIGNAL */  // sign or low bits only
+      prefix_t total;
+      prefix_t over;
+      prefix_t under;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      assign total = prefix_add(prefix_t'(bucket_q[c]), prefix_t'(delta_q[c][option]), 1'b0);
+      assign over = prefix_add(prefix_t'(top_q[c][option]), ~prefix_t'(bucket_q[c]), 1'b1);
+      assign under = prefix_add(prefix_t'(bucket_q[c]), ~prefix_t'(bottom_q[c][option]), 1'b1);
+      assign sum = total[BucketWidth-1:0];
+      assign above = over[PrefixWidth-1];
+      assign below = under[PrefixWidth-1];
 
       always_comb begin
         next[option] = sum;
