@@ -361,24 +361,41 @@ module chr_ctx_sched
   // PREPARE ORDER
   // Tiles enter RASTER in grant order, a next tile still waiting for its
   // slot included. With two slots the older of two waiting tiles is the one
-  // not granted last. A tile of another context whose pass cannot start yet
-  // is passed, because it may wait for a tile that needs this slot.
+  // not granted last.
+  // An older tile held for its previous pass is passed only by a priority
+  // tile, by a tile of its own context, or while its context has dropped or
+  // saved tiles of that previous pass to grant again. Those need this slot
+  // before the held tile can start.
   logic [NumSlots-1:0] in_prepare;
   logic [NumSlots-1:0] waiting;  // granted, not yet in RASTER
   logic [NumSlots-1:0] blocked;  // held until an older pass of its context ends
+  ctx_t [NumSlots-1:0] waiting_ctx;
+  logic [NumContexts-1:0] behind;  // tiles of the oldest pass wait to be granted again
   logic [NumSlots-1:0] oldest_prepare;
   logic [NumSlots-1:0] feed_ok;
+
+  always_comb begin
+    behind = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      for (int w = 0; w < Waiting; w++) begin
+        if (wait_valid_q[c][w] && (wait_seq_q[c][w] == old_seq_q[c])) begin
+          behind[c] = 1'b1;
+        end
+      end
+    end
+  end
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_prepare
     assign in_prepare[s] = state_q[s] == SLOT_PREPARE;
     assign waiting[s] = in_prepare[s] || pre_valid_q[s];
-    assign blocked[s] = pre_valid_q[s] ? (pre_seq_q[s] != old_seq_q[pre_ctx[s]]) :
-        (in_prepare[s] && (seq_q[s] != old_seq_q[slot_ctx[s]]));
+    assign waiting_ctx[s] = pre_valid_q[s] ? pre_ctx[s] : slot_ctx[s];
+    assign blocked[s] = waiting[s] && (pre_valid_q[s] ? (pre_seq_q[s] != old_seq_q[pre_ctx[s]]) :
+        (seq_q[s] != old_seq_q[slot_ctx[s]]));
     assign oldest_prepare[s] = in_prepare[s] &&
         (!waiting[NumSlots-1-s] || (slot_t'(s) != last_grant_q));
     assign feed_ok[s] = oldest_prepare[s] || (in_prepare[s] && blocked[NumSlots-1-s] &&
-        ((pre_valid_q[NumSlots-1-s] ? pre_ctx[NumSlots-1-s] : slot_ctx[NumSlots-1-s]) !=
-         slot_ctx[s]));
+        (prio_q[slot_ctx[s]] || (waiting_ctx[NumSlots-1-s] == slot_ctx[s]) ||
+         behind[waiting_ctx[NumSlots-1-s]]));
   end
 
   // PREEMPTION
