@@ -395,7 +395,9 @@ module chr_ctx_sched
         (!waiting[NumSlots-1-s] || (slot_t'(s) != last_grant_q));
     assign feed_ok[s] = oldest_prepare[s] || (in_prepare[s] && blocked[NumSlots-1-s] &&
         (prio_q[slot_ctx[s]] || (waiting_ctx[NumSlots-1-s] == slot_ctx[s]) ||
-         behind[waiting_ctx[NumSlots-1-s]]));
+         behind[waiting_ctx[NumSlots-1-s]])) ||
+        (in_prepare[s] && prio_q[slot_ctx[s]] && pre_valid_q[NumSlots-1-s] &&
+         !prio_q[pre_ctx[NumSlots-1-s]]);
   end
 
   // PREEMPTION
@@ -453,12 +455,15 @@ module chr_ctx_sched
   // A next tile moves to the other slot when that one frees first. Tile
   // fetch drops the job on the preempt pulse and takes it again for the new
   // slot. The pulse is safe only once the rasterizer is done with the old slot.
+  // Restores and priority tiles wait for their own slot, and a ready priority
+  // tile takes the free slot first. A moved tile is protected like a dropped one.
   logic [NumSlots-1:0] move_ok;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_move
     assign move_ok[s] = pre_valid_q[s] && !pre_drop_ok[s] &&
         ((state_q[s] == SLOT_DRAIN) || (state_q[s] == SLOT_STORE)) &&
-        (state_q[NumSlots-1-s] == SLOT_FREE) && !pre_valid_q[NumSlots-1-s] && !fetch_valid_q;
+        (state_q[NumSlots-1-s] == SLOT_FREE) && !pre_valid_q[NumSlots-1-s] && !fetch_valid_q &&
+        !prio_q[pre_ctx[s]] && !pre_job_q[s].restore && (prio_ready == '0);
   end
 
   assign drop_now = active_q && (drop_ok != '0);
@@ -878,7 +883,7 @@ module chr_ctx_sched
       prep_sent_d[move_to] = 1'b0;
       prepared_d[move_to] = 1'b0;
       store_asked_d[move_to] = 1'b0;
-      guard_d[move_to] = pre_guard_q[victim];
+      guard_d[move_to] = 1'b1;
       stopped_d[move_to] = 1'b0;
       cut_d[move_to] = 1'b0;
       pre_valid_d[victim] = 1'b0;

@@ -57,10 +57,10 @@ module chr_ctx_sched_grant
       next_propagate = group_propagate;
       for (int i = 0; i < PrefixWidth; i++) begin
         if (((i >> level) & 1) == 1) begin
-          int j;
-          j = ((i >> (level + 1)) << (level + 1)) + (1 << level) - 1;
-          next_generate[i]  = group_generate[i] | (group_propagate[i] & group_generate[j]);
-          next_propagate[i] = group_propagate[i] & group_propagate[j];
+          next_generate[i] = group_generate[i] |
+              (group_propagate[i] & group_generate[((i>>(level+1))<<(level+1))+(1<<level)-1]);
+          next_propagate[i] = group_propagate[i] &
+              group_propagate[((i>>(level+1))<<(level+1))+(1<<level)-1];
         end
       end
       group_generate  = next_generate;
