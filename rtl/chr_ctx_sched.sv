@@ -278,7 +278,6 @@ module chr_ctx_sched
   end
 
   assign prio_ready = eligible & prio_q;
-  assign grant_set = (owed_q && (prio_ready != '0)) ? prio_ready : eligible;
 
   // Only the slot that the feed left last takes a next tile, and only one
   // next tile waits at a time. The older slot can be held in DRAIN or STORE
@@ -312,6 +311,10 @@ module chr_ctx_sched
   end
 
   assign target = free_any ? free_slot : pre_slot;
+
+  // While no slot is free, a ready priority tile takes the next tile, which
+  // would otherwise go to another context and be taken back at once.
+  assign grant_set = ((owed_q || !free_any) && (prio_ready != '0)) ? prio_ready : eligible;
   // The grant's choice is a clock old, so it is checked against the current set.
   assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || pre_any) &&
       !fetch_valid_q && !move_now;
