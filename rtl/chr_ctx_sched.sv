@@ -315,6 +315,7 @@ module chr_ctx_sched
   // While no slot is free, a ready priority tile takes the next tile, which
   // would otherwise go to another context and be taken back at once.
   assign grant_set = ((owed_q || !free_any) && (prio_ready != '0)) ? prio_ready : eligible;
+
   // The grant's choice is a clock old, so it is checked against the current set.
   assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || pre_any) &&
       !fetch_valid_q && !move_now;
