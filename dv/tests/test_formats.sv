@@ -39,6 +39,25 @@ function automatic void format_targets(input render_setup_t setup, output format
   end
 endfunction
 
+// The same targets without their format, for the burst check.
+function automatic void format_plain_targets(input format_target_t targets[$],
+                                             output render_target_t plain[$]);
+  plain.delete();
+  foreach (targets[t]) begin
+    render_target_t target;
+    target.ctx = targets[t].ctx;
+    target.index = targets[t].index;
+    target.color_base = targets[t].color_base;
+    target.color_pitch = targets[t].color_pitch;
+    target.depth_base = targets[t].depth_base;
+    target.width = targets[t].width;
+    target.height = targets[t].height;
+    target.tiles_x = targets[t].tiles_x;
+    target.tiles_y = targets[t].tiles_y;
+    plain.push_back(target);
+  end
+endfunction
+
 // Where an address falls: 0 elsewhere, 1 color, 2 depth, 3 a target byte outside the render
 // area, which the block may leave or rewrite.
 function automatic int format_locate(input format_target_t targets[$], input addr_t addr,
@@ -80,6 +99,7 @@ endfunction
 task automatic format_compare(const ref chr_ref_pkg::image_t expected,
                               input format_target_t targets[$], input string name,
                               output int unsigned mismatches);
+  render_target_t plain[$];
   int unsigned outside;
   string where;
   mismatches = 0;
@@ -101,31 +121,8 @@ task automatic format_compare(const ref chr_ref_pkg::image_t expected,
     mismatches++;
   end
   if (outside != 0) note($sformatf("%0d bytes outside the render areas were rewritten", outside));
-
-  foreach (u_mem.log_q[i]) begin
-    bit contained;
-    addr_t first;
-    addr_t last;
-    if (!u_mem.log_q[i].write) continue;
-    first = u_mem.log_q[i].addr;
-    last = first + addr_t'((u_mem.log_q[i].len + 1) * AxiBeatBytes - 1);
-    contained = 1'b0;
-    foreach (targets[t]) begin
-      if (int'(u_mem.log_q[i].id) != int'(targets[t].ctx)) continue;
-      if (first >= targets[t].color_base &&
-          last < targets[t].color_base + targets[t].color_pitch * 32 * targets[t].tiles_y) begin
-        contained = 1'b1;
-      end
-      if (first >= targets[t].depth_base &&
-          last < targets[t].depth_base + 16384 * targets[t].tiles_x * targets[t].tiles_y) begin
-        contained = 1'b1;
-      end
-    end
-    if (!contained) begin
-      fail($sformatf("%s: write burst of ID %0d at %08h, %0d beats, outside every target", name,
-                     u_mem.log_q[i].id, first, u_mem.log_q[i].len + 1));
-    end
-  end
+  format_plain_targets(targets, plain);
+  render_check_bursts(plain, name, "every target", 1'b0);
 endtask
 
 // RUN

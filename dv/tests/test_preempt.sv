@@ -556,54 +556,34 @@ function automatic chr_scene_pkg::scene_pass_t pre_priority_pass(input int unsig
 endfunction
 
 // TARGETS AND IMAGES
+// The save area stands as a target of the victim, so that its write bursts pass the burst
+// check. It holds no expected byte.
+function automatic render_target_t pre_save_target(input int unsigned ctx, input addr_t save_base);
+  render_target_t target;
+  target.ctx = ctx;
+  target.index = 99;
+  target.color_base = save_base;
+  target.color_pitch = SaveAreaBytes / 32;
+  target.depth_base = save_base;
+  target.width = 0;
+  target.height = 0;
+  target.tiles_x = 0;
+  target.tiles_y = 1;
+  return target;
+endfunction
+
 // Memory against the model, byte for byte. Every write burst must lie in a target of its own
 // context, or for the victim in its save area.
 task automatic pre_compare(const ref chr_ref_pkg::image_t expected, input render_target_t targets[$],
                            input string what);
+  render_target_t allowed[$];
   int unsigned mismatches;
-  string where;
-  mismatches = 0;
-  foreach (expected[addr]) begin
-    byte_t actual;
-    int kind;
-    actual = u_mem.read_byte(addr);
-    if (actual === expected[addr]) continue;
-    kind = render_locate(targets, addr, where);
-    if (kind == 3) continue;
-    if (mismatches < 12) begin
-      $display("[%0t] %s: byte %08h (%s) is %02h, expected %02h", $time, what, addr,
-               (kind == 0) ? "not a target" : where, actual, expected[addr]);
-    end
-    mismatches++;
-  end
+  int unsigned outside;
+  render_compare_bytes(expected, targets, what, mismatches, outside);
   if (mismatches != 0) fail($sformatf("%s: %0d bytes differ from the model", what, mismatches));
-
-  foreach (u_mem.log_q[i]) begin
-    bit contained;
-    addr_t first;
-    addr_t last;
-    if (!u_mem.log_q[i].write) continue;
-    first = u_mem.log_q[i].addr;
-    last = first + addr_t'((u_mem.log_q[i].len + 1) * AxiBeatBytes - 1);
-    contained = int'(u_mem.log_q[i].id) == PreVictim && first >= pre_save_base &&
-                last < pre_save_base + PreSaveSize;
-    foreach (targets[t]) begin
-      if (int'(u_mem.log_q[i].id) != int'(targets[t].ctx)) continue;
-      if (first >= targets[t].color_base &&
-          last < targets[t].color_base + targets[t].color_pitch * 32 * targets[t].tiles_y) begin
-        contained = 1'b1;
-      end
-      if (first >= targets[t].depth_base &&
-          last < targets[t].depth_base + 16384 * targets[t].tiles_x * targets[t].tiles_y) begin
-        contained = 1'b1;
-      end
-    end
-    if (!contained) begin
-      fail($sformatf("%s: write burst of ID %0d at %08h, %0d beats, outside its targets and save area",
-                     what, u_mem.log_q[i].id, first, u_mem.log_q[i].len + 1));
-      break;
-    end
-  end
+  allowed = targets;
+  allowed.push_back(pre_save_target(PreVictim, pre_save_base));
+  render_check_bursts(allowed, what, "its targets and save area", 1'b1);
 endtask
 
 // REGISTERS
@@ -656,6 +636,53 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
   if (ok) pass_done_wait(PrePriority, bell, timeout, finish, ok);
 endtask
 
+// SET-UP AND END
+// Both scenes built and modelled without preemption, with their targets.
+task automatic pre_scenes(input chr_scene_pkg::scene_pass_t victim_passes[$],
+                          input int unsigned victim_log2,
+                          input chr_scene_pkg::scene_pass_t priority_passes[$],
+                          input int unsigned priority_log2, ref chr_ref_pkg::image_t image,
+                          ref chr_ref_pkg::image_t expected, output reg_ctx_t victim,
+                          output reg_ctx_t prio, output render_target_t targets[$]);
+  pre_build(PreVictim, victim_passes, victim_log2, image, expected, victim);
+  pre_build(PrePriority, priority_passes, priority_log2, image, expected, prio);
+  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
+  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
+  reg_targets(PreVictim, victim, targets);
+  reg_targets(PrePriority, prio, targets);
+endtask
+
+// Loads memory, starts the monitor and programs both contexts. The load turns the texel
+// monitor on, and texel_check clear turns it off again before the first register write.
+task automatic pre_start(const ref chr_ref_pkg::image_t image, input reg_ctx_t victim,
+                         input reg_ctx_t prio, input bit victim_doorbell, input bit texel_check,
+                         input addr_t load_first = '0, input addr_t load_last = '0);
+  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+  if (!texel_check) render_texel_check = 1'b0;
+  pre_watch_start(region(PreVictim) + SaveOffset, load_first, load_last);
+  pre_program(victim.ring, prio.ring, victim_doorbell);
+endtask
+
+// Waits for the victim's ring to end, then stops the monitor.
+task automatic pre_victim_end(input int unsigned head, input longint unsigned timeout);
+  bit done;
+  wait_ring_tail(PreVictim, head, timeout, done);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+endtask
+
+// Both contexts and memory against the model, the victim with its pass-done interrupt.
+task automatic pre_check_both(input reg_ctx_t victim, input reg_ctx_t prio,
+                              const ref chr_ref_pkg::image_t expected,
+                              input render_target_t targets[$]);
+  pre_common_checks();
+  victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
+  reg_check_context(PrePriority, prio.ring, prio.result);
+  reg_texel_report();
+  pre_compare(expected, targets, test_name);
+endtask
+
 // TESTS
 // Five random victim passes over one 128x64 target, the later four loading it, and 18 priority
 // passes of one or two tiles rung at random points of the victim's tiles, with random memory
@@ -664,6 +691,7 @@ task automatic preempt_random(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
   chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
   chr_scene_pkg::random_options_t options;
   reg_ctx_t victim;
   reg_ctx_t prio;
@@ -688,21 +716,15 @@ task automatic preempt_random(output bit passed);
       passes[p].depth_load = LOAD_LOAD;
     end
   end
-  pre_build(PreVictim, passes, 3, image, expected, victim);
-  passes.delete();
-  for (int i = 0; i < 18; i++) passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
-  pre_build(PrePriority, passes, 5, image, expected, prio);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+  for (int i = 0; i < 18; i++) begin
+    priority_passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
+  end
+  pre_scenes(passes, 3, priority_passes, 5, image, expected, victim, prio, targets);
   note($sformatf("victim: %0d tiles, %0d triangles drawn; priority: %0d passes, %0d tiles",
                  victim.result.tile_count, victim.result.triangles_drawn, prio.result.passes,
                  prio.result.tile_count));
 
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b1);
+  pre_start(image, victim, prio, 1'b1, 1'b1);
 
   bells = 0;
   on_victim = 0;
@@ -718,9 +740,7 @@ task automatic preempt_random(output bit passed);
     bells++;
     if (!ok) break;
   end
-  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_500_000, done);
-  wait_cycles(200);
-  pre_watch = 1'b0;
+  pre_victim_end(victim.ring.ring_head, 1_500_000);
   render_texel_check = 1'b0;
 
   pre_summary(test_name);
@@ -729,12 +749,7 @@ task automatic preempt_random(output bit passed);
   check(on_victim >= 16, $sformatf("only %0d doorbells found the victim holding a slot", on_victim));
   check(pre_count(pre_drops, PreVictim, 0) >= 1, "no victim tile was dropped in PREPARE");
   check(pre_saves >= 3, $sformatf("only %0d RASTER preemptions ended in a save", pre_saves));
-  pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  reg_check_context(PrePriority, prio.ring, prio.result);
-  reg_texel_report();
-  pre_compare(expected, targets, test_name);
+  pre_check_both(victim, prio, expected, targets);
   passed = (test_failures == 0);
 endtask
 
@@ -746,13 +761,13 @@ task automatic preempt_tex_miss(output bit passed);
   chr_ref_pkg::image_t expected;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_pass_t priority_passes[$];
   chr_scene_pkg::scene_texture_t texture;
   reg_ctx_t victim;
   reg_ctx_t prio;
   render_target_t targets[$];
   int unsigned with_misses;
   bit ok;
-  bit done;
 
   set_budget(2_000_000);
   pass = chr_scene_pkg::pass_default(64, 32);
@@ -765,20 +780,12 @@ task automatic preempt_tex_miss(output bit passed);
   pre_cells(pass, 8, 24'h40_0000, 0);
   pre_cells(pass, 16, 24'h30_0000, 1);
   passes.push_back(pass);
-  pre_build(PreVictim, passes, 2, image, expected, victim);
-  passes.delete();
-  for (int i = 0; i < 6; i++) passes.push_back(pre_priority_pass(test_seed + 200 + i, 1, 1'b1));
-  pre_build(PrePriority, passes, 4, image, expected, prio);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+  for (int i = 0; i < 6; i++) priority_passes.push_back(pre_priority_pass(test_seed + 200 + i, 1, 1'b1));
+  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
 
   u_mem.set_latency(200, 400, 20, 200);
   u_shader.set_latency(20, 200);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b1);
+  pre_start(image, victim, prio, 1'b1, 1'b1);
 
   // Each doorbell waits for the victim to have texture requests in flight in RASTER
   for (int k = 1; k <= 6; k++) begin
@@ -793,9 +800,7 @@ task automatic preempt_tex_miss(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_000_000, done);
-  wait_cycles(200);
-  pre_watch = 1'b0;
+  pre_victim_end(victim.ring.ring_head, 1_000_000);
 
   with_misses = 0;
   foreach (pre_preempts[i]) begin
@@ -809,12 +814,7 @@ task automatic preempt_tex_miss(output bit passed);
                  with_misses));
   check(with_misses >= 1, "no RASTER preemption found the victim's texture requests in flight");
   check(pre_saves >= 1, "no save of the victim");
-  pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  reg_check_context(PrePriority, prio.ring, prio.result);
-  reg_texel_report();
-  pre_compare(expected, targets, test_name);
+  pre_check_both(victim, prio, expected, targets);
   passed = (test_failures == 0);
 endtask
 
@@ -827,6 +827,7 @@ task automatic preempt_drop_prepare(output bit passed);
   chr_ref_pkg::image_t expected;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_pass_t priority_passes[$];
   chr_scene_pkg::random_options_t options;
   reg_ctx_t victim;
   reg_ctx_t prio;
@@ -835,7 +836,6 @@ task automatic preempt_drop_prepare(output bit passed);
   addr_t load_last;
   int unsigned reads_after_drop;
   bit ok;
-  bit done;
 
   set_budget(2_000_000);
   options = chr_scene_pkg::random_options_default();
@@ -845,16 +845,8 @@ task automatic preempt_drop_prepare(output bit passed);
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
   passes.push_back(pass);
-  pre_build(PreVictim, passes, 2, image, expected, victim);
-  passes.delete();
-  for (int i = 0; i < 8; i++) begin
-    passes.push_back(pre_priority_pass(test_seed + 300 + i, 1, 1'b0));
-  end
-  pre_build(PrePriority, passes, 4, image, expected, prio);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+  for (int i = 0; i < 8; i++) priority_passes.push_back(pre_priority_pass(test_seed + 300 + i, 1, 1'b0));
+  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
   load_first = victim.scene.passes[0].color_base;
   load_last = load_first + victim.scene.passes[0].color_pitch * 64 - 1;
   if (victim.scene.passes[0].depth_base < load_first) load_first = victim.scene.passes[0].depth_base;
@@ -864,9 +856,7 @@ task automatic preempt_drop_prepare(output bit passed);
 
   u_mem.set_latency(256, 400, 1, 100);
   u_mem.set_id_latency(PrePriority, 30, 30);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  pre_watch_start(region(PreVictim) + SaveOffset, load_first, load_last);
-  pre_program(victim.ring, prio.ring, 1'b1);
+  pre_start(image, victim, prio, 1'b1, 1'b1, load_first, load_last);
 
   // A doorbell each time a victim tile has just been granted with both slots taken
   for (int k = 1; k <= 8; k++) begin
@@ -883,9 +873,7 @@ task automatic preempt_drop_prepare(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_000_000, done);
-  wait_cycles(200);
-  pre_watch = 1'b0;
+  pre_victim_end(victim.ring.ring_head, 1_000_000);
 
   // Reads of a dropped tile's target between its drop and its next grant
   reads_after_drop = 0;
@@ -934,12 +922,7 @@ task automatic preempt_drop_prepare(output bit passed);
   check(pre_late_beats != 0, "no load beat of the victim returned after a drop");
   check(reads_after_drop == 0, $sformatf("%0d load reads of dropped tiles issued before their next grant",
                                         reads_after_drop));
-  pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  reg_check_context(PrePriority, prio.ring, prio.result);
-  reg_texel_report();
-  pre_compare(expected, targets, test_name);
+  pre_check_both(victim, prio, expected, targets);
   passed = (test_failures == 0);
 endtask
 
@@ -952,6 +935,7 @@ task automatic preempt_restore_held(output bit passed);
   chr_ref_pkg::image_t expected;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_pass_t priority_passes[$];
   reg_ctx_t victim;
   reg_ctx_t prio;
   render_target_t targets[$];
@@ -959,7 +943,6 @@ task automatic preempt_restore_held(output bit passed);
   rstate_t state;
   int unsigned released_rounds;
   bit ok;
-  bit done;
 
   set_budget(2_500_000);
   pass = chr_scene_pkg::pass_default(128, 64);
@@ -974,22 +957,14 @@ task automatic preempt_restore_held(output bit passed);
   pre_cells(pass, 4, 24'h50_0000, 1);
   pre_cells(pass, 8, 24'h40_0000, 0);
   passes.push_back(pass);
-  pre_build(PreVictim, passes, 2, image, expected, victim);
-  passes.delete();
-  for (int i = 0; i < 8; i++) passes.push_back(pre_priority_pass(test_seed + 400 + i, 1, 1'b0));
-  pre_build(PrePriority, passes, 4, image, expected, prio);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+  for (int i = 0; i < 8; i++) priority_passes.push_back(pre_priority_pass(test_seed + 400 + i, 1, 1'b0));
+  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
   save_base = region(PreVictim) + SaveOffset;
 
   u_mem.set_latency(20, 300, 20, 300);
   u_shader.set_latency(50, 300);
   u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 2500);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  pre_watch_start(save_base, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b1);
+  pre_start(image, victim, prio, 1'b1, 1'b1);
 
   // Odd bells hold for a time, even bells until the release
   released_rounds = 0;
@@ -1011,9 +986,7 @@ task automatic preempt_restore_held(output bit passed);
     end
   end
   u_mem.release_write_responses();
-  wait_ring_tail(PreVictim, victim.ring.ring_head, 1_500_000, done);
-  wait_cycles(200);
-  pre_watch = 1'b0;
+  pre_victim_end(victim.ring.ring_head, 1_500_000);
 
   pre_summary(test_name);
   note($sformatf("%0d save bursts held by the memory, %0d rounds held until release",
@@ -1021,12 +994,7 @@ task automatic preempt_restore_held(output bit passed);
   check(u_mem.held_writes != 0, "no save write was held");
   check(pre_restore_reads != 0, "no restore read was issued");
   check(released_rounds != 0, "no save was held until its release");
-  pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  reg_check_context(PrePriority, prio.ring, prio.result);
-  reg_texel_report();
-  pre_compare(expected, targets, test_name);
+  pre_check_both(victim, prio, expected, targets);
   passed = (test_failures == 0);
 endtask
 
@@ -1092,9 +1060,7 @@ task automatic preempt_frequent(output bit passed);
 
   // Alone
   models_benchmark_mode(50, 50);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b0);
+  pre_start(image, victim, prio, 1'b0, 1'b1);
   start = cycle;
   ring_doorbell(PreVictim, victim.ring.ring_head);
   pass_done_wait(PreVictim, 1, 200_000, finish, ok);
@@ -1109,10 +1075,7 @@ task automatic preempt_frequent(output bit passed);
   u_mem.clear_log();
   u_shader.clear_stats();
   models_benchmark_mode(50, 50);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  render_texel_check = 1'b0;
-  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b0);
+  pre_start(image, victim, prio, 1'b0, 1'b0);
   bound = alone + PreBlockCost * blocks;
   set_budget(cycle - test_start_cycle + bound + 200_000);
   start = cycle;
@@ -1200,10 +1163,7 @@ task automatic preempt_latency(output bit passed);
   reg_targets(PrePriority, prio, targets);
 
   models_benchmark_mode(256, 500);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
-  render_texel_check = 1'b0;
-  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
-  pre_program(victim.ring, prio.ring, 1'b1);
+  pre_start(image, victim, prio, 1'b1, 1'b0);
 
   for (int k = 1; k <= 18; k++) begin
     longint unsigned answered;
@@ -1233,9 +1193,7 @@ task automatic preempt_latency(output bit passed);
     if (!ok) break;
     prio.ring.ring_head = k % 32;
   end
-  wait_ring_tail(PreVictim, victim.ring.ring_head, 2_000_000, done);
-  wait_cycles(200);
-  pre_watch = 1'b0;
+  pre_victim_end(victim.ring.ring_head, 2_000_000);
 
   worst = 0;
   sum = 0;

@@ -638,22 +638,6 @@ typedef struct {
   addr_t             save_base;
 } preempt_setup_t;
 
-// The save area stands as a target of the victim, so that its write bursts pass the check that
-// every burst lies in a target of its own context. It holds no expected byte.
-function automatic render_target_t preempt_save_target(input addr_t save_base);
-  render_target_t target;
-  target.ctx = PreemptVictim;
-  target.index = 99;
-  target.color_base = save_base;
-  target.color_pitch = SaveAreaBytes / 32;
-  target.depth_base = save_base;
-  target.width = 0;
-  target.height = 0;
-  target.tiles_x = 0;
-  target.tiles_y = 1;
-  return target;
-endfunction
-
 // Builds both contexts, loads the image and programs the victim, which starts at once. The
 // priority context is enabled with its ring in place and no doorbell.
 task automatic preempt_start(inout preempt_setup_t setup,
@@ -671,7 +655,7 @@ task automatic preempt_start(inout preempt_setup_t setup,
   setup.targets.delete();
   reg_targets(PreemptVictim, setup.victim, setup.targets);
   reg_targets(PreemptPriority, setup.preemptor, setup.targets);
-  setup.targets.push_back(preempt_save_target(setup.save_base));
+  setup.targets.push_back(pre_save_target(PreemptVictim, setup.save_base));
   note($sformatf("victim ctx %0d: %0d tiles, %0d to %0d quads; priority ctx %0d: %0d tiles, fault %0d",
                  PreemptVictim, setup.victim.result.tile_count,
                  setup.victim.result.quad_count_min, setup.victim.result.quad_count_max,

@@ -178,11 +178,10 @@ function automatic int render_locate(input render_target_t targets[$], input add
 endfunction
 
 // Compares memory with the expected image byte for byte, except pixels outside the render
-// areas. Every write burst must lie in a target of its own context.
-task automatic render_compare(const ref chr_ref_pkg::image_t expected,
-                              input render_target_t targets[$], input string name,
-                              output int unsigned mismatches);
-  int unsigned outside;
+// areas, which are counted apart.
+task automatic render_compare_bytes(const ref chr_ref_pkg::image_t expected,
+                                    input render_target_t targets[$], input string name,
+                                    output int unsigned mismatches, output int unsigned outside);
   string where;
   mismatches = 0;
   outside = 0;
@@ -202,8 +201,12 @@ task automatic render_compare(const ref chr_ref_pkg::image_t expected,
     end
     mismatches++;
   end
-  if (outside != 0) note($sformatf("%0d bytes outside the render areas were rewritten", outside));
+endtask
 
+// Every write burst in the memory log must lie in a target of its own context. With first_only
+// set, only the first burst outside fails the test.
+task automatic render_check_bursts(input render_target_t targets[$], input string name,
+                                   input string allowed, input bit first_only);
   foreach (u_mem.log_q[i]) begin
     bit contained;
     addr_t first;
@@ -224,10 +227,20 @@ task automatic render_compare(const ref chr_ref_pkg::image_t expected,
       end
     end
     if (!contained) begin
-      fail($sformatf("%s: write burst of ID %0d at %08h, %0d beats, outside every target", name,
-                     u_mem.log_q[i].id, first, u_mem.log_q[i].len + 1));
+      fail($sformatf("%s: write burst of ID %0d at %08h, %0d beats, outside %s", name,
+                     u_mem.log_q[i].id, first, u_mem.log_q[i].len + 1, allowed));
+      if (first_only) break;
     end
   end
+endtask
+
+task automatic render_compare(const ref chr_ref_pkg::image_t expected,
+                              input render_target_t targets[$], input string name,
+                              output int unsigned mismatches);
+  int unsigned outside;
+  render_compare_bytes(expected, targets, name, mismatches, outside);
+  if (outside != 0) note($sformatf("%0d bytes outside the render areas were rewritten", outside));
+  render_check_bursts(targets, name, "every target", 1'b0);
 endtask
 
 // Copies the input image into the memory model.
