@@ -732,6 +732,36 @@ task automatic preempt_recover(inout preempt_setup_t setup, input int unsigned c
   setup.targets = {setup.targets, targets};
 endtask
 
+// Budget and model timing. Read and write latencies are equal, and the stall percentage
+// applies to W, R and B only.
+task automatic preempt_timing(input longint unsigned budget, input int unsigned mem_min,
+                              input int unsigned mem_max, input int unsigned backpressure,
+                              input int unsigned shader_min, input int unsigned shader_max);
+  set_budget(budget);
+  u_mem.set_latency(mem_min, mem_max, mem_min, mem_max);
+  u_mem.set_backpressure(0, backpressure, 0, backpressure, backpressure);
+  u_shader.set_latency(shader_min, shader_max);
+endtask
+
+// Every save read back by the restores from clock 0 on, or with after_save set from the last
+// save beat on, then the records, memory and texels against the model.
+task automatic preempt_check_restored(const ref preempt_setup_t setup, input bit after_save);
+  longint unsigned save_bytes;
+  longint unsigned aw_first;
+  longint unsigned beat_last;
+  longint unsigned read_from;
+  preempt_report(test_name, 1'b1);
+  preempt_save_span(0, save_bytes, aw_first, beat_last);
+  read_from = after_save ? beat_last : 0;
+  check(preempt_read_bytes(read_from, cycle) == save_bytes,
+        $sformatf("%0d save bytes, %0d read back by restores", save_bytes,
+                  preempt_read_bytes(read_from, cycle)));
+  foreach (preempt_records[i]) preempt_check_record(preempt_records[i],
+                                                    setup.victim.scene.passes[0].tile_table);
+  reg_compare(setup.expected, setup.targets, test_name);
+  reg_texel_report();
+endtask
+
 // TESTS
 // The victim's window ends inside its save area, 8 to 28 KiB in, so the save's first write
 // past it faults with WIN_WRITE. A write request is at most 256 beats, so the faulting one
@@ -745,10 +775,7 @@ task automatic preempt_victim_fault(output bit passed);
   longint unsigned save_bytes;
   bit ok;
 
-  set_budget(600_000);
-  u_mem.set_latency(10, 200, 10, 200);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(100, 600);
+  preempt_timing(600_000, 10, 200, 10, 100, 600);
   victim_passes.push_back(preempt_victim_pass(501 + test_seed % 1000, 64, 64, 16, 1'b0));
   priority_passes.push_back(preempt_priority_pass(502, 64, 32));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b0);
@@ -803,10 +830,7 @@ task automatic preempt_victim_reset(output bit passed);
   bit reset_done;
   bit ok;
 
-  set_budget(600_000);
-  u_mem.set_latency(10, 200, 10, 200);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(100, 600);
+  preempt_timing(600_000, 10, 200, 10, 100, 600);
   victim_passes.push_back(preempt_victim_pass(511 + test_seed % 1000, 64, 64, 16, 1'b0));
   priority_passes.push_back(preempt_priority_pass(512, 64, 64));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
@@ -858,14 +882,9 @@ task automatic preempt_prio_fault(output bit passed);
   longint unsigned stop_cycle;
   longint unsigned beat_last;
   longint unsigned fault_cycle;
-  longint unsigned save_bytes;
-  longint unsigned aw_first;
   bit ok;
 
-  set_budget(600_000);
-  u_mem.set_latency(10, 150, 10, 150);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(600, 1500);
+  preempt_timing(600_000, 10, 150, 10, 600, 1500);
   victim_passes.push_back(preempt_victim_pass(521 + test_seed % 1000, 64, 64, 12, 1'b0));
   priority_passes.push_back(preempt_bad_pass());
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
@@ -897,15 +916,7 @@ task automatic preempt_prio_fault(output bit passed);
                      '{setup.preemptor.result.fault_addr}, '{32'hFFFF_FFFF});
   preempt_expect_fault(setup, PreemptPriority, setup.preemptor, FAULT_BAD_RECORD);
   preempt_finish(setup.victim, PreemptVictim, 300_000);
-  preempt_report(test_name, 1'b1);
-  preempt_save_span(0, save_bytes, aw_first, beat_last);
-  check(preempt_read_bytes(beat_last, cycle) == save_bytes,
-        $sformatf("%0d save bytes, %0d read back by the restore", save_bytes,
-                  preempt_read_bytes(beat_last, cycle)));
-  foreach (preempt_records[i]) preempt_check_record(preempt_records[i],
-                                                    setup.victim.scene.passes[0].tile_table);
-  reg_compare(setup.expected, setup.targets, test_name);
-  reg_texel_report();
+  preempt_check_restored(setup, 1'b1);
   passed = (test_failures == 0);
 endtask
 
@@ -914,15 +925,9 @@ task automatic preempt_late_z(output bit passed);
   preempt_setup_t setup;
   chr_scene_pkg::scene_pass_t victim_passes[$];
   chr_scene_pkg::scene_pass_t priority_passes[$];
-  longint unsigned save_bytes;
-  longint unsigned aw_first;
-  longint unsigned beat_last;
   bit ok;
 
-  set_budget(800_000);
-  u_mem.set_latency(10, 200, 10, 200);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(50, 500);
+  preempt_timing(800_000, 10, 200, 10, 50, 500);
   victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 14, 1'b1));
   priority_passes.push_back(preempt_priority_pass(532, 64, 32));
   priority_passes.push_back(preempt_priority_pass(533, 32, 32));
@@ -934,15 +939,7 @@ task automatic preempt_late_z(output bit passed);
   end
   preempt_finish(setup.victim, PreemptVictim, 400_000);
   render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
-  preempt_report(test_name, 1'b1);
-  preempt_save_span(0, save_bytes, aw_first, beat_last);
-  check(preempt_read_bytes(0, cycle) == save_bytes,
-        $sformatf("%0d save bytes, %0d read back by restores", save_bytes,
-                  preempt_read_bytes(0, cycle)));
-  foreach (preempt_records[i]) preempt_check_record(preempt_records[i],
-                                                    setup.victim.scene.passes[0].tile_table);
-  reg_compare(setup.expected, setup.targets, test_name);
-  reg_texel_report();
+  preempt_check_restored(setup, 1'b0);
   passed = (test_failures == 0);
 endtask
 
@@ -961,18 +958,13 @@ task automatic preempt_save_regulated(output bit passed);
   chr_scene_pkg::scene_pass_t priority_passes[$];
   longint unsigned stop_cycle;
   longint unsigned beat_last;
-  longint unsigned save_bytes;
-  longint unsigned aw_first;
   longint unsigned start;
   longint unsigned next_burst;
   longint level_after;
   longint debt;
   bit ok;
 
-  set_budget(600_000);
-  u_mem.set_latency(20, 200, 20, 200);
-  u_mem.set_backpressure(0, 0, 0, 0, 0);
-  u_shader.set_latency(50, 300);
+  preempt_timing(600_000, 20, 200, 0, 50, 300);
   victim_passes.push_back(preempt_victim_pass(541 + test_seed % 1000, 64, 64, 12, 1'b0));
   victim_passes[0].depth_store = 1'b0;
   priority_passes.push_back(preempt_priority_pass(542, 32, 32));
@@ -1029,15 +1021,7 @@ task automatic preempt_save_regulated(output bit passed);
   check(preempt_untokened_late == 0,
         $sformatf("%0d victim bursts went out without tokens after the save",
                   preempt_untokened_late));
-  preempt_report(test_name, 1'b1);
-  preempt_save_span(0, save_bytes, aw_first, beat_last);
-  check(preempt_read_bytes(0, cycle) == save_bytes,
-        $sformatf("%0d save bytes, %0d read back by the restore", save_bytes,
-                  preempt_read_bytes(0, cycle)));
-  foreach (preempt_records[i]) preempt_check_record(preempt_records[i],
-                                                    setup.victim.scene.passes[0].tile_table);
-  reg_compare(setup.expected, setup.targets, test_name);
-  reg_texel_report();
+  preempt_check_restored(setup, 1'b0);
   passed = (test_failures == 0);
 endtask
 
