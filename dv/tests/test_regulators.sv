@@ -405,13 +405,61 @@ task automatic reg_texel_report();
   end
 endtask
 
+// One store pass of context 0, built and modelled.
+task automatic reg_store_scene(input int unsigned width, input int unsigned height,
+                               input int unsigned seed, ref chr_ref_pkg::image_t image,
+                               ref chr_ref_pkg::image_t expected, output reg_ctx_t work,
+                               output render_target_t targets[$]);
+  chr_scene_pkg::scene_pass_t passes[$];
+  passes.push_back(chr_scene_iso_pkg::store_pass(width, height, seed));
+  reg_build(0, passes, RenderHeapOffset, image, expected, work);
+  work.result = chr_ref_pkg::run_context(expected, work.ring);
+  reg_targets(0, work, targets);
+endtask
+
+// Model timing from 20 clocks up, then the image and an empty memory log.
+task automatic reg_start(const ref chr_ref_pkg::image_t image, input reg_ctx_t contexts[$],
+                         input int unsigned ids[$], input int unsigned mem_max,
+                         input int unsigned stall, input int unsigned shader_max);
+  u_mem.set_latency(20, mem_max, 20, mem_max);
+  u_mem.set_backpressure(0, stall, 0, stall, stall);
+  u_shader.set_latency(0, shader_max);
+  reg_load(image, contexts, ids);
+  u_mem.clear_log();
+endtask
+
+// A context's counters, its texels and its targets against the model.
+task automatic reg_finish(input int unsigned c, input reg_ctx_t built,
+                          const ref chr_ref_pkg::image_t expected,
+                          input render_target_t targets[$], input string what);
+  reg_check_context(c, built.ring, built.result);
+  reg_texel_report();
+  reg_compare(expected, targets, what);
+endtask
+
+// The recovery pass of context 1 after its reset, run alone and compared.
+task automatic reg_recovery(input reg_ctx_t recovery, const ref chr_ref_pkg::image_t expected,
+                            input string what);
+  render_target_t targets[$];
+  longint unsigned finish;
+  bit ok;
+  u_mem.clear_log();
+  u_shader.clear_stats();
+  reg_program(1, recovery.ring, 32'h1, 1'b1);
+  pass_done_wait(1, 1, 150_000, finish, ok);
+  reg_check_context(1, recovery.ring, recovery.result);
+  reg_targets(1, recovery, targets);
+  reg_compare(expected, targets, what);
+  bucket_report();
+  reg_texel_report();
+endtask
+
 // TESTS
 // Rates from 1/16 to 1.5 bytes per clock, each set in mid-pass, with REG_BURST lowered in the
 // third phase. The pass ends unregulated.
 task automatic regulator_rates(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
-  chr_scene_pkg::scene_pass_t passes[$];
   reg_ctx_t work;
   render_target_t targets[$];
   int unsigned rates[4];
@@ -427,15 +475,8 @@ task automatic regulator_rates(output bit passed);
   clocks = '{64_000, 32_000, 16_000, 8_000};
   set_budget(400_000);
   bucket_reset();
-  passes.push_back(chr_scene_iso_pkg::store_pass(128, 128, 301));
-  reg_build(0, passes, RenderHeapOffset, image, expected, work);
-  work.result = chr_ref_pkg::run_context(expected, work.ring);
-  reg_targets(0, work, targets);
-  u_mem.set_latency(20, 120, 20, 120);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(0, 200);
-  reg_load(image, '{work}, '{0});
-  u_mem.clear_log();
+  reg_store_scene(128, 128, 301, image, expected, work, targets);
+  reg_start(image, '{work}, '{0}, 120, 10, 200);
 
   regulator_change(0, rates[0], bursts[0]);
   reg_program(0, work.ring, 32'h1, 1'b1);
@@ -460,9 +501,7 @@ task automatic regulator_rates(output bit passed);
   pass_done_wait(0, 1, 100_000, finish, ok);
   if (ok && finish > start) note($sformatf("unregulated rest of the pass took %0d clocks", finish - start));
   bucket_report();
-  reg_check_context(0, work.ring, work.result);
-  reg_texel_report();
-  reg_compare(expected, targets, test_name);
+  reg_finish(0, work, expected, targets, test_name);
   passed = (test_failures == 0);
 endtask
 
@@ -471,7 +510,6 @@ endtask
 task automatic regulator_burst(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
-  chr_scene_pkg::scene_pass_t passes[$];
   reg_ctx_t work;
   render_target_t targets[$];
   longint unsigned start;
@@ -483,15 +521,8 @@ task automatic regulator_burst(output bit passed);
 
   set_budget(200_000);
   bucket_reset();
-  passes.push_back(chr_scene_iso_pkg::store_pass(64, 64, 311));
-  reg_build(0, passes, RenderHeapOffset, image, expected, work);
-  work.result = chr_ref_pkg::run_context(expected, work.ring);
-  reg_targets(0, work, targets);
-  u_mem.set_latency(20, 120, 20, 120);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(0, 200);
-  reg_load(image, '{work}, '{0});
-  u_mem.clear_log();
+  reg_store_scene(64, 64, 311, image, expected, work, targets);
+  reg_start(image, '{work}, '{0}, 120, 10, 200);
 
   regulator_change(0, 32'h0100, 8);
   reg_program(0, work.ring, 32'h1, 1'b1);
@@ -519,9 +550,7 @@ task automatic regulator_burst(output bit passed);
     regulator_window(0, 32'h0100, 8, first, last - 1, 1'b1, "tile 0 store", measured);
   end
   bucket_report();
-  reg_check_context(0, work.ring, work.result);
-  reg_texel_report();
-  reg_compare(expected, targets, test_name);
+  reg_finish(0, work, expected, targets, test_name);
   passed = (test_failures == 0);
 endtask
 
@@ -531,7 +560,6 @@ endtask
 task automatic regulator_off(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
-  chr_scene_pkg::scene_pass_t passes[$];
   reg_ctx_t work;
   render_target_t targets[$];
   longint unsigned start;
@@ -541,10 +569,7 @@ task automatic regulator_off(output bit passed);
   bit ok;
 
   set_budget(400_000);
-  passes.push_back(chr_scene_iso_pkg::store_pass(96, 64, 321));
-  reg_build(0, passes, RenderHeapOffset, image, expected, work);
-  work.result = chr_ref_pkg::run_context(expected, work.ring);
-  reg_targets(0, work, targets);
+  reg_store_scene(96, 64, 321, image, expected, work, targets);
 
   for (int run = 0; run < 3; run++) begin
     if (run > 0) regulator_hw_reset();
@@ -569,9 +594,7 @@ task automatic regulator_off(output bit passed);
     end
     pass_done_wait(0, 1, 100_000, finish, ok);
     times[run] = finish - start;
-    reg_check_context(0, work.ring, work.result);
-    reg_texel_report();
-    reg_compare(expected, targets, $sformatf("%s run %0d", test_name, run));
+    reg_finish(0, work, expected, targets, $sformatf("%s run %0d", test_name, run));
   end
   difference = (times[1] > times[0]) ? times[1] - times[0] : times[0] - times[1];
   note($sformatf("pass time: reset values %0d clocks, REG_RATE 0 with REG_BURST 16 %0d clocks, regulated for 4000 clocks then off %0d clocks",
@@ -605,7 +628,6 @@ endfunction
 task automatic regulator_rate_change(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
-  chr_scene_pkg::scene_pass_t passes[$];
   reg_ctx_t work;
   render_target_t targets[$];
   longint unsigned start;
@@ -618,15 +640,8 @@ task automatic regulator_rate_change(output bit passed);
 
   set_budget(400_000);
   bucket_reset();
-  passes.push_back(chr_scene_iso_pkg::store_pass(128, 128, 351));
-  reg_build(0, passes, RenderHeapOffset, image, expected, work);
-  work.result = chr_ref_pkg::run_context(expected, work.ring);
-  reg_targets(0, work, targets);
-  u_mem.set_latency(20, 120, 20, 120);
-  u_mem.set_backpressure(0, 10, 0, 10, 10);
-  u_shader.set_latency(0, 200);
-  reg_load(image, '{work}, '{0});
-  u_mem.clear_log();
+  reg_store_scene(128, 128, 351, image, expected, work, targets);
+  reg_start(image, '{work}, '{0}, 120, 10, 200);
 
   // One byte per clock from the start
   regulator_change(0, 32'h0100, 512);
@@ -676,9 +691,7 @@ task automatic regulator_rate_change(output bit passed);
   check(pass_done_count[0] == 0, "the pass ended before the last change, so it did not see them all");
   pass_done_wait(0, 1, 150_000, finish, ok);
   bucket_report();
-  reg_check_context(0, work.ring, work.result);
-  reg_texel_report();
-  reg_compare(expected, targets, test_name);
+  reg_finish(0, work, expected, targets, test_name);
   passed = (test_failures == 0);
 endtask
 
@@ -759,7 +772,6 @@ task automatic regulator_fault(output bit passed);
   longint unsigned halt_start;
   longint unsigned last;
   longint unsigned reset_start;
-  longint unsigned finish;
   int unsigned count;
   bit ok;
 
@@ -782,11 +794,7 @@ task automatic regulator_fault(output bit passed);
   reg_targets(0, other, targets);
   targets.push_back(review_target(1, 0, bad));
 
-  u_mem.set_latency(20, 200, 20, 200);
-  u_mem.set_backpressure(0, 20, 0, 20, 20);
-  u_shader.set_latency(0, 300);
-  reg_load(image, '{other, faulty}, '{0, 1});
-  u_mem.clear_log();
+  reg_start(image, '{other, faulty}, '{0, 1}, 200, 20, 300);
 
   // Row r of tile 0's color store lies outside context 1's windows
   row_start = bad.color_base + bad.color_pitch * addr_t'(tb_random(4, 28));
@@ -843,17 +851,8 @@ task automatic regulator_fault(output bit passed);
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
   ctx_window(1, 0, region(1), region(1) + RegionSize - 1, 1'b1, 1'b1);
   ctx_window(1, 1, '0, '0, 1'b0, 1'b0);
-  u_mem.clear_log();
-  u_shader.clear_stats();
   pass_done_reset();
-  reg_program(1, recovery.ring, 32'h1, 1'b1);
-  pass_done_wait(1, 1, 150_000, finish, ok);
-  reg_check_context(1, recovery.ring, recovery.result);
-  targets.delete();
-  reg_targets(1, recovery, targets);
-  reg_compare(expected, targets, $sformatf("%s after the reset", test_name));
-  bucket_report();
-  reg_texel_report();
+  reg_recovery(recovery, expected, $sformatf("%s after the reset", test_name));
   passed = (test_failures == 0);
 endtask
 
@@ -892,11 +891,7 @@ task automatic regulator_reset(output bit passed);
   reg_targets(0, other, targets);
   targets.push_back(review_target(1, 0, slow.scene.passes[0]));
 
-  u_mem.set_latency(20, 200, 20, 200);
-  u_mem.set_backpressure(0, 20, 0, 20, 20);
-  u_shader.set_latency(0, 300);
-  reg_load(image, '{other}, '{0});
-  u_mem.clear_log();
+  reg_start(image, '{other}, '{0}, 200, 20, 300);
 
   regulator_change(0, 32'h0200, 1024);
   regulator_change(1, 32'h0010, 128);
@@ -938,16 +933,7 @@ task automatic regulator_reset(output bit passed);
   // Context 1 renders afresh at two bytes per clock
   regulator_change(1, 32'h0200, 128);
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
-  u_mem.clear_log();
-  u_shader.clear_stats();
-  reg_program(1, recovery.ring, 32'h1, 1'b1);
-  pass_done_wait(1, 1, 150_000, finish, ok);
-  reg_check_context(1, recovery.ring, recovery.result);
-  targets.delete();
-  reg_targets(1, recovery, targets);
-  reg_compare(expected, targets, $sformatf("%s context 1 after the reset", test_name));
-  bucket_report();
-  reg_texel_report();
+  reg_recovery(recovery, expected, $sformatf("%s context 1 after the reset", test_name));
   passed = (test_failures == 0);
 endtask
 
