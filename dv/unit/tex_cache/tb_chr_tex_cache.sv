@@ -430,6 +430,21 @@ module tb_chr_tex_cache;
     end
   endtask
 
+  // A step of context c whose texels are the 4x4 block at (x, y) of a texture.
+  task automatic offer_step(input int c, input int texture, input int x, input int y);
+    tex_step_t s;
+    s = make_step(c, next_id);
+    s.zero = 1'b0;
+    for (int i = 0; i < TexTexels; i++) begin
+      s.texel[i] = texel_at(textures[texture], x + (i % 4), y + (i / 4), i);
+    end
+    s.meta.byte_sel = step_sel;
+    step_valid <= 1'b1;
+    step <= s;
+    pending_bytes = step_bytes;
+    next_id = (next_id + 1) % 65536;
+  endtask
+
   task automatic drive_control();
     tex_pass_valid <= 1'b0;
     out_ready <= chance(85);
@@ -450,6 +465,18 @@ module tb_chr_tex_cache;
         exempt_changed[c] = now;
       end
     end
+  endtask
+
+  // One clock of traffic. With no_pass set, no pass starts in it.
+  task automatic traffic_clock(input bit no_pass);
+    @(posedge clk_i);
+    now++;
+    observe_out();
+    observe_mem();
+    drive_steps();
+    drive_control();
+    if (no_pass) tex_pass_valid <= 1'b0;
+    drive_mem();
   endtask
 
   // CONFIGURATION
@@ -485,7 +512,6 @@ module tb_chr_tex_cache;
   localparam int RateLast = 250;
 
   task automatic measure_rate();
-    tex_step_t s;
     int c;
     int sent;
     int seen;
@@ -508,29 +534,10 @@ module tb_chr_tex_cache;
       observe_out();
       observe_mem();
       if (step_valid && step_ready) begin
-        expect_t e;
-        e.id    = int'(step.meta.tag);
-        e.step  = step;
-        e.bytes = pending_bytes;
-        e.gen   = gen[c];
-        e.errs = err_count[c];
-        pending[c].push_back(e);
-        issued++;
+        accept_step();
         sent++;
-        step_valid <= 1'b0;
       end
-      if ((!step_valid || step_ready) && sent < RateSteps) begin
-        s = make_step(c, next_id);
-        s.zero = 1'b0;
-        for (int i = 0; i < TexTexels; i++) begin
-          s.texel[i] = texel_at(textures[0], 8 + (i % 4), 4 + (i / 4), i);
-        end
-        s.meta.byte_sel = step_sel;
-        step_valid <= 1'b1;
-        step <= s;
-        pending_bytes = step_bytes;
-        next_id = (next_id + 1) % 65536;
-      end
+      if ((!step_valid || step_ready) && sent < RateSteps) offer_step(c, 0, 8, 4);
       drive_mem();
       line_req_ready <= 1'b1;
     end
@@ -548,7 +555,6 @@ module tb_chr_tex_cache;
   localparam int LongExit = 200;  // clocks from the released fill to the step's output
 
   task automatic long_wait();
-    tex_step_t s;
     longint released;
     longint sent_at;
     int others;
@@ -581,27 +587,11 @@ module tb_chr_tex_cache;
       end
       drive_mem();
     end
-    s = make_step(0, next_id);
-    s.zero = 1'b0;
-    for (int i = 0; i < TexTexels; i++) begin
-      s.texel[i] = texel_at(textures[3], i % 4, i / 4, i);
-    end
-    s.meta.byte_sel = step_sel;
-    step_valid <= 1'b1;
-    step <= s;
-    pending_bytes = step_bytes;
-    next_id = (next_id + 1) % 65536;
+    offer_step(0, 3, 0, 0);
     sent_at = now;
     others = completed;
     while (now - sent_at < LongWait) begin
-      @(posedge clk_i);
-      now++;
-      observe_out();
-      observe_mem();
-      drive_steps();
-      drive_control();
-      tex_pass_valid <= 1'b0;
-      drive_mem();
+      traffic_clock(1'b1);
       last_progress = now;
     end
     others = completed - others;
@@ -614,14 +604,7 @@ module tb_chr_tex_cache;
     mem_hold[0] = 1'b0;
     released = now;
     while (pending[0].size() != 0 && now - released < LongExit + 2000) begin
-      @(posedge clk_i);
-      now++;
-      observe_out();
-      observe_mem();
-      drive_steps();
-      drive_control();
-      tex_pass_valid <= 1'b0;
-      drive_mem();
+      traffic_clock(1'b1);
       last_progress = now;
     end
     check(pending[0].size() == 0 && now - released <= LongExit, $sformatf(
@@ -631,13 +614,7 @@ module tb_chr_tex_cache;
     calm = 1'b0;
     quiet = -1;
     while (step_valid || completed != issued) begin
-      @(posedge clk_i);
-      now++;
-      observe_out();
-      observe_mem();
-      drive_steps();
-      drive_control();
-      drive_mem();
+      traffic_clock(1'b0);
       if (now - released > DrainLimit) begin
         check(1'b0, "drain after the held read did not finish");
         break;
@@ -688,13 +665,7 @@ module tb_chr_tex_cache;
 
     start = now;
     while (1) begin
-      @(posedge clk_i);
-      now++;
-      observe_out();
-      observe_mem();
-      drive_steps();
-      drive_control();
-      drive_mem();
+      traffic_clock(1'b0);
       // The last part of the traffic comes from one context at a time, so a
       // stalled context gets no help from the others' fills and releases.
       if ((now - start) > TrafficCycles / 2) begin
