@@ -637,30 +637,37 @@ task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned
 endtask
 
 // SET-UP AND END
+typedef struct {
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  reg_ctx_t            victim;
+  reg_ctx_t            prio;
+  render_target_t      targets[$];
+} pre_setup_t;
+
 // Both scenes built and modelled without preemption, with their targets.
-task automatic pre_scenes(input chr_scene_pkg::scene_pass_t victim_passes[$],
+task automatic pre_scenes(inout pre_setup_t setup,
+                          input chr_scene_pkg::scene_pass_t victim_passes[$],
                           input int unsigned victim_log2,
                           input chr_scene_pkg::scene_pass_t priority_passes[$],
-                          input int unsigned priority_log2, ref chr_ref_pkg::image_t image,
-                          ref chr_ref_pkg::image_t expected, output reg_ctx_t victim,
-                          output reg_ctx_t prio, output render_target_t targets[$]);
-  pre_build(PreVictim, victim_passes, victim_log2, image, expected, victim);
-  pre_build(PrePriority, priority_passes, priority_log2, image, expected, prio);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  prio.result = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+                          input int unsigned priority_log2);
+  pre_build(PreVictim, victim_passes, victim_log2, setup.image, setup.expected, setup.victim);
+  pre_build(PrePriority, priority_passes, priority_log2, setup.image, setup.expected, setup.prio);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(PrePriority, setup.prio, setup.targets);
 endtask
 
 // Loads memory, starts the monitor and programs both contexts. The load turns the texel
 // monitor on, and texel_check clear turns it off again before the first register write.
-task automatic pre_start(const ref chr_ref_pkg::image_t image, input reg_ctx_t victim,
-                         input reg_ctx_t prio, input bit victim_doorbell, input bit texel_check,
-                         input addr_t load_first = '0, input addr_t load_last = '0);
-  reg_load(image, '{victim, prio}, '{PreVictim, PrePriority});
+task automatic pre_start(const ref pre_setup_t setup, input bit victim_doorbell,
+                         input bit texel_check, input addr_t load_first = '0,
+                         input addr_t load_last = '0);
+  reg_load(setup.image, '{setup.victim, setup.prio}, '{PreVictim, PrePriority});
   if (!texel_check) render_texel_check = 1'b0;
   pre_watch_start(region(PreVictim) + SaveOffset, load_first, load_last);
-  pre_program(victim.ring, prio.ring, victim_doorbell);
+  pre_program(setup.victim.ring, setup.prio.ring, victim_doorbell);
 endtask
 
 // Waits for the victim's ring to end, then stops the monitor.
@@ -672,15 +679,15 @@ task automatic pre_victim_end(input int unsigned head, input longint unsigned ti
 endtask
 
 // Both contexts and memory against the model, the victim with its pass-done interrupt.
-task automatic pre_check_both(input reg_ctx_t victim, input reg_ctx_t prio,
-                              const ref chr_ref_pkg::image_t expected,
-                              input render_target_t targets[$]);
+task automatic pre_check_both(const ref pre_setup_t setup);
+  chr_ref_pkg::ref_result_t victim_result;
   pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  reg_check_context(PrePriority, prio.ring, prio.result);
+  victim_result = setup.victim.result;
+  victim_result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, victim_result, 1'b0);
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
   reg_texel_report();
-  pre_compare(expected, targets, test_name);
+  pre_compare(setup.expected, setup.targets, test_name);
 endtask
 
 // TESTS
@@ -688,14 +695,10 @@ endtask
 // passes of one or two tiles rung at random points of the victim's tiles, with random memory
 // and shader timing.
 task automatic preempt_random(output bit passed);
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t priority_passes[$];
   chr_scene_pkg::random_options_t options;
-  reg_ctx_t victim;
-  reg_ctx_t prio;
-  render_target_t targets[$];
   int unsigned bells;
   int unsigned on_victim;
   bit ok;
@@ -719,18 +722,18 @@ task automatic preempt_random(output bit passed);
   for (int i = 0; i < 18; i++) begin
     priority_passes.push_back(pre_priority_pass(test_seed + 100 + i, 1 + i % 2, i % 3 == 0));
   end
-  pre_scenes(passes, 3, priority_passes, 5, image, expected, victim, prio, targets);
+  pre_scenes(setup, passes, 3, priority_passes, 5);
   note($sformatf("victim: %0d tiles, %0d triangles drawn; priority: %0d passes, %0d tiles",
-                 victim.result.tile_count, victim.result.triangles_drawn, prio.result.passes,
-                 prio.result.tile_count));
+                 setup.victim.result.tile_count, setup.victim.result.triangles_drawn,
+                 setup.prio.result.passes, setup.prio.result.tile_count));
 
-  pre_start(image, victim, prio, 1'b1, 1'b1);
+  pre_start(setup, 1'b1, 1'b1);
 
   bells = 0;
   on_victim = 0;
   for (int k = 1; k <= 18; k++) begin
     longint unsigned answered;
-    pre_victim_done(victim.ring, done);
+    pre_victim_done(setup.victim.ring, done);
     if (!done) begin
       pre_wait_victim_raster(50_000, 1'b0);
       wait_cycles(tb_random(1, 1200));
@@ -740,7 +743,7 @@ task automatic preempt_random(output bit passed);
     bells++;
     if (!ok) break;
   end
-  pre_victim_end(victim.ring.ring_head, 1_500_000);
+  pre_victim_end(setup.victim.ring.ring_head, 1_500_000);
   render_texel_check = 1'b0;
 
   pre_summary(test_name);
@@ -749,7 +752,7 @@ task automatic preempt_random(output bit passed);
   check(on_victim >= 16, $sformatf("only %0d doorbells found the victim holding a slot", on_victim));
   check(pre_count(pre_drops, PreVictim, 0) >= 1, "no victim tile was dropped in PREPARE");
   check(pre_saves >= 3, $sformatf("only %0d RASTER preemptions ended in a save", pre_saves));
-  pre_check_both(victim, prio, expected, targets);
+  pre_check_both(setup);
   passed = (test_failures == 0);
 endtask
 
@@ -757,15 +760,11 @@ endtask
 // nearly every quad misses in a cold cache, preempted while its misses are outstanding at a
 // slow memory.
 task automatic preempt_tex_miss(output bit passed);
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_pass_t priority_passes[$];
   chr_scene_pkg::scene_texture_t texture;
-  reg_ctx_t victim;
-  reg_ctx_t prio;
-  render_target_t targets[$];
   int unsigned with_misses;
   bit ok;
 
@@ -781,11 +780,11 @@ task automatic preempt_tex_miss(output bit passed);
   pre_cells(pass, 16, 24'h30_0000, 1);
   passes.push_back(pass);
   for (int i = 0; i < 6; i++) priority_passes.push_back(pre_priority_pass(test_seed + 200 + i, 1, 1'b1));
-  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
+  pre_scenes(setup, passes, 2, priority_passes, 4);
 
   u_mem.set_latency(200, 400, 20, 200);
   u_shader.set_latency(20, 200);
-  pre_start(image, victim, prio, 1'b1, 1'b1);
+  pre_start(setup, 1'b1, 1'b1);
 
   // Each doorbell waits for the victim to have texture requests in flight in RASTER
   for (int k = 1; k <= 6; k++) begin
@@ -800,7 +799,7 @@ task automatic preempt_tex_miss(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  pre_victim_end(victim.ring.ring_head, 1_000_000);
+  pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
   with_misses = 0;
   foreach (pre_preempts[i]) begin
@@ -814,7 +813,7 @@ task automatic preempt_tex_miss(output bit passed);
                  with_misses));
   check(with_misses >= 1, "no RASTER preemption found the victim's texture requests in flight");
   check(pre_saves >= 1, "no save of the victim");
-  pre_check_both(victim, prio, expected, targets);
+  pre_check_both(setup);
   passed = (test_failures == 0);
 endtask
 
@@ -823,15 +822,12 @@ endtask
 // context's reads take 30 clocks, so its tile takes the dropped slot while the late beats
 // still arrive. No read of a dropped tile may follow the drop until the tile is granted again.
 task automatic preempt_drop_prepare(output bit passed);
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_pass_t priority_passes[$];
+  chr_scene_pkg::scene_pass_t built;
   chr_scene_pkg::random_options_t options;
-  reg_ctx_t victim;
-  reg_ctx_t prio;
-  render_target_t targets[$];
   addr_t load_first;
   addr_t load_last;
   int unsigned reads_after_drop;
@@ -846,17 +842,18 @@ task automatic preempt_drop_prepare(output bit passed);
   pass.depth_load = LOAD_LOAD;
   passes.push_back(pass);
   for (int i = 0; i < 8; i++) priority_passes.push_back(pre_priority_pass(test_seed + 300 + i, 1, 1'b0));
-  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
-  load_first = victim.scene.passes[0].color_base;
-  load_last = load_first + victim.scene.passes[0].color_pitch * 64 - 1;
-  if (victim.scene.passes[0].depth_base < load_first) load_first = victim.scene.passes[0].depth_base;
-  if (victim.scene.passes[0].depth_base + 8 * 16384 - 1 > load_last) begin
-    load_last = victim.scene.passes[0].depth_base + 8 * 16384 - 1;
+  pre_scenes(setup, passes, 2, priority_passes, 4);
+  built = setup.victim.scene.passes[0];
+  load_first = built.color_base;
+  load_last = load_first + built.color_pitch * 64 - 1;
+  if (built.depth_base < load_first) load_first = built.depth_base;
+  if (built.depth_base + 8 * 16384 - 1 > load_last) begin
+    load_last = built.depth_base + 8 * 16384 - 1;
   end
 
   u_mem.set_latency(256, 400, 1, 100);
   u_mem.set_id_latency(PrePriority, 30, 30);
-  pre_start(image, victim, prio, 1'b1, 1'b1, load_first, load_last);
+  pre_start(setup, 1'b1, 1'b1, load_first, load_last);
 
   // A doorbell each time a victim tile has just been granted with both slots taken
   for (int k = 1; k <= 8; k++) begin
@@ -873,7 +870,7 @@ task automatic preempt_drop_prepare(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  pre_victim_end(victim.ring.ring_head, 1_000_000);
+  pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
   // Reads of a dropped tile's target between its drop and its next grant
   reads_after_drop = 0;
@@ -893,17 +890,17 @@ task automatic preempt_drop_prepare(output bit passed);
     end
     tx = pre_drops[d].index % 4;
     ty = pre_drops[d].index / 4;
-    color_first = victim.scene.passes[0].color_base + victim.scene.passes[0].color_pitch * 32 * ty;
-    color_last = color_first + victim.scene.passes[0].color_pitch * 32 - 1;
+    color_first = built.color_base + built.color_pitch * 32 * ty;
+    color_last = color_first + built.color_pitch * 32 - 1;
     foreach (pre_victim_reads[i]) begin
       addr_t depth_first;
       addr_t addr;
       addr = pre_victim_reads[i].addr;
       if (pre_victim_reads[i].issued <= pre_drops[d].cycle || pre_victim_reads[i].issued >= regrant) continue;
-      depth_first = victim.scene.passes[0].depth_base + 16384 * pre_drops[d].index;
+      depth_first = built.depth_base + 16384 * pre_drops[d].index;
       if (pre_touches(addr, pre_victim_reads[i].len, depth_first, depth_first + 16383) ||
           (pre_touches(addr, pre_victim_reads[i].len, color_first, color_last) &&
-           (addr - color_first) % victim.scene.passes[0].color_pitch / 128 == tx)) begin
+           (addr - color_first) % built.color_pitch / 128 == tx)) begin
         reads_after_drop++;
         if (reads_after_drop <= 4) begin
           $display("[%0t] %s: read at %08h for tile %0d in clock %0d, after its drop in clock %0d, next grant in clock %0d",
@@ -922,7 +919,7 @@ task automatic preempt_drop_prepare(output bit passed);
   check(pre_late_beats != 0, "no load beat of the victim returned after a drop");
   check(reads_after_drop == 0, $sformatf("%0d load reads of dropped tiles issued before their next grant",
                                         reads_after_drop));
-  pre_check_both(victim, prio, expected, targets);
+  pre_check_both(setup);
   passed = (test_failures == 0);
 endtask
 
@@ -931,14 +928,10 @@ endtask
 // doorbell comes 0 to 300 clocks after a victim tile enters RASTER. Restore reads must wait
 // for every response of the save.
 task automatic preempt_restore_held(output bit passed);
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_pass_t priority_passes[$];
-  reg_ctx_t victim;
-  reg_ctx_t prio;
-  render_target_t targets[$];
   addr_t save_base;
   rstate_t state;
   int unsigned released_rounds;
@@ -958,13 +951,13 @@ task automatic preempt_restore_held(output bit passed);
   pre_cells(pass, 8, 24'h40_0000, 0);
   passes.push_back(pass);
   for (int i = 0; i < 8; i++) priority_passes.push_back(pre_priority_pass(test_seed + 400 + i, 1, 1'b0));
-  pre_scenes(passes, 2, priority_passes, 4, image, expected, victim, prio, targets);
+  pre_scenes(setup, passes, 2, priority_passes, 4);
   save_base = region(PreVictim) + SaveOffset;
 
   u_mem.set_latency(20, 300, 20, 300);
   u_shader.set_latency(50, 300);
   u_mem.hold_write_responses(PreVictim, save_base, save_base + PreSaveSize - 1, 2500);
-  pre_start(image, victim, prio, 1'b1, 1'b1);
+  pre_start(setup, 1'b1, 1'b1);
 
   // Odd bells hold for a time, even bells until the release
   released_rounds = 0;
@@ -986,7 +979,7 @@ task automatic preempt_restore_held(output bit passed);
     end
   end
   u_mem.release_write_responses();
-  pre_victim_end(victim.ring.ring_head, 1_500_000);
+  pre_victim_end(setup.victim.ring.ring_head, 1_500_000);
 
   pre_summary(test_name);
   note($sformatf("%0d save bursts held by the memory, %0d rounds held until release",
@@ -994,7 +987,7 @@ task automatic preempt_restore_held(output bit passed);
   check(u_mem.held_writes != 0, "no save write was held");
   check(pre_restore_reads != 0, "no restore read was issued");
   check(released_rounds != 0, "no save was held until its release");
-  pre_check_both(victim, prio, expected, targets);
+  pre_check_both(setup);
   passed = (test_failures == 0);
 endtask
 
@@ -1005,16 +998,12 @@ endtask
 // slots and the victim waits for as long as the doorbells go on. A doorbell that would let
 // the ring fill up is skipped and counted.
 task automatic preempt_frequent(output bit passed);
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_ref_pkg::image_t expected_victim;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
   chr_ref_pkg::ref_result_t one;
-  reg_ctx_t victim;
-  reg_ctx_t prio;
   render_target_t victim_targets[$];
-  render_target_t targets[$];
   rstate_t state;
   longint unsigned blocks;
   longint unsigned alone;
@@ -1036,8 +1025,8 @@ task automatic preempt_frequent(output bit passed);
   pre_cells(pass, 8, 24'h40_0000, 0);
   pre_cells(pass, 8, 24'h40_0000, 1);
   passes.push_back(pass);
-  pre_build(PreVictim, passes, 2, image, expected, victim);
-  blocks = pre_blocks(victim.scene.passes[0]);
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  blocks = pre_blocks(setup.victim.scene.passes[0]);
   passes.delete();
   pass = chr_scene_pkg::pass_default(32, 32);
   pass.seed = test_seed + 1;
@@ -1047,26 +1036,26 @@ task automatic preempt_frequent(output bit passed);
   chr_scene_pkg::add_rect(pass, 2, 3, 27, 30, 24'h10_0000, 0);
   chr_scene_pkg::add_rect(pass, 9, 1, 20, 17, 24'h10_0000, 1);
   passes.push_back(pass);
-  pre_build(PrePriority, passes, 8, image, expected, prio);
-  pre_repeat_ring(image, prio.ring, 256);
-  pre_repeat_ring(expected, prio.ring, 256);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  expected_victim = expected;
-  one = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, victim_targets);
-  targets = victim_targets;
-  reg_targets(PrePriority, prio, targets);
+  pre_build(PrePriority, passes, 8, setup.image, setup.expected, setup.prio);
+  pre_repeat_ring(setup.image, setup.prio.ring, 256);
+  pre_repeat_ring(setup.expected, setup.prio.ring, 256);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  expected_victim = setup.expected;
+  one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, victim_targets);
+  setup.targets = victim_targets;
+  reg_targets(PrePriority, setup.prio, setup.targets);
   set_budget(400_000);
 
   // Alone
   models_benchmark_mode(50, 50);
-  pre_start(image, victim, prio, 1'b0, 1'b1);
+  pre_start(setup, 1'b0, 1'b1);
   start = cycle;
-  ring_doorbell(PreVictim, victim.ring.ring_head);
+  ring_doorbell(PreVictim, setup.victim.ring.ring_head);
   pass_done_wait(PreVictim, 1, 200_000, finish, ok);
   alone = finish - start;
   render_texel_check = 1'b0;
-  reg_check_context(PreVictim, victim.ring, victim.result);
+  reg_check_context(PreVictim, setup.victim.ring, setup.victim.result);
   pre_compare(expected_victim, victim_targets, {test_name, " alone"});
 
   // Beside the priority context
@@ -1075,11 +1064,11 @@ task automatic preempt_frequent(output bit passed);
   u_mem.clear_log();
   u_shader.clear_stats();
   models_benchmark_mode(50, 50);
-  pre_start(image, victim, prio, 1'b0, 1'b0);
+  pre_start(setup, 1'b0, 1'b0);
   bound = alone + PreBlockCost * blocks;
   set_budget(cycle - test_start_cycle + bound + 200_000);
   start = cycle;
-  ring_doorbell(PreVictim, victim.ring.ring_head);
+  ring_doorbell(PreVictim, setup.victim.ring.ring_head);
   bells = 0;
   skipped = 0;
   while (pass_done_count[PreVictim] == 0 && cycle - start < bound + 50_000) begin
@@ -1114,12 +1103,12 @@ task automatic preempt_frequent(output bit passed);
   check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) != 0,
         "the victim was never dropped or preempted");
   pre_common_checks();
-  reg_check_context(PreVictim, victim.ring, victim.result);
-  prio.ring.ring_head = bells % 256;
-  prio.result = pre_repeat_result(one, bells);
-  prio.result.irq_status = (bells != 0) ? 2'b01 : 2'b00;
-  render_check_context(PrePriority, prio.ring, prio.result, 1'b0);
-  pre_compare(expected, targets, test_name);
+  reg_check_context(PreVictim, setup.victim.ring, setup.victim.result);
+  setup.prio.ring.ring_head = bells % 256;
+  setup.prio.result = pre_repeat_result(one, bells);
+  setup.prio.result.irq_status = (bells != 0) ? 2'b01 : 2'b00;
+  render_check_context(PrePriority, setup.prio.ring, setup.prio.result, 1'b0);
+  pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
 endtask
 
@@ -1128,14 +1117,10 @@ endtask
 // register write to the priority tile's entry into RASTER.
 task automatic preempt_latency(output bit passed);
   render_setup_t fill;
-  chr_ref_pkg::image_t image;
-  chr_ref_pkg::image_t expected;
+  pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
   chr_scene_pkg::scene_pass_t pass;
   chr_ref_pkg::ref_result_t one;
-  reg_ctx_t victim;
-  reg_ctx_t prio;
-  render_target_t targets[$];
   longint unsigned latencies[$];
   longint unsigned worst;
   longint unsigned sum;
@@ -1148,28 +1133,28 @@ task automatic preempt_latency(output bit passed);
   fill = render_setup_new();
   fill_scene(fill);
   passes.push_back(fill.scenes[0].passes[0]);
-  pre_build(PreVictim, passes, 2, image, expected, victim);
-  pre_repeat_ring(image, victim.ring, victim_passes);
-  pre_repeat_ring(expected, victim.ring, victim_passes);
-  victim.ring.ring_head = victim_passes;
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  pre_repeat_ring(setup.image, setup.victim.ring, victim_passes);
+  pre_repeat_ring(setup.expected, setup.victim.ring, victim_passes);
+  setup.victim.ring.ring_head = victim_passes;
   passes.delete();
   passes.push_back(pre_priority_pass(test_seed + 600, 1, 1'b0));
-  pre_build(PrePriority, passes, 5, image, expected, prio);
-  pre_repeat_ring(image, prio.ring, 32);
-  pre_repeat_ring(expected, prio.ring, 32);
-  victim.result = chr_ref_pkg::run_context(expected, victim.ring);
-  one = chr_ref_pkg::run_context(expected, prio.ring);
-  reg_targets(PreVictim, victim, targets);
-  reg_targets(PrePriority, prio, targets);
+  pre_build(PrePriority, passes, 5, setup.image, setup.expected, setup.prio);
+  pre_repeat_ring(setup.image, setup.prio.ring, 32);
+  pre_repeat_ring(setup.expected, setup.prio.ring, 32);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(PrePriority, setup.prio, setup.targets);
 
   models_benchmark_mode(256, 500);
-  pre_start(image, victim, prio, 1'b1, 1'b0);
+  pre_start(setup, 1'b1, 1'b0);
 
   for (int k = 1; k <= 18; k++) begin
     longint unsigned answered;
     longint unsigned entered;
     longint unsigned finish;
-    pre_victim_done(victim.ring, done);
+    pre_victim_done(setup.victim.ring, done);
     if (done) break;
     pre_wait_victim_raster(200_000, 1'b0);
     wait_cycles(tb_random(1, 1500));
@@ -1191,9 +1176,9 @@ task automatic preempt_latency(output bit passed);
     latencies.push_back(entered - answered);
     pass_done_wait(PrePriority, k, 200_000, finish, ok);
     if (!ok) break;
-    prio.ring.ring_head = k % 32;
+    setup.prio.ring.ring_head = k % 32;
   end
-  pre_victim_end(victim.ring.ring_head, 2_000_000);
+  pre_victim_end(setup.victim.ring.ring_head, 2_000_000);
 
   worst = 0;
   sum = 0;
@@ -1212,11 +1197,11 @@ task automatic preempt_latency(output bit passed);
                                              worst, PreLatencyTarget));
   check(pre_saves != 0, "no RASTER preemption of the victim ended in a save");
   pre_common_checks();
-  victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, victim.ring, victim.result, 1'b0);
-  prio.result = pre_repeat_result(one, latencies.size());
-  reg_check_context(PrePriority, prio.ring, prio.result);
-  pre_compare(expected, targets, test_name);
+  setup.victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
+  setup.prio.result = pre_repeat_result(one, latencies.size());
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
 endtask
 
