@@ -744,8 +744,10 @@ task automatic preempt_timing(input longint unsigned budget, input int unsigned 
 endtask
 
 // Every save read back by the restores from clock 0 on, or with after_save set from the last
-// save beat on, then the records, memory and texels against the model.
-task automatic preempt_check_restored(const ref preempt_setup_t setup, input bit after_save);
+// save beat on, then the records, memory and texels against the model. Set one_restore where
+// the test expects a single restore.
+task automatic preempt_check_restored(const ref preempt_setup_t setup, input bit after_save,
+                                      input bit one_restore);
   longint unsigned save_bytes;
   longint unsigned aw_first;
   longint unsigned beat_last;
@@ -754,8 +756,8 @@ task automatic preempt_check_restored(const ref preempt_setup_t setup, input bit
   preempt_save_span(0, save_bytes, aw_first, beat_last);
   read_from = after_save ? beat_last : 0;
   check(preempt_read_bytes(read_from, cycle) == save_bytes,
-        $sformatf("%0d save bytes, %0d read back by restores", save_bytes,
-                  preempt_read_bytes(read_from, cycle)));
+        $sformatf("%0d save bytes, %0d read back by %s", save_bytes,
+                  preempt_read_bytes(read_from, cycle), one_restore ? "the restore" : "restores"));
   foreach (preempt_records[i]) preempt_check_record(preempt_records[i],
                                                     setup.victim.scene.passes[0].tile_table);
   reg_compare(setup.expected, setup.targets, test_name);
@@ -916,7 +918,7 @@ task automatic preempt_prio_fault(output bit passed);
                      '{setup.preemptor.result.fault_addr}, '{32'hFFFF_FFFF});
   preempt_expect_fault(setup, PreemptPriority, setup.preemptor, FAULT_BAD_RECORD);
   preempt_finish(setup.victim, PreemptVictim, 300_000);
-  preempt_check_restored(setup, 1'b1);
+  preempt_check_restored(setup, 1'b1, 1'b1);
   passed = (test_failures == 0);
 endtask
 
@@ -939,7 +941,7 @@ task automatic preempt_late_z(output bit passed);
   end
   preempt_finish(setup.victim, PreemptVictim, 400_000);
   render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
-  preempt_check_restored(setup, 1'b0);
+  preempt_check_restored(setup, 1'b0, 1'b0);
   passed = (test_failures == 0);
 endtask
 
@@ -1021,7 +1023,7 @@ task automatic preempt_save_regulated(output bit passed);
   check(preempt_untokened_late == 0,
         $sformatf("%0d victim bursts went out without tokens after the save",
                   preempt_untokened_late));
-  preempt_check_restored(setup, 1'b0);
+  preempt_check_restored(setup, 1'b0, 1'b1);
   passed = (test_failures == 0);
 endtask
 
