@@ -1,7 +1,8 @@
 // SCHEDULING TESTS
-// Every context gets passes of a few empty tiles, with weights, and the grant order is read from
-// the color stores at the memory port. A tile's first write burst names its context (the ID)
-// and the tile (the address), and tiles are stored in grant order per slot.
+// Every context gets passes of a few empty tiles, with weights. The grant order is read from
+// the jobs chr_ctx_sched hands to tile fetch, which takes its tiles in grant order. Stores of
+// the two slots can overlap, so the color stores at the memory port only show which tiles were
+// written and when each pass's writes were answered.
 
 localparam int unsigned SchedWindow = 64;
 localparam addr_t SchedTargetStride = 32'h0000_4000;
@@ -9,6 +10,7 @@ localparam addr_t SchedTargetStride = 32'h0000_4000;
 typedef struct {
   int unsigned ctx;
   int unsigned pass;
+  addr_t       tile_table;
   addr_t       color_base;
   addr_t       color_pitch;
   int unsigned tiles_x;
@@ -17,53 +19,82 @@ typedef struct {
 
 sched_target_t   sched_targets[$];
 bit              sched_watch;
-int unsigned     sched_order_ctx[$];     // context of each stored tile, in store order
+int unsigned     sched_order_ctx[$];     // context of each granted tile, in grant order
 int unsigned     sched_order_target[$];  // its pass, as an index into sched_targets
 int unsigned     sched_order_tile[$];    // its tile index in the pass
-bit              sched_seen [longint unsigned];
+bit              sched_granted [longint unsigned];
+int unsigned     sched_moves;            // jobs sent again for a tile moved to the other slot
+int unsigned     sched_stray_grants;     // jobs of no pass of the test
+bit              sched_stored [longint unsigned];
+longint unsigned sched_first_store [int unsigned];     // per pass, first write burst
+longint unsigned sched_last_response [int unsigned];   // per pass, last write response
+int              sched_open_writes [NumContexts][$];   // pass of each unanswered burst, or -1
 int unsigned     sched_stray;            // write bursts outside every color target
 
+function automatic longint unsigned sched_key(input int unsigned target, input int unsigned tile);
+  return 64'(target) * 65536 + 64'(tile);
+endfunction
+
+// Grants
 always @(posedge clk) begin
+  if (rst_n && sched_watch && u_dut.u_ctx_sched.fetch_job_valid_o &&
+      u_dut.u_ctx_sched.fetch_job_ready_i) begin
+    tile_job_t job;
+    int match;
+    job = u_dut.u_ctx_sched.fetch_job_o;
+    match = -1;
+    foreach (sched_targets[t]) begin
+      if (match < 0 && sched_targets[t].ctx == int'(job.pass.ctx) &&
+          sched_targets[t].tile_table == job.pass.tile_table) begin
+        match = t;
+      end
+    end
+    if (match < 0) begin
+      sched_stray_grants++;
+    end else if (sched_granted.exists(sched_key(match, job.index))) begin
+      // A next tile that moves to the other slot is sent again and keeps its first place
+      sched_moves++;
+    end else begin
+      sched_granted[sched_key(match, job.index)] = 1'b1;
+      sched_order_ctx.push_back(sched_targets[match].ctx);
+      sched_order_target.push_back(match);
+      sched_order_tile.push_back(job.index);
+    end
+  end
+end
+
+// Color stores and their responses
+always @(posedge clk) begin
+  if (rst_n && sched_watch && m_axi_bvalid && m_axi_bready && int'(m_axi_bid) < NumContexts &&
+      sched_open_writes[m_axi_bid].size() != 0) begin
+    int target;
+    target = sched_open_writes[m_axi_bid].pop_front();
+    if (target >= 0) sched_last_response[target] = cycle;
+  end
   if (rst_n && sched_watch && m_axi_awvalid && m_axi_awready) begin
-    bit matched;
-    matched = 1'b0;
+    int match;
+    match = -1;
     foreach (sched_targets[t]) begin
       longint offset;
       longint pitch;
-      if (matched || sched_targets[t].ctx != int'(m_axi_awid)) continue;
+      if (match >= 0 || sched_targets[t].ctx != int'(m_axi_awid)) continue;
       offset = longint'(m_axi_awaddr) - longint'(sched_targets[t].color_base);
       pitch = longint'(sched_targets[t].color_pitch);
       if (offset >= 0 && offset < pitch * 32 * sched_targets[t].tiles_y) begin
         int unsigned tile;
-        longint unsigned key;
         tile = int'(offset / pitch) / 32 * sched_targets[t].tiles_x + int'(offset % pitch) / 128;
-        key = 64'(t) * 65536 + 64'(tile);
-        matched = 1'b1;
-        if (!sched_seen.exists(key)) begin
-          sched_seen[key] = 1'b1;
-          sched_order_ctx.push_back(sched_targets[t].ctx);
-          sched_order_target.push_back(t);
-          sched_order_tile.push_back(tile);
-        end
+        match = t;
+        sched_stored[sched_key(t, tile)] = 1'b1;
+        if (!sched_first_store.exists(t)) sched_first_store[t] = cycle;
       end
     end
-    if (!matched) sched_stray++;
+    if (match < 0) sched_stray++;
+    if (int'(m_axi_awid) < NumContexts) sched_open_writes[m_axi_awid].push_back(match);
   end
 end
 
-// Whether the stored tiles at k and k+1 may have been granted the other way round: tile k+1
-// is the first of a pass, held in PREPARE until its context's previous pass ended, and
-// tile k-1 is that previous pass's last tile, still being stored when k+1 was granted.
-function automatic bit sched_may_swap(input int k);
-  int unsigned held;
-  if (k < 1 || k + 1 >= sched_order_ctx.size()) return 1'b0;
-  held = sched_order_target[k+1];
-  return sched_order_ctx[k] != sched_order_ctx[k+1] && sched_order_tile[k+1] == 0 &&
-         sched_order_ctx[k-1] == sched_order_ctx[k+1] && sched_order_target[k-1] + 1 == held;
-endfunction
-
-// Checks every window of 64 grants between the point where every context has been granted
-// once and the last grant of the first context to run out of tiles.
+// Checks every window of 64 grants between one round after the point where every context has
+// been granted once and the last grant of the first context to run out of tiles.
 task automatic sched_check_windows(input int unsigned weights[NumContexts],
                                    input bit active[NumContexts]);
   int first[NumContexts];
@@ -73,8 +104,6 @@ task automatic sched_check_windows(input int unsigned weights[NumContexts],
   int windows;
   int total_weight;
   int violations;
-  int swaps;
-  int swapped_windows;
   int low[NumContexts];
   int high[NumContexts];
   int overall[NumContexts];
@@ -103,6 +132,10 @@ task automatic sched_check_windows(input int unsigned weights[NumContexts],
     share[c] = real'(SchedWindow * weights[c]) / real'(total_weight);
     allowed[c] = 0.05 * share[c];
   end
+
+  // Skip one round of grants after the start. A context whose next pass is still being fetched
+  // then is not eligible and keeps its credit, which can shift the first round legally.
+  start += total_weight;
   windows = stop - start + 1 - int'(SchedWindow) + 1;
   if (windows < 32) begin
     fail($sformatf("only %0d windows of %0d grants while every context had tiles (grants %0d to %0d)",
@@ -111,53 +144,24 @@ task automatic sched_check_windows(input int unsigned weights[NumContexts],
   end
 
   violations = 0;
-  swaps = 0;
-  swapped_windows = 0;
-  for (int k = start; k <= stop; k++) begin
-    overall[sched_order_ctx[k]]++;
-    if (sched_may_swap(k)) swaps++;
-  end
+  for (int k = start; k <= stop; k++) overall[sched_order_ctx[k]]++;
   for (int i = start; i + int'(SchedWindow) - 1 <= stop; i++) begin
     int count[NumContexts];
     bit fits;
-    int best[NumContexts];
     int end_index;
     end_index = i + int'(SchedWindow) - 1;
     for (int c = 0; c < NumContexts; c++) count[c] = 0;
     for (int k = i; k <= end_index; k++) count[sched_order_ctx[k]]++;
 
-    // A tile held in PREPARE may stand on either side of a window edge.
-    fits = 1'b0;
-    for (int variant = 0; variant < 4 && !fits; variant++) begin
-      int trial[NumContexts];
-      bit ok;
-      trial = count;
-      if (variant[0]) begin
-        if (!sched_may_swap(i - 1)) continue;
-        trial[sched_order_ctx[i-1]]++;
-        trial[sched_order_ctx[i]]--;
-      end
-      if (variant[1]) begin
-        if (!sched_may_swap(end_index)) continue;
-        trial[sched_order_ctx[end_index+1]]++;
-        trial[sched_order_ctx[end_index]]--;
-      end
-      ok = 1'b1;
-      for (int c = 0; c < NumContexts; c++) begin
-        real deviation;
-        if (!active[c]) continue;
-        deviation = real'(trial[c]) - share[c];
-        if (deviation < 0.0) deviation = -deviation;
-        if (deviation > allowed[c] + 1.0e-9) ok = 1'b0;
-      end
-      if (ok) begin
-        fits = 1'b1;
-        best = trial;
-        if (variant != 0) swapped_windows++;
-      end
+    fits = 1'b1;
+    for (int c = 0; c < NumContexts; c++) begin
+      real deviation;
+      if (!active[c]) continue;
+      deviation = real'(count[c]) - share[c];
+      if (deviation < 0.0) deviation = -deviation;
+      if (deviation > allowed[c] + 1.0e-9) fits = 1'b0;
     end
     if (!fits) begin
-      best = count;
       violations++;
       if (violations <= 6) begin
         string counts;
@@ -169,8 +173,8 @@ task automatic sched_check_windows(input int unsigned weights[NumContexts],
       end
     end
     for (int c = 0; c < NumContexts; c++) begin
-      if (best[c] < low[c]) low[c] = best[c];
-      if (best[c] > high[c]) high[c] = best[c];
+      if (count[c] < low[c]) low[c] = count[c];
+      if (count[c] > high[c]) high[c] = count[c];
     end
   end
 
@@ -181,8 +185,8 @@ task automatic sched_check_windows(input int unsigned weights[NumContexts],
                    stop - start + 1, 100.0 * real'(weights[c]) / real'(total_weight), low[c],
                    high[c], SchedWindow, share[c]));
   end
-  note($sformatf("%0d windows from grant %0d, %0d tiles held in PREPARE may have been overtaken, %0d windows fit only with one of them moved",
-                 windows, start, swaps, swapped_windows));
+  note($sformatf("%0d windows from grant %0d", windows, start));
+
   if (violations != 0) begin
     fail($sformatf("%0d of %0d windows miss a context's share by more than 5%%", violations,
                    windows));
@@ -206,7 +210,13 @@ task automatic sched_run(input int unsigned weights[NumContexts],
   sched_order_ctx.delete();
   sched_order_target.delete();
   sched_order_tile.delete();
-  sched_seen.delete();
+  sched_granted.delete();
+  sched_moves = 0;
+  sched_stray_grants = 0;
+  sched_stored.delete();
+  sched_first_store.delete();
+  sched_last_response.delete();
+  for (int c = 0; c < NumContexts; c++) sched_open_writes[c].delete();
   sched_stray = 0;
   total = 0;
 
@@ -234,6 +244,7 @@ task automatic sched_run(input int unsigned weights[NumContexts],
       put_empty_tiles(pass, passes[c].size() % 3 != 0);
       target.ctx = c;
       target.pass = passes[c].size();
+      target.tile_table = pass.tile_table;
       target.color_base = pass.color_base;
       target.color_pitch = pass.color_pitch;
       target.tiles_x = pass.tiles_x;
@@ -263,25 +274,50 @@ task automatic sched_run(input int unsigned weights[NumContexts],
 
   // Completion, counters and images
   check(sched_order_ctx.size() == total,
-        $sformatf("%0d tiles stored, %0d expected", sched_order_ctx.size(), total));
+        $sformatf("%0d tiles granted, %0d expected", sched_order_ctx.size(), total));
+  note($sformatf("%0d jobs sent again to tile fetch for a tile that moved to the other slot",
+                 sched_moves));
+  check(sched_stray_grants == 0, $sformatf("%0d jobs of no pass sent to tile fetch",
+                                           sched_stray_grants));
+  check(sched_stored.size() == total,
+        $sformatf("%0d tiles stored, %0d expected", sched_stored.size(), total));
   check(sched_stray == 0, $sformatf("%0d write bursts outside the color targets", sched_stray));
   for (int c = 0; c < NumContexts; c++) begin
     int previous;
+    int previous_target;
     if (!active[c]) continue;
     render_expect_list('{ctx_reg(c, IRQ_STATUS), ctx_reg(c, FAULT_CAUSE), ctx_reg(c, TILE_COUNT)},
                        '{32'h1, 32'h0, 32'(tiles[c])}, '{32'h3, 32'hF, 32'hFFFF_FFFF});
+
+    // Grants in ring and tile order
     previous = -1;
     foreach (sched_order_ctx[k]) begin
       int position;
       if (sched_order_ctx[k] != c) continue;
       position = int'(sched_order_target[k]) * 65536 + int'(sched_order_tile[k]);
       if (position <= previous) begin
-        fail($sformatf("ctx %0d: pass %0d tile %0d stored out of ring or tile order", c,
+        fail($sformatf("ctx %0d: pass %0d tile %0d granted out of ring or tile order", c,
                        sched_targets[sched_order_target[k]].pass, sched_order_tile[k]));
         break;
       end
       previous = position;
     end
+
+    // No store of a pass before every write of the previous pass was answered
+    previous_target = -1;
+    foreach (sched_targets[t]) begin
+      if (sched_targets[t].ctx != c) continue;
+      if (previous_target >= 0 && sched_first_store.exists(t) &&
+          sched_last_response.exists(previous_target) &&
+          sched_first_store[t] <= sched_last_response[previous_target]) begin
+        fail($sformatf("ctx %0d: pass %0d stored from clock %0d, before pass %0d ended at clock %0d",
+                       c, sched_targets[t].pass, sched_first_store[t],
+                       sched_targets[previous_target].pass, sched_last_response[previous_target]));
+        break;
+      end
+      previous_target = t;
+    end
+
     for (int p = 0; p < passes[c].size(); p++) begin
       bit image_ok;
       check_cleared_pass($sformatf("ctx %0d pass %0d", c, p), passes[c][p], image_ok);

@@ -199,8 +199,9 @@ endfunction
 
 // SCENES
 // Context 0 samples mipmapped and plain textures over a grid of cells. Context 1 walks one
-// block column of a 1024-texel-wide level (256 KiB), 1, 2 or 4 rows per pixel and both ways.
-// Context 0 has twelve tiles against two, so that it still textures while context 1 does.
+// block column of a 1024-texel-wide level (256 KiB), 1, 2 or 4 rows per pixel and both ways,
+// in each of its two tile columns. Context 1 has four tiles, more than there are slots, because
+// its pass can be ready first and take both slots before context 0 has a tile ready.
 function automatic void texture_scene_multi(inout render_setup_t setup, input int unsigned seed);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
@@ -231,7 +232,7 @@ function automatic void texture_scene_multi(inout render_setup_t setup, input in
   texture_cells(pass, 16);
   render_add_pass(setup, pass, 0);
 
-  pass = chr_scene_pkg::pass_default(32, 64);
+  pass = chr_scene_pkg::pass_default(64, 64);
   pass.seed = seed + 10;
   texture = chr_scene_pkg::texture_default(1024, 64);
   texture.wrap_s = WRAP_CLAMP;
@@ -241,7 +242,11 @@ function automatic void texture_scene_multi(inout render_setup_t setup, input in
   pass.states.push_back(texture_state(texture_constant(0, 15, 6, 0, 1'b0, 1'b0, 1'b1)));
   pass.states.push_back(texture_state(texture_constant(0, 15, 5, 0, 1'b0, 1'b0, 1'b0)));
   pass.states.push_back(texture_state(texture_constant(0, 14, 4, 0, 1'b0, 1'b0, 1'b1)));
-  for (int s = 0; s < 4; s++) chr_scene_pkg::add_rect(pass, 8 * s, 0, 8 * s + 8, 64, 1, s);
+  for (int column = 0; column < 2; column++) begin
+    for (int s = 0; s < 4; s++) begin
+      chr_scene_pkg::add_rect(pass, 32 * column + 8 * s, 0, 32 * column + 8 * s + 8, 64, 1, s);
+    end
+  end
   render_add_pass(setup, pass, 1);
 endfunction
 
