@@ -13,7 +13,6 @@ localparam int unsigned PrePriority = 1;
 localparam logic [31:0] PreSaveSize = 32'(SaveAreaBytes);
 localparam int unsigned PreLatencyTarget = 6000;
 localparam longint unsigned PreBlockCost = 4000;  // clocks per block of victim triangles
-localparam int unsigned PreAnyTile = 32'hFFFF_FFFF;
 
 typedef struct {
   longint unsigned cycle;
@@ -80,6 +79,12 @@ int unsigned     pre_early_restores;        // restores granted before their sav
 bit              pre_protected [NumSlots];  // re-granted, no 8x8 block rasterized yet
 int unsigned     pre_grant_errors;          // a victim grant that skipped an owed job
 int unsigned     pre_protect_errors;        // a protected tile preempted again
+tile_job_t       pre_waiting [NumSlots];    // victim next tile sent to tile fetch for a busy slot
+bit              pre_waiting_valid [NumSlots];
+tile_job_t       pre_moving;                // waiting tile of a slot pulsed in DRAIN or STORE
+int unsigned     pre_moving_slot;
+bit              pre_moving_valid;
+int unsigned     pre_moves;
 
 task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
                                input addr_t load_last);
@@ -87,7 +92,10 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
     pre_state_q[s] = SLOT_FREE;
     pre_job_q[s] = '0;
     pre_protected[s] = 1'b0;
+    pre_waiting_valid[s] = 1'b0;
   end
+  pre_moving_valid = 1'b0;
+  pre_moves = 0;
   pre_owed.delete();
   pre_repaid.delete();
   pre_early_restores = 0;
@@ -148,9 +156,6 @@ function automatic void pre_check_grant(input tile_job_t job);
       match = i;
     end
   end
-  foreach (pre_owed[i]) begin
-    if (match < 0 && !job.restore && pre_owed[i].index == PreAnyTile) match = i;
-  end
   if (match < 0 && job.restore && !pre_owed_restore()) begin
     // Granted before its save was issued, which is allowed, so the save repays it
     pre_early_restores++;
@@ -174,6 +179,21 @@ function automatic void pre_check_grant(input tile_job_t job);
       end
     end
   end
+endfunction
+
+function automatic bit pre_same_job(input tile_job_t first, input tile_job_t second);
+  return first.pass.tile_table == second.pass.tile_table && first.index == second.index &&
+         first.restore == second.restore;
+endfunction
+
+// A moved tile that was not sent again was taken back, so its next grant owes it.
+function automatic void pre_owe_moving();
+  pre_owed_t owed;
+  owed.pass_key = pre_moving.pass.tile_table;
+  owed.index = pre_moving.index;
+  owed.restore = pre_moving.restore;
+  pre_owed.push_back(owed);
+  pre_moving_valid = 1'b0;
 endfunction
 
 function automatic pre_event_t pre_event(input int unsigned slot, input tile_job_t job);
@@ -215,6 +235,7 @@ always @(posedge clk) begin
           pre_protected[s] = 1'b0;
         end
         if (state == SLOT_PREPARE) begin
+          pre_waiting_valid[s] = 1'b0;
           pre_grants.push_back(pre_event(s, job));
           pre_protected[s] = 1'b0;
           foreach (pre_repaid[i]) begin
@@ -236,14 +257,39 @@ always @(posedge clk) begin
       pre_job_q[s] = job;
     end
     // Grants in their order, as jobs sent to tile fetch: a slot still in DRAIN or STORE can be
-    // granted its next tile before it shows PREPARE.
+    // granted its next tile before it shows PREPARE. A waiting next tile that moves to the
+    // other slot is sent again right after the pulse on its old slot. That is no new grant, and
+    // the moved tile is protected like a dropped one.
     if (u_dut.u_ctx_sched.fetch_job_valid_o && u_dut.u_ctx_sched.fetch_job_ready_i &&
         int'(u_dut.u_ctx_sched.fetch_job_o.pass.ctx) == PreVictim) begin
-      if (pre_trace) begin
-        $display("[%0t] grant: ctx 0 tile %0d restore %0d", $time,
-                 u_dut.u_ctx_sched.fetch_job_o.index, u_dut.u_ctx_sched.fetch_job_o.restore);
+      tile_job_t job;
+      bit moved;
+      job = u_dut.u_ctx_sched.fetch_job_o;
+      moved = 1'b0;
+      if (pre_moving_valid) begin
+        if (pre_same_job(job, pre_moving) && int'(job.slot) != pre_moving_slot) begin
+          pre_owed_t repaid;
+          moved = 1'b1;
+          pre_moves++;
+          pre_moving_valid = 1'b0;
+          repaid.pass_key = job.pass.tile_table;
+          repaid.index = job.index;
+          repaid.restore = job.restore;
+          pre_repaid.push_back(repaid);
+        end else begin
+          pre_owe_moving();
+        end
       end
-      pre_check_grant(u_dut.u_ctx_sched.fetch_job_o);
+      if (pre_trace) begin
+        $display("[%0t] %s: ctx 0 tile %0d restore %0d slot %0d", $time,
+                 moved ? "move" : "grant", job.index, job.restore, job.slot);
+      end
+      if (!moved) pre_check_grant(job);
+      if (pre_state_q[job.slot] == SLOT_RASTER || pre_state_q[job.slot] == SLOT_DRAIN ||
+          pre_state_q[job.slot] == SLOT_STORE) begin
+        pre_waiting[job.slot] = job;
+        pre_waiting_valid[job.slot] = 1'b1;
+      end
     end
     if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
         u_dut.u_ctx_sched.store_save_o) begin
@@ -264,14 +310,15 @@ always @(posedge clk) begin
         $display("[%0t] preempt pulse slot %0d in %s, protected %0d", $time, slot,
                  pre_state_q[slot].name(), pre_protected[slot]);
       end
-      // A pulse for a slot in DRAIN or STORE drops the next tile already granted to it, which
-      // no slot shows yet, so any tile of the victim may repay it.
+      // A pulse for a slot in DRAIN or STORE moves the next tile waiting for it to the other slot
       if (pre_state_q[slot] == SLOT_DRAIN || pre_state_q[slot] == SLOT_STORE) begin
-        pre_owed_t owed;
-        owed.pass_key = '0;
-        owed.index = PreAnyTile;
-        owed.restore = 1'b0;
-        pre_owed.push_back(owed);
+        if (pre_moving_valid) pre_owe_moving();
+        if (pre_waiting_valid[slot] && int'(pre_waiting[slot].pass.ctx) == PreVictim) begin
+          pre_moving = pre_waiting[slot];
+          pre_moving_slot = slot;
+          pre_moving_valid = 1'b1;
+        end
+        pre_waiting_valid[slot] = 1'b0;
       end else if (pre_protected[slot]) begin
         pre_protect_errors++;
         if (pre_protect_errors <= 4) begin
