@@ -970,28 +970,29 @@ module chr_ctx_sched
   end
 
   // OUTPUTS
-  // The exempt bit is held until the save's write responses are back, not only
-  // its last beat, because the memory port may issue the last burst after it
-  // has taken the beat.
+  // The exempt window ends when the save's last write beat is taken. Save
+  // bursts still queued at the memory port carry their own exempt bit, and the
+  // port lets the context's requests queued ahead of them go too, so later
+  // requests of the context pay tokens again.
   logic [NumContexts-1:0] exempt;
-  logic [NumContexts-1:0] saving_d, saving_q;
+  logic [NumSlots-1:0]    saving_d, saving_q;  // save taken, last beat not yet
 
   always_comb begin
     saving_d = saving_q;
-    if (store_take && store_save_q) begin
-      saving_d[slot_ctx[store_slot_q]] = 1'b1;
-    end
-    for (int c = 0; c < NumContexts; c++) begin
-      if ((stores_q[c] == '0) && !(store_take && (slot_ctx[store_slot_q] == ctx_t'(c)))) begin
-        saving_d[c] = 1'b0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if ((store_sent_i && (store_sent_slot_i == slot_t'(s))) || (state_q[s] == SLOT_FREE)) begin
+        saving_d[s] = 1'b0;
       end
+    end
+    if (store_take && store_save_q) begin
+      saving_d[store_slot_q] = 1'b1;
     end
   end
 
   always_comb begin
-    exempt = saving_q;
+    exempt = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      if (stopped_q[s]) begin
+      if (stopped_q[s] || saving_q[s]) begin
         exempt[slot_ctx[s]] = 1'b1;
       end
     end
