@@ -85,6 +85,7 @@ tile_job_t       pre_moving;                // waiting tile of a slot pulsed in 
 int unsigned     pre_moving_slot;
 bit              pre_moving_valid;
 int unsigned     pre_moves;
+int unsigned     pre_takebacks;             // waiting victim tiles taken back, not sent again
 
 task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
                                input addr_t load_last);
@@ -96,6 +97,7 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
   end
   pre_moving_valid = 1'b0;
   pre_moves = 0;
+  pre_takebacks = 0;
   pre_owed.delete();
   pre_repaid.delete();
   pre_early_restores = 0;
@@ -194,6 +196,7 @@ function automatic void pre_owe_moving();
   owed.restore = pre_moving.restore;
   pre_owed.push_back(owed);
   pre_moving_valid = 1'b0;
+  pre_takebacks++;
 endfunction
 
 function automatic pre_event_t pre_event(input int unsigned slot, input tile_job_t job);
@@ -447,9 +450,9 @@ function automatic bit pre_holds_slot(input int unsigned ctx);
 endfunction
 
 task automatic pre_summary(input string what);
-  note($sformatf("%s: %0d victim drops, %0d victim RASTER preemptions, %0d saves, %0d restores, %0d restore reads, %0d preempt pulses in all",
+  note($sformatf("%s: %0d victim drops, %0d victim RASTER preemptions, %0d waiting victim tiles taken back, %0d saves, %0d restores, %0d restore reads, %0d preempt pulses in all",
                  what, pre_count(pre_drops, PreVictim, 0), pre_raster_preempts(PreVictim),
-                 pre_saves, pre_restores, pre_restore_reads, pre_preempts.size()));
+                 pre_takebacks, pre_saves, pre_restores, pre_restore_reads, pre_preempts.size()));
 endtask
 
 // Checks that hold in every preemption test.
@@ -1147,8 +1150,8 @@ task automatic preempt_frequent(output bit passed);
   check(pre_raster_preempts(PreVictim) <= blocks,
         $sformatf("the victim was preempted in RASTER %0d times, more than its %0d blocks",
                   pre_raster_preempts(PreVictim), blocks));
-  check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) != 0,
-        "the victim was never dropped or preempted");
+  check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) + pre_takebacks != 0,
+        "the victim was never dropped, taken back or preempted");
   pre_common_checks();
   reg_check_context(PreVictim, setup.victim.ring, setup.victim.result);
   setup.prio.ring.ring_head = bells % 256;
