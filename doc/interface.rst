@@ -1064,7 +1064,9 @@ stream are read early. It is sent to tile fetch for the slot that the feed left 
 tile at a time. If the other slot becomes free first, the tile moves there: a preempt pulse
 for the old slot drops the job at tile fetch, which has not started sending it, and the job
 is sent again for the free slot and protected like a dropped tile. Restores and priority
-tiles are never moved.
+tiles are never moved. A waiting next tile of a non-priority context is taken back the same
+way when a priority tile is ready and no slot is free, and it is granted again before any
+other tile of its context.
 
 chr_tile_fetch
 --------------
