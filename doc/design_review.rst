@@ -73,9 +73,9 @@ First review
      - Per-context queues between tag and data stages. Returns are in order within a context and
        free across contexts.
      - ``texture_multi_context`` (a one-way context with a miss share of one beside a context
-       that hits; its large-build run no longer overlaps the two contexts and is listed in
-       doc/known_issues.rst), ``isolation_tex_desc`` and ``tb_chr_tex_cache``. The isolation
-       run (``isolation``) is written and fails, listed in doc/known_issues.rst.
+       that hits, with the two contexts texturing at once), ``isolation_tex_desc`` and
+       ``tb_chr_tex_cache``. The isolation run (``isolation``) is written and misses its
+       target, listed in doc/known_issues.rst.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
        save 32 KiB.
@@ -83,16 +83,19 @@ First review
      - Drain and save traffic of a preempted context are not throttled and are charged
        afterwards, with debt allowed.
      - ``save_regulated`` (a victim at 4 bytes per clock with an empty bucket must finish its
-       save within 4,000 clocks). It fails and is listed in doc/known_issues.rst: the exempt save
-       waits behind the victim's own regulated tile store at the memory port.
+       drain and save within 4,000 clocks, and its later requests wait for the debt; it passes
+       on the large build, and on the small build's 128-bit bus it misses, listed in
+       doc/known_issues.rst) and ``drain_regulated`` (a regulated victim stopped with texture
+       misses outstanding: every drain read and save write is issued within a few clocks of
+       its acceptance at the memory port, and no request goes without tokens outside the
+       drain and save).
    * - R8
      - A non-priority tile in PREPARE enters RASTER as soon as the preempted tile leaves it and
        holds it for thousands of clocks.
      - target missed
      - At a priority doorbell a non-priority tile in PREPARE is dropped and its slot handed over.
      - ``preempt_drop_prepare`` and ``preempt_random`` (PREPARE tiles dropped at priority
-       doorbells, counted from the scheduler's ports; ``preempt_random`` fails on the small build
-       and is listed in doc/known_issues.rst), and ``preempt_latency`` (the priority
+       doorbells, counted from the scheduler's ports), and ``preempt_latency`` (the priority
        tile's delay to RASTER against the 6,000-clock target).
    * - R9
      - HiZ rejects a block for a state whose shader writes a nearer depth, and skips a
@@ -205,5 +208,5 @@ Second review
      - Texture part: ``texture_multi_context`` and ``isolation_tex_desc`` (a descriptor miss
        of one context at 400 clocks of latency beside another context's hits). Memory-port
        part: ``isolation_mem_port`` (a tile store of a context regulated to 1/16 byte per clock
-       beside another context's stores), which fails and is listed in doc/known_issues.rst, and
-       the memory-port unit test.
+       beside another context's stores and beside a slot held in DRAIN) and the memory-port
+       unit test.

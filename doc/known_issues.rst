@@ -8,35 +8,30 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 362 ps
-  (``make synth``), in the ROP's FP16 equation sum, with the texture unit's unorm bilinear
-  weights (-311 ps), chr_zs (-207), the rasterizer (-151), the memory port (-128), the
-  scheduler (-123), tile fetch (-78) and setup (-13) also short (``doc/results.rst``). The
-  scoreboard, which missed by 591 ps in the run before, and the tile buffer now meet it. The
-  scheduler's bucket was re-pipelined and is still short. Placement and routing (``make
-  pnr``) and the equivalence check of the routed netlist are not set up yet.
-- Fill rate of the large build: 6.90 pixels per clock against 7.2 (``make test``, test
-  ``fill_rate``, a known failure). The next tile is now granted and its stream read while its
-  slot drains and stores, and the next slot is fed as soon as the previous one's last record has
-  been sent, which took the figure from 6.75 to 6.90. Tiles still follow about every 610 clocks
-  against about 552 for their quads at two per clock. Tile fetch runs dry near record 64 of a
-  tile, because the next stream read is issued too late for the memory latency, and then offers
-  one primitive every second clock until setup and the rasterizer refill. The small build
-  reaches 3.82 against 3.6.
-- Isolation: 0.515 on the large build and 0.574 on the small build against 0.90 (``make
+- Clock: synthesis of the large build at the ASAP7 slow corner misses 2.6 ns by 300 ps
+  (``make synth``), in the texture filter's unorm column products, with chr_zs (-95 ps), the
+  ROP (-93) and the rasterizer (-47) also short (``doc/results.rst``). The rasterizer has had
+  its second attempt and stays at its best figure. The memory port, the scheduler, tile fetch
+  and setup now meet the clock. Placement and routing (``make pnr``) and the equivalence check
+  of the routed netlist are not set up yet.
+- Isolation: 0.857 on the large build and 0.884 on the small build against 0.90 (``make
   test``, test ``isolation``, a known failure on both builds). Context 0's fill pass takes
-  125,750 clocks alone and 244,172 beside context 1 on the large build (229,326 and 399,434 on
-  the small). This is the second attempt at the target. Per-context texture address queues
-  with a step credit removed the stall of the shared address stage by context 1's steps (35 to
-  44% of the shared phase before), which measured 0.695 on the texture branch alone, but the
-  merged RTL measures lower than the 0.615 before this round. The remaining limiter seen is
-  context 1's quads waiting at the scoreboard for their quota while its tile holds the
-  rasterizer, so that context 0's tile waits behind it. The new grant of a slot's next tile
-  during its drain is suspected of the rest of the drop and was not measured apart.
+  125,562 clocks alone and 146,512 beside context 1 on the large build (228,734 and 258,754 on
+  the small). This is the third attempt. The scheduler now grants a slot's next tile only to
+  the slot the feed left last and keeps tiles in grant order to the store, which took the
+  figure from 0.515 to the present one. The remaining loss was not traced.
+- Preemption cost on the small build. Preemption (``doc/interface.rst``) allows each
+  preemption 4,000 clocks of drain, save, restore and waiting. On the small build's 128-bit
+  bus the 33,024 bytes of the save and of the restore take 2,064 clocks each, so the figure
+  cannot hold there. ``save_regulated`` measures the drain and the save alone at 4,111 clocks
+  on the small build, where it is a known failure, and 1,595 clocks on the large build, where
+  it passes.
 - The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
   Preemption) holds in ``preempt_frequent``, but it is loose. On the small build the victim pass
-  took 921,807 clocks against 14,051 alone, 66 times longer, and still met its bound of
-  2,062,051 clocks.
+  took 886,807 clocks against 14,059 alone, 63 times longer, and still met its bound of
+  2,062,059 clocks. On the large build the doorbells never found a victim tile to stop or drop,
+  because every victim tile in RASTER had sent its PRIM_END. Only waiting next tiles were
+  taken back, so the test does not exercise stops there.
 
 Failing tests
 =============
@@ -44,49 +39,38 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
-- ``fill_rate`` on the large build and ``isolation`` on both builds (above).
-- ``isolation_mem_port`` on both builds. Context 1's pass no longer ends beside a tile of
-  context 0 held in DRAIN: 5 of its 6 tiles are stored and the pass is still open after 400,000
-  clocks, where it took 3,647 clocks alone (large build). We suspect the grant of a slot's next
-  tile during its drain and store, which can bind context 1's next tile to the held slot. The
-  memory port's side (per-context acceptance and write room, which the tile buffer follows) is
-  built, but the test does not reach its regulated phase, so review row S6 stays open for the
-  memory port.
-- ``preempt_random`` on the small build. The block stalls: the priority context's pass 14
-  does not end within 400,000 clocks and the victim's ring never completes. On earlier merges
-  the test also saw a victim context's second tile stopped and saved while its first
-  saved tile still waited for its restore, against the rule of one saved tile per context, and
-  a stall with the next pass's tile and the priority tile both held in PREPARE. The scheduler
-  is the suspected unit. The fault has not been traced to its cause. The large build passes.
-- ``save_regulated`` on both builds. The exempt save of a victim regulated to 4 bytes per clock
-  waits behind its own regulated tile store at the memory port, so the save takes 10,782 clocks
-  (12,315 on the small build) against the 4,000 the test allows. Review row R7 stays open.
-- ``sched_fairness`` on both builds. The test sees a tile of a context's next pass stored on
-  the bus before a tile of its previous pass, and 21 of 139 windows of 64 grants on the large
-  build (7 of 141 on the small) miss a context's share by more than 5%, with counts of 31 to 33
-  against a share of 32. Both appeared once the two slots' stores
-  could run at once in the tile buffer and the scheduler began to grant a slot's next tile
-  during its drain and store. The cause is not isolated.
-- ``texture_multi_context`` on the large build. Every texel return and image matches the
-  model, but the two contexts' texture requests no longer overlap in time under the new grant
-  order, so the run does not show the case it was written for (review row R6).
+- ``isolation`` on both builds and ``save_regulated`` on the small build (above).
 
 Weaknesses
 ==========
 
-- Read clients present their requests to the memory port in order. A read client that serves
-  several contexts (the tile buffer's loads, tile fetch) can still hold a context behind one
-  that waits for tokens. Only the tile buffer's write client has per-context room.
+- ``drain_regulated`` bounds the time from the stop to the save's last beat by the texture
+  lines and quads that the drain carried, and that bound is loose. With the memory port's
+  exempt input forced low the run still met it, and only its check of each exempt read's
+  wait at the port failed. That check is the one that catches a held drain.
+- A next tile that moves to the other slot reads its table entry and stream again. A next
+  tile granted to a non-priority context before a priority doorbell is still taken back.
+- A tile of another context waits behind an older tile held for its previous pass, unless the
+  older tile waits on it or it has priority. This costs some time between passes.
+- ``sched_fairness`` and ``sched_weights_small`` start their 64-grant windows one round after
+  every context has been granted once. A context whose next pass is still being fetched is not
+  eligible and keeps its credit (Scheduling), and eligibility is not visible at the ports, so
+  the test cannot tell such a legal shift from a wrong grant.
+
+- Read requests are queued per context at each memory-port client, and a context that waits
+  for tokens holds no response room. A read client that serves several contexts (the tile
+  buffer's loads, tile fetch) still presents its requests in order, so a request whose
+  context queue is full holds that client for the other contexts until the queue drains. Only
+  the tile buffer's write client has per-context room.
 - A stop that reaches tile fetch while the fed tile's PRIM_END is already on its way to setup
   is ignored there, but the rasterizer still cuts the fully sent tile, which is then saved and
   restored. The result is correct and the save is not needed.
-- A next tile granted to a non-priority context while a priority tile is ready is taken back
-  later, and its table and stream reads are wasted.
 - The scheduler keeps the dropped and saved tiles of every context as whole tile jobs, about
   3,700 of its 9,072 flops.
 - The memory port reserves a 4 KiB response buffer per read client and a 4 KiB write buffer
   per write client and context, and the tile buffer now has one store engine per bank. Both
-  are a large share of the block's area.
+  are a large share of the block's area. A request that fills a context's 4 KiB write buffer
+  waits for the previous burst's issue, which costs about 8 clocks per 4 KiB request.
 - A context with more than 16 texture requests waiting for its descriptor still holds the
   texture unit's request port for every context, and descriptor fills are served one at a time
   across contexts.
@@ -106,7 +90,8 @@ Weaknesses
 - Mutants: m16, m29, m33 and m39 survive their tests, each with the stimulus it needs in the
   note column of ``dv/mutants/mutants.tsv``. They run outside CI, and the full table was not run
   on the present RTL. The line of m07 in the grant unit is gone with the grant rewrite and the
-  row was removed without a replacement. The table was run once before it was first committed,
+  row was removed without a replacement. The line of m38 was rewritten by the re-pipelining of
+  the rasterizer's edge base sum, and its row now plants a dropped carry term of that sum. The table was run once before it was first committed,
   which the requirements do not allow.
 - A quad quota or scheduler configuration written while the block runs takes effect a few
   clocks later, because those fields are registered at the units' inputs.

@@ -112,8 +112,11 @@ Test groups
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim. Every
        test checks from the scheduler's ports and the bus that its preemption happened, that
        no restore read precedes the save's last write response, that a context holds one saved
-       tile, and that both images match the model.
-     - ``preempt_*``, ``save_regulated``, ``tb_chr_tile_buf``
+       tile, and that both images match the model. A regulated victim stopped with texture
+       misses outstanding must issue every drain read and save write within a few clocks of
+       its acceptance at the memory port, and repay the debt afterwards.
+     - ``preempt_*``, ``save_regulated``, ``drain_regulated``, ``tb_chr_tile_buf``,
+       ``tb_chr_mem_port``
    * - fill rate and hand-over
      - the benchmark of the architecture's budget table, both builds, and no clock without a
        quad at the scoreboard at a tile boundary when the next tile is in RASTER

@@ -43,13 +43,16 @@ specification at the ports, registers and between units is `doc/interface.rst`.
 - Command rings with doorbells, render-pass decode and prefetch of the next pass.
 - Two tile slots with preparation overlapped with rasterization, smooth weighted round-robin of
   tile grants over the contexts, and a time bucket for a priority context. The next tile of a
-  slot is granted and its stream read while the slot drains and stores, and the next slot is
-  fed to setup as soon as the previous one's last record has been sent.
+  slot is granted and its stream read while the slot drains and stores, moves to the other
+  slot if that one frees first, and tiles reach RASTER and the store in grant order. The next
+  slot is fed to setup as soon as the previous one's last record has been sent, and tile fetch
+  reads the stream 128 records ahead, so the large build keeps its lanes busy across tiles.
 - Preemption by a priority doorbell: PREPARE tiles are dropped with a slot generation that
   discards their late load beats, the fed tile stops at the end of its 8x8 block and is saved
   with its resume point to the context's save area, restored before the context's other tiles
-  once the save is answered, and protected until it has rasterized a block. Drain and save
-  requests carry the regulators' exempt bit. Open faults are listed in `doc/known_issues.rst`.
+  once the save is answered, and protected until it has rasterized a block. A preempted
+  context's requests go without tokens until its save is written and are charged to its
+  bucket.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
 - 8x8 coarse rasterization with two quads per clock, one parallel-prefix adder shared by setup,
@@ -81,6 +84,7 @@ make formal      # SymbiYosys proofs of retirement order and the texture miss tr
 make mutants     # the 29 planted faults, each against its test (mutants-ci: the CI subset)
 make coverage    # line and branch coverage in Verilator (outside CI)
 make synth       # synthesis of the large build (outside CI)
+make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc (outside CI)
 make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
 make tables      # regenerates the lookup tables
 ```
