@@ -29,46 +29,16 @@ module chr_ctx_sched_grant
   typedef logic signed [CreditWidth-1:0] credit_t;
   typedef logic signed [BucketWidth-1:0] bucket_t;
 
-  localparam int unsigned PrefixWidth = BucketWidth + 2;
+  // Bucket add and compares on the shared prefix adder, because synthesis maps a plain add to
+  // a ripple chain. Only the low CompareWidth bits of each sum are used.
+  localparam int unsigned CompareWidth = BucketWidth + 2;
 
-  typedef logic [PrefixWidth-1:0] prefix_t;
+  typedef logic [CompareWidth-1:0] compare_t;
 
-  // Bucket add and compares on a Sklansky carry tree
-  // Synthesis maps a plain add to a ripple chain, which misses the clock at
-  // the slow corner, so the carries are written out as a prefix tree.
-  function automatic prefix_t prefix_add(input prefix_t a, input prefix_t b,
-                                         input logic carry_in);
-    prefix_t generate_bits;
-    prefix_t propagate_bits;
-    prefix_t group_generate;
-    prefix_t group_propagate;
-    prefix_t next_generate;
-    prefix_t next_propagate;
-    prefix_t sum;
-
-    generate_bits = a & b;
-    propagate_bits = a ^ b;
-    group_generate = generate_bits;
-    group_propagate = propagate_bits;
-    group_generate[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-
-    for (int level = 0; (1 << level) < PrefixWidth; level++) begin
-      next_generate  = group_generate;
-      next_propagate = group_propagate;
-      for (int i = 0; i < PrefixWidth; i++) begin
-        if (((i >> level) & 1) == 1) begin
-          next_generate[i] = group_generate[i] |
-              (group_propagate[i] & group_generate[((i>>(level+1))<<(level+1))+(1<<level)-1]);
-          next_propagate[i] = group_propagate[i] &
-              group_propagate[((i>>(level+1))<<(level+1))+(1<<level)-1];
-        end
-      end
-      group_generate  = next_generate;
-      group_propagate = next_propagate;
-    end
-
-    sum = propagate_bits ^ {group_generate[PrefixWidth-2:0], carry_in};
-    return sum;
+  function automatic compare_t compare_add(input compare_t a, input compare_t b,
+                                           input logic carry_in);
+    return CompareWidth'(chr_prefix_pkg::prefix_add(chr_prefix_pkg::prefix_t'(a),
+                                                    chr_prefix_pkg::prefix_t'(b), carry_in));
   endfunction
 
   logic [NumContexts-1:0][WeightWidth-1:0] weight;
@@ -133,17 +103,17 @@ module chr_ctx_sched_grant
       assign bottom_d[c][option] = wide_t'(BucketFloor) - delta_d[c][option];
 
       /* verilator lint_off UNUSEDSIGNAL */  // sign or low bits only
-      prefix_t total;
-      prefix_t over;
-      prefix_t under;
+      compare_t total;
+      compare_t over;
+      compare_t under;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign total = prefix_add(prefix_t'(bucket_q[c]), prefix_t'(delta_q[c][option]), 1'b0);
-      assign over = prefix_add(prefix_t'(top_q[c][option]), ~prefix_t'(bucket_q[c]), 1'b1);
-      assign under = prefix_add(prefix_t'(bucket_q[c]), ~prefix_t'(bottom_q[c][option]), 1'b1);
+      assign total = compare_add(compare_t'(bucket_q[c]), compare_t'(delta_q[c][option]), 1'b0);
+      assign over = compare_add(compare_t'(top_q[c][option]), ~compare_t'(bucket_q[c]), 1'b1);
+      assign under = compare_add(compare_t'(bucket_q[c]), ~compare_t'(bottom_q[c][option]), 1'b1);
       assign sum = total[BucketWidth-1:0];
-      assign above = over[PrefixWidth-1];
-      assign below = under[PrefixWidth-1];
+      assign above = over[CompareWidth-1];
+      assign below = under[CompareWidth-1];
 
       always_comb begin
         next[option] = sum;
