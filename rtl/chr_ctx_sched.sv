@@ -803,6 +803,19 @@ module chr_ctx_sched
         (!iter_valid_q[c] || (take && !take_wait && (grant_ctx == ctx_t'(c)) && grant_last));
   end
 
+  // A free slot opens with a granted tile, with its own next tile once tile
+  // fetch holds it, or with the other slot's next tile moved to it.
+  logic [NumSlots-1:0] enter_grant;
+  logic [NumSlots-1:0] enter_own;
+  logic [NumSlots-1:0] enter_move;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_enter
+    assign enter_grant[s] = take && free_any && (free_slot == slot_t'(s));
+    assign enter_own[s] = (state_q[s] == SLOT_FREE) && pre_valid_q[s] && !pre_drop_ok[s] &&
+        !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s)));
+    assign enter_move[s] = move_now && (move_to == slot_t'(s));
+  end
+
   // SLOT UPDATE
   always_comb begin
     state_d = state_q;
@@ -832,19 +845,6 @@ module chr_ctx_sched
     store_discard_d = store_discard_q;
     store_save_d = store_save_q;
 
-    // FREE to PREPARE
-    if (take && free_any) begin
-      state_d[free_slot] = SLOT_PREPARE;
-      job_d[free_slot] = grant_job;
-      seq_d[free_slot] = take_wait ? wait_seq_q[grant_ctx][0] : iter_seq_q[grant_ctx];
-      prep_sent_d[free_slot] = 1'b0;
-      prepared_d[free_slot] = 1'b0;
-      store_asked_d[free_slot] = 1'b0;
-      guard_d[free_slot] = take_wait;
-      stopped_d[free_slot] = 1'b0;
-      cut_d[free_slot] = 1'b0;
-    end
-
     // next tile of a busy slot
     if (take && !free_any) begin
       pre_valid_d[pre_slot] = 1'b1;
@@ -859,42 +859,44 @@ module chr_ctx_sched
       fetch_slot_d = target;
       fetch_pre_d = !free_any;
     end
-
-    // A next tile enters PREPARE once tile fetch holds it and its slot is free.
-    for (int s = 0; s < NumSlots; s++) begin
-      if ((state_q[s] == SLOT_FREE) && pre_valid_q[s] && !pre_drop_ok[s] &&
-          !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s)))) begin
-        state_d[s] = SLOT_PREPARE;
-        job_d[s] = pre_job_q[s];
-        seq_d[s] = pre_seq_q[s];
-        prep_sent_d[s] = 1'b0;
-        prepared_d[s] = 1'b0;
-        store_asked_d[s] = 1'b0;
-        guard_d[s] = pre_guard_q[s];
-        stopped_d[s] = 1'b0;
-        cut_d[s] = 1'b0;
-        pre_valid_d[s] = 1'b0;
-      end
-    end
     if (pre_now) begin
       pre_valid_d[victim] = 1'b0;
     end
     if (move_now) begin
-      state_d[move_to] = SLOT_PREPARE;
-      job_d[move_to] = pre_job_q[victim];
-      job_d[move_to].slot = move_to;
-      seq_d[move_to] = pre_seq_q[victim];
-      prep_sent_d[move_to] = 1'b0;
-      prepared_d[move_to] = 1'b0;
-      store_asked_d[move_to] = 1'b0;
-      guard_d[move_to] = 1'b1;
-      stopped_d[move_to] = 1'b0;
-      cut_d[move_to] = 1'b0;
       pre_valid_d[victim] = 1'b0;
       last_grant_d = move_to;
       fetch_valid_d = 1'b1;
       fetch_slot_d = move_to;
       fetch_pre_d = 1'b0;
+    end
+
+    // FREE to PREPARE
+    for (int s = 0; s < NumSlots; s++) begin
+      if (enter_grant[s] || enter_own[s] || enter_move[s]) begin
+        state_d[s] = SLOT_PREPARE;
+        prep_sent_d[s] = 1'b0;
+        prepared_d[s] = 1'b0;
+        store_asked_d[s] = 1'b0;
+        stopped_d[s] = 1'b0;
+        cut_d[s] = 1'b0;
+      end
+      if (enter_grant[s]) begin
+        job_d[s] = grant_job;
+        seq_d[s] = take_wait ? wait_seq_q[grant_ctx][0] : iter_seq_q[grant_ctx];
+        guard_d[s] = take_wait;
+      end
+      if (enter_own[s]) begin
+        job_d[s] = pre_job_q[s];
+        seq_d[s] = pre_seq_q[s];
+        guard_d[s] = pre_guard_q[s];
+        pre_valid_d[s] = 1'b0;
+      end
+      if (enter_move[s]) begin
+        job_d[s] = pre_job_q[victim];
+        job_d[s].slot = slot_t'(s);
+        seq_d[s] = pre_seq_q[victim];
+        guard_d[s] = 1'b1;
+      end
     end
 
     // preparation
