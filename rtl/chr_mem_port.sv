@@ -99,7 +99,8 @@ module chr_mem_port
 
   // REGULATORS
   // A halted context's requests go without tokens, so that its halt ends. So do those of a
-  // preempted context until its save is written, which may sit behind its regulated ones.
+  // preempted context until its save's last write beat is taken, because the save can wait
+  // for write room behind the context's own regulated requests.
   logic [NumContexts-1:0] halt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
