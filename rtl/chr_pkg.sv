@@ -606,6 +606,21 @@ package chr_pkg;
     linear = {qy, qx};
     return word_addr_t'(linear >> $clog2(NumLanes));
   endfunction
+
+  // Unorm code widened by repeating its from_bits from the top until to_bits (up to 16) are
+  // filled. Every caller passes constant widths, so this is wiring.
+  function automatic logic [15:0] unorm_widen(input logic [15:0] value,
+                                              input int unsigned from_bits,
+                                              input int unsigned to_bits);
+    logic [31:0] top;
+    logic [31:0] pattern;
+    top = 32'(value) << (32 - from_bits);
+    pattern = '0;
+    for (int unsigned copy = 0; copy < 16; copy++) begin
+      pattern = pattern | (top >> (from_bits * copy));
+    end
+    return 16'(pattern >> (32 - to_bits));
+  endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
   /* verilator lint_on UNUSEDPARAM */

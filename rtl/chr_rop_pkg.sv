@@ -56,20 +56,6 @@ package chr_rop_pkg;
     return unorm_t'((13'd1 << precision) - 13'd1);
   endfunction
 
-  // Repeats the from_bits of value from the top until to_bits are filled. Callers pass
-  // constant widths, so this is wiring.
-  function automatic unorm_t unorm_widen(input unorm_t value, input int unsigned from_bits,
-                                         input int unsigned to_bits);
-    logic [47:0] top;
-    logic [47:0] pattern;
-    top = 48'(value) << (48 - from_bits);
-    pattern = '0;
-    for (int unsigned copy = 0; copy < 24; copy++) begin
-      pattern = pattern | (top >> (from_bits * copy));
-    end
-    return unorm_t'(pattern >> (48 - to_bits));
-  endfunction
-
   // (c * (2^B - 1) + 2^15) >> 16
   function automatic unorm_t unorm_from16(input logic [15:0] code,
                                           input int unsigned precision);

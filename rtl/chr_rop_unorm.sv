@@ -69,8 +69,8 @@ module chr_rop_unorm
 
   function automatic unorm_t widen8(input logic [7:0] code, input logic [3:0] precision);
     case (precision)
-      4'd12:   return unorm_widen(unorm_t'(code), 8, 12);
-      4'd10:   return unorm_widen(unorm_t'(code), 8, 10);
+      4'd12:   return unorm_t'(unorm_widen(16'(code), 8, 12));
+      4'd10:   return unorm_t'(unorm_widen(16'(code), 8, 10));
       default: return unorm_t'(code);
     endcase
   endfunction
@@ -209,14 +209,15 @@ module chr_rop_unorm
     if (info.srgb) begin
       return linear;
     end
-    return unorm_widen(field, 32'(info.bits), 32'(info.precision));
+    return unorm_t'(unorm_widen(16'(field), 32'(info.bits), 32'(info.precision)));
   endfunction
 
   // Stored alpha at the precision of the given channel
   function automatic unorm_t decode_alpha(input format_e fmt, input int unsigned channel,
                                           input logic [31:0] stored);
-    return unorm_widen(decode(fmt, 3, stored, '0), 32'(channel_fmt(fmt, 3).precision),
-                       32'(channel_fmt(fmt, channel).precision));
+    return unorm_t'(unorm_widen(16'(decode(fmt, 3, stored, '0)),
+                                32'(channel_fmt(fmt, 3).precision),
+                                32'(channel_fmt(fmt, channel).precision)));
   endfunction
 
   for (genvar sample = 0; sample < SamplesPerQuad; sample++) begin : g_dst

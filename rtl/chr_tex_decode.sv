@@ -32,21 +32,21 @@ module chr_tex_decode
         unorm_o.a = texel_i[31:24];
       end
       FMT_RGB565: begin
-        unorm_o.r = RedBits'(widen_to_8(8'(texel_i[15:11]), 5));
-        unorm_o.g = GreenBits'(widen_to_8(8'(texel_i[10:5]), 6));
-        unorm_o.b = BlueBits'(widen_to_8(8'(texel_i[4:0]), 5));
+        unorm_o.r = RedBits'(8'(unorm_widen(16'(texel_i[15:11]), 5, 8)));
+        unorm_o.g = GreenBits'(8'(unorm_widen(16'(texel_i[10:5]), 6, 8)));
+        unorm_o.b = BlueBits'(8'(unorm_widen(16'(texel_i[4:0]), 5, 8)));
       end
       FMT_RGBA4: begin
-        unorm_o.r = RedBits'(widen_to_8(8'(texel_i[15:12]), 4));
-        unorm_o.g = GreenBits'(widen_to_8(8'(texel_i[11:8]), 4));
-        unorm_o.b = BlueBits'(widen_to_8(8'(texel_i[7:4]), 4));
-        unorm_o.a = widen_to_8(8'(texel_i[3:0]), 4);
+        unorm_o.r = RedBits'(8'(unorm_widen(16'(texel_i[15:12]), 4, 8)));
+        unorm_o.g = GreenBits'(8'(unorm_widen(16'(texel_i[11:8]), 4, 8)));
+        unorm_o.b = BlueBits'(8'(unorm_widen(16'(texel_i[7:4]), 4, 8)));
+        unorm_o.a = 8'(unorm_widen(16'(texel_i[3:0]), 4, 8));
       end
       FMT_RGB10A2: begin
         unorm_o.r = RedBits'(texel_i[9:0]);
         unorm_o.g = GreenBits'(texel_i[19:10]);
         unorm_o.b = BlueBits'(texel_i[29:20]);
-        unorm_o.a = widen_to_8(8'(texel_i[31:30]), 2);
+        unorm_o.a = 8'(unorm_widen(16'(texel_i[31:30]), 2, 8));
       end
       FMT_R8: begin
         unorm_o.r = RedBits'(texel_i[7:0]);

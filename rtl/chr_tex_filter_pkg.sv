@@ -72,24 +72,4 @@ package chr_tex_filter_pkg;
     return (k / 2 == 1) ? {1'b0, fv} : 9'd256 - {1'b0, fv};
   endfunction
 
-  // Unorm fields widened by repeating their bit pattern.
-  function automatic logic [7:0] widen_to_8(input logic [7:0] value, input int unsigned bits);
-    case (bits)
-      2: return {4{value[1:0]}};
-      4: return {2{value[3:0]}};
-      5: return {value[4:0], value[4:2]};
-      6: return {value[5:0], value[5:4]};
-      default: return value;
-    endcase
-  endfunction
-
-  function automatic logic [15:0] widen_to_16(input logic [11:0] value,
-                                              input int unsigned bits);
-    case (bits)
-      10: return {value[9:0], value[9:4]};
-      12: return {value[11:0], value[11:8]};
-      default: return {2{value[7:0]}};
-    endcase
-  endfunction
-
 endpackage

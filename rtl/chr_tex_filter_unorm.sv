@@ -269,9 +269,9 @@ module chr_tex_filter_unorm
         round = SumBits'((1 << info_q[7].probe_log) >> 1);
         mean = Bits'((total_q[p] + round) >> info_q[7].probe_log);
         case (result_bits(info_q[7].format, c))
-          8: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 8));
-          10: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 10));
-          12: field_q[p] <= FieldBits'(widen_to_16(12'(mean), 12));
+          8: field_q[p] <= FieldBits'(unorm_widen(16'(mean), 8, 16));
+          10: field_q[p] <= FieldBits'(unorm_widen(16'(mean), 10, 16));
+          12: field_q[p] <= FieldBits'(unorm_widen(16'(mean), 12, 16));
           default: field_q[p] <= FieldBits'(mean);
         endcase
       end
