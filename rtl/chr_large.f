@@ -67,6 +67,8 @@ rtl/chr_tile_buf_store.sv
 rtl/chr_tile_buf_track.sv
 rtl/chr_tile_fetch.sv
 rtl/chr_tile_fetch_state.sv
+rtl/chr_tile_fetch_record.sv
+rtl/chr_tile_fetch_req.sv
 rtl/chr_tile_fetch_table.sv
 rtl/chr_zs.sv
 rtl/chr_zs_eval.sv
