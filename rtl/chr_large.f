@@ -7,6 +7,7 @@ rtl/chr_mem_port_pkg.sv
 rtl/common/chr_ram_pkg.sv
 rtl/chr_tex_filter_pkg.sv
 rtl/chr_rop_pkg.sv
+rtl/chr_tile_buf_load_pkg.sv
 rtl/common/chr_fifo.sv
 rtl/common/chr_log2.sv
 rtl/common/chr_log2_table.sv
@@ -62,6 +63,8 @@ rtl/chr_tex_filter_unorm.sv
 rtl/chr_tex_unit.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
+rtl/chr_tile_buf_load_data.sv
+rtl/chr_tile_buf_load_req.sv
 rtl/chr_tile_buf_resolve.sv
 rtl/chr_tile_buf_store.sv
 rtl/chr_tile_buf_track.sv
