@@ -124,9 +124,18 @@ tag that is still in flight.
 Texture request and return
 --------------------------
 
-Per texture unit ``u`` there is a request channel (``tex_req_valid_i[u]``,
-``tex_req_ready_o[u]``, ``tex_req_i[u]`` of type ``tex_req_t``) and a return channel
-(``tex_rsp_valid_o[u]``, ``tex_rsp_ready_i[u]``, ``tex_rsp_o[u]`` of type ``tex_rsp_t``).
+Per texture unit ``u`` there is a request channel and a return channel.
+
+=================== === ============= ====================================================
+port                dir type          meaning
+=================== === ============= ====================================================
+tex_req_valid_i[u]  in  1             request valid
+tex_req_ready_o[u]  out tex_ready_t   bit c: the unit accepts a request of context c
+tex_req_i[u]        in  tex_req_t     request
+tex_rsp_valid_o[u]  out 1             return valid
+tex_rsp_ready_i[u]  in  1             shader core accepts
+tex_rsp_o[u]        out tex_rsp_t     filtered texels
+=================== === ============= ====================================================
 
 ``tex_req_t`` carries a 16-bit ``tag`` chosen by the shader core, ``ctx``, the descriptor
 index ``desc`` (8 bits), ``explicit_lod``, ``lod`` (signed 8.8: the LOD when explicit, else the
@@ -134,6 +143,18 @@ bias) and the four pixels' ``s[p]`` and ``t[p]`` as FP32, pixel order as for dis
 ``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, one ``color_t`` per pixel in the form that
 Texture formats gives for the descriptor's format. Returns of one unit leave in request order
 within a context and in any order across contexts.
+
+The request handshake is per context. ``tex_ready_t`` has one bit per context, and a request
+is accepted in a clock in which ``tex_req_valid_i[u]`` and ``tex_req_ready_o[u][c]`` are both
+high, where c is the request's ``ctx``. The ready bits depend on no input of the request
+channel in the same clock. The shader core presents the requests of one context in the order
+it wants them answered. While the bit of the request's context is low, the core may keep the
+request, withdraw it or present a request of another context in its place, so a context
+whose requests wait in the unit never holds the channel for another context.
+
+The bit of context c is low in reset and in the first clock after it. After that it falls
+only while 16 requests of context c wait in the unit for their descriptor lookup, and the
+requests of other contexts never lower it.
 
 Registers
 =========

@@ -488,6 +488,8 @@ package chr_pkg;
     color_t [3:0]           texel;
   } tex_rsp_t;
 
+  typedef logic [NumContexts-1:0] tex_ready_t;  // request ready, one bit per context
+
   // TILE BUFFER PORTS
   typedef struct packed {
     slot_t      slot;

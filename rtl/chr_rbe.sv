@@ -71,7 +71,7 @@ module chr_rbe
 
   // TEXTURE REQUEST AND RETURN, PER UNIT
   input  logic [NumTexUnits-1:0]              tex_req_valid_i,
-  output logic [NumTexUnits-1:0]              tex_req_ready_o,
+  output tex_ready_t [NumTexUnits-1:0]        tex_req_ready_o,
   input  tex_req_t [NumTexUnits-1:0]          tex_req_i,
   output logic [NumTexUnits-1:0]              tex_rsp_valid_o,
   input  logic [NumTexUnits-1:0]              tex_rsp_ready_i,

@@ -15,9 +15,9 @@ module chr_tex_addr
     input addr_t                   tex_pass_desc_i,
 
     // REQUESTS
-    input  logic     req_valid_i,
-    output logic     req_ready_o,
-    input  tex_req_t req_i,
+    input  logic       req_valid_i,
+    output tex_ready_t req_ready_o,
+    input  tex_req_t   req_i,
 
     // LEVEL STEPS
     output logic                   step_valid_o,
@@ -105,9 +105,13 @@ module chr_tex_addr
   tex_req_t f0_req_d;
   tex_req_t f0_req_q;
   logic f0_move;
+  logic f0_take;
   logic [NumContexts-1:0] queue_push_ready;
+  logic [NumContexts-1:0] queue_room;
 
-  assign f0_move = f0_valid_q && queue_push_ready[f0_req_q.ctx];
+  // A request is taken only while its queue has room for it besides the one in F0, so F0
+  // never waits and no context holds the port for another.
+  assign f0_move = f0_valid_q;
 
   // Requests are refused in reset and in the first clock after it.
   logic accepting_q;
@@ -120,7 +124,8 @@ module chr_tex_addr
     end
   end
 
-  assign req_ready_o = accepting_q && (!f0_valid_q || f0_move);
+  assign req_ready_o = accepting_q ? queue_room : '0;
+  assign f0_take = req_valid_i && req_ready_o[req_i.ctx];
 
   always_comb begin
     f0_valid_d = f0_valid_q;
@@ -128,7 +133,7 @@ module chr_tex_addr
     if (f0_move) begin
       f0_valid_d = 1'b0;
     end
-    if (req_valid_i && req_ready_o) begin
+    if (f0_take) begin
       f0_valid_d = 1'b1;
       f0_req_d   = req_i;
     end
@@ -161,7 +166,10 @@ module chr_tex_addr
     count_d = count_q;
     queued_index_d = queued_index_q;
     for (int c = 0; c < NumContexts; c++) begin
+      logic [ReqCountWidth-1:0] reserved;
+      reserved = count_q[c] + ReqCountWidth'(f0_valid_q && (f0_req_q.ctx == ctx_t'(c)));
       queue_push_ready[c] = (count_q[c] != ReqCountWidth'(ReqDepth));
+      queue_room[c] = (reserved < ReqCountWidth'(ReqDepth));
       head_valid[c] = (count_q[c] != '0);
       head_index[c] = queued_index_q[c][read_ptr_q[c]];
       if (f0_move && (f0_req_q.ctx == ctx_t'(c))) begin
@@ -499,7 +507,6 @@ module chr_tex_addr
   `CHR_ASSERT(input_to_own_queue, f0_move |-> queue_push_ready[f0_req_q.ctx])
   `CHR_ASSERT(one_head_done, $onehot0(head_done))
   `CHR_ASSERT(step_always_taken, step_valid_o |-> step_ready_i)
-  `CHR_ASSERT(request_stable, req_valid_i && !req_ready_o |=> req_valid_i && $stable(req_i))
   `CHR_ASSERT_KNOWN(req_valid_known, req_valid_i)
   `CHR_ASSERT_KNOWN(step_valid_known, step_valid_o)
 

@@ -15,7 +15,7 @@ module chr_tex_unit
 
     // REQUEST AND RETURN
     input  logic     req_valid_i,
-    output logic     req_ready_o,
+    output tex_ready_t req_ready_o,
     input  tex_req_t req_i,
     output logic     rsp_valid_o,
     input  logic     rsp_ready_i,

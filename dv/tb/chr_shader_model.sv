@@ -19,7 +19,7 @@ module chr_shader_model
 
   // TEXTURE
   output logic [NumTexUnits-1:0]          tex_req_valid_o,
-  input  logic [NumTexUnits-1:0]          tex_req_ready_i,
+  input  tex_ready_t [NumTexUnits-1:0]    tex_req_ready_i,
   output tex_req_t [NumTexUnits-1:0]      tex_req_o,
   input  logic [NumTexUnits-1:0]          tex_rsp_valid_i,
   output logic [NumTexUnits-1:0]          tex_rsp_ready_o,
@@ -79,10 +79,11 @@ module chr_shader_model
   // STATE
   job_t            jobs [NumLanes][$];
   bit              tag_busy [NumTags];
-  tex_req_t        tex_issue_q [NumTexUnits][$];
+  tex_req_t        tex_issue_q [NumTexUnits][NumContexts][$];  // waiting to be offered
   tex_owner_t      tex_owner [NumTexUnits][tex_tag_t];
   tex_tag_t        tex_order_q [NumTexUnits][NumContexts][$];  // request order per context
   tex_tag_t        tex_tag_next [NumTexUnits];
+  int unsigned     tex_offer_next [NumTexUnits];  // context tried first for the next offer
   bit              ret_busy [NumLanes];
   longint unsigned ret_serial [NumLanes];
   longint unsigned serial_count;
@@ -153,7 +154,10 @@ module chr_shader_model
   function automatic bit idle();
     if (in_flight() != 0) return 1'b0;
     for (int unit = 0; unit < NumTexUnits; unit++) begin
-      if (tex_issue_q[unit].size() != 0 || tex_owner[unit].num() != 0) return 1'b0;
+      if (tex_owner[unit].num() != 0) return 1'b0;
+      for (int ctx = 0; ctx < NumContexts; ctx++) begin
+        if (tex_issue_q[unit][ctx].size() != 0) return 1'b0;
+      end
     end
     return 1'b1;
   endfunction
@@ -220,9 +224,12 @@ module chr_shader_model
       for (int tag = 0; tag < NumTags; tag++) tag_busy[tag] = 1'b0;
       for (int unit = 0; unit < NumTexUnits; unit++) begin
         tex_tag_next[unit] = '0;
-        tex_issue_q[unit].delete();
+        tex_offer_next[unit] = 0;
         tex_owner[unit].delete();
-        for (int ctx = 0; ctx < NumContexts; ctx++) tex_order_q[unit][ctx].delete();
+        for (int ctx = 0; ctx < NumContexts; ctx++) begin
+          tex_issue_q[unit][ctx].delete();
+          tex_order_q[unit][ctx].delete();
+        end
       end
     end else begin
       for (int lane = 0; lane < NumLanes; lane++) begin
@@ -280,7 +287,7 @@ module chr_shader_model
             owner.lane = lane;
             owner.serial = job.serial;
             tex_owner[unit][job.tex_tag] = owner;
-            tex_issue_q[unit].push_back(texture_request(quad, job.tex_tag));
+            tex_issue_q[unit][quad.ctx].push_back(texture_request(quad, job.tex_tag));
           end
           jobs[lane].push_back(job);
           dispatched[lane]++;
@@ -308,13 +315,17 @@ module chr_shader_model
       end
 
       for (int unit = 0; unit < NumTexUnits; unit++) begin
+        bit offer_free;
+
         // Request accepted
-        if (tex_req_valid_o[unit] && tex_req_ready_i[unit]) begin
+        offer_free = !tex_req_valid_o[unit];
+        if (tex_req_valid_o[unit] && tex_req_ready_i[unit][tex_req_o[unit].ctx]) begin
           tex_req_t sent;
-          sent = tex_issue_q[unit].pop_front();
+          sent = tex_issue_q[unit][tex_req_o[unit].ctx].pop_front();
           tex_order_q[unit][sent.ctx].push_back(sent.tag);
           tex_requests[unit]++;
           tex_req_valid_o[unit] <= 1'b0;
+          offer_free = 1'b1;
         end
 
         // Texels returned
@@ -353,11 +364,29 @@ module chr_shader_model
           end
         end
 
-        // Offer the next request, held until accepted
-        if ((!tex_req_valid_o[unit] || tex_req_ready_i[unit]) && tex_issue_q[unit].size() != 0 &&
-            !rng_percent(rng_q, tex_req_gap_percent)) begin
-          tex_req_valid_o[unit] <= 1'b1;
-          tex_req_o[unit] <= tex_issue_q[unit][0];
+        // Offer the oldest request of a context whose ready is high, taking the contexts in
+        // turn. A request whose context is not ready gives way to one that is, and is kept
+        // on the port only when no other context can go.
+        if (offer_free || !tex_req_ready_i[unit][tex_req_o[unit].ctx]) begin
+          int pick;
+          pick = -1;
+          for (int k = 0; k < NumContexts && pick < 0; k++) begin
+            int unsigned ctx;
+            ctx = (tex_offer_next[unit] + k) % NumContexts;
+            if (tex_issue_q[unit][ctx].size() != 0 && tex_req_ready_i[unit][ctx]) pick = ctx;
+          end
+          if (pick < 0 && offer_free) begin
+            for (int k = 0; k < NumContexts && pick < 0; k++) begin
+              int unsigned ctx;
+              ctx = (tex_offer_next[unit] + k) % NumContexts;
+              if (tex_issue_q[unit][ctx].size() != 0) pick = ctx;
+            end
+          end
+          if (pick >= 0 && !(offer_free && rng_percent(rng_q, tex_req_gap_percent))) begin
+            tex_req_valid_o[unit] <= 1'b1;
+            tex_req_o[unit] <= tex_issue_q[unit][pick][0];
+            tex_offer_next[unit] = (pick + 1) % NumContexts;
+          end
         end
 
         tex_rsp_ready_o[unit] <= rng_percent(rng_q, tex_rsp_ready_percent);

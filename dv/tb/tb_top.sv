@@ -86,8 +86,9 @@ module tb_top;
   logic [NumLanes-1:0]         ret_ready;
   shader_ret_t [NumLanes-1:0]  ret;
   logic [NumTexUnits-1:0]      tex_req_valid;
-  logic [NumTexUnits-1:0]      tex_req_ready;
+  tex_ready_t [NumTexUnits-1:0] tex_req_ready;
   tex_req_t [NumTexUnits-1:0]  tex_req;
+  logic [NumTexUnits-1:0]      tex_req_take;  // a request is accepted, by its context's ready
   logic [NumTexUnits-1:0]      tex_rsp_valid;
   logic [NumTexUnits-1:0]      tex_rsp_ready;
   tex_rsp_t [NumTexUnits-1:0]  tex_rsp;
@@ -128,6 +129,12 @@ module tb_top;
   assign ret_valid = shader_ret_valid | {NumLanes{poke_inputs}};
   assign tex_req_valid = shader_tex_req_valid | {NumTexUnits{poke_inputs}};
   assign tex_rsp_ready = shader_tex_rsp_ready | {NumTexUnits{poke_inputs}};
+
+  always_comb begin
+    for (int unit = 0; unit < NumTexUnits; unit++) begin
+      tex_req_take[unit] = tex_req_valid[unit] && tex_req_ready[unit][tex_req[unit].ctx];
+    end
+  end
 
   // DESIGN UNDER TEST
   chr_rbe u_dut (

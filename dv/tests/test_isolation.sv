@@ -175,7 +175,7 @@ always @(posedge clk) begin
       if (tex_req_valid[unit] && !iso_offer_cycle[unit].exists(tex_req[unit].tag)) begin
         iso_offer_cycle[unit][tex_req[unit].tag] = cycle;
       end
-      if (tex_req_valid[unit] && tex_req_ready[unit]) begin
+      if (tex_req_take[unit]) begin
         iso_open_ctx[unit][tex_req[unit].tag] = tex_req[unit].ctx;
         iso_open_cycle[unit][tex_req[unit].tag] = iso_offer_cycle[unit][tex_req[unit].tag];
         iso_offer_cycle[unit].delete(tex_req[unit].tag);
@@ -791,7 +791,7 @@ always @(posedge clk) begin
         drain_tex_open--;
         drain_tex_owner[unit].delete(tex_rsp[unit].tag);
       end
-      if (tex_req_valid[unit] && tex_req_ready[unit] && int'(tex_req[unit].ctx) == DrainVictim) begin
+      if (tex_req_take[unit] && int'(tex_req[unit].ctx) == DrainVictim) begin
         if (drain_stop != 0 && drain_fall == 0) drain_requests_after++;
         drain_tex_open++;
         drain_tex_owner[unit][tex_req[unit].tag] = 1;

@@ -340,7 +340,7 @@ always @(posedge clk) begin
         pre_tex_open[pre_tex_owner[unit][tex_rsp[unit].tag]]--;
         pre_tex_owner[unit].delete(tex_rsp[unit].tag);
       end
-      if (tex_req_valid[unit] && tex_req_ready[unit]) begin
+      if (tex_req_take[unit]) begin
         pre_tex_open[tex_req[unit].ctx]++;
         pre_tex_owner[unit][tex_req[unit].tag] = tex_req[unit].ctx;
       end

@@ -51,7 +51,7 @@ int unsigned            render_texel_errors;
 always @(posedge clk) begin
   if (rst_n && render_texel_check) begin
     for (int unit = 0; unit < NumTexUnits; unit++) begin
-      if (tex_req_valid[unit] && tex_req_ready[unit]) begin
+      if (tex_req_take[unit]) begin
         render_texel_req[unit][tex_req[unit].tag] = tex_req[unit];
       end
       if (tex_rsp_valid[unit] && tex_rsp_ready[unit]) begin

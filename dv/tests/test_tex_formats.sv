@@ -408,7 +408,7 @@ task automatic tex_direct_send(input tex_req_t requests[$]);
     unit = i % NumTexUnits;
     @(negedge clk);
     u_shader.tex_owner[unit][requests[i].tag] = '{0, 64'hFFFF_FFFF_FFFF_FFFF};
-    u_shader.tex_issue_q[unit].push_back(requests[i]);
+    u_shader.tex_issue_q[unit][requests[i].ctx].push_back(requests[i]);
   end
 endtask
 

@@ -52,7 +52,7 @@ endtask
 always @(posedge clk) begin
   if (rst_n && texture_watch) begin
     for (int unit = 0; unit < NumTexUnits; unit++) begin
-      if (tex_req_valid[unit] && tex_req_ready[unit]) begin
+      if (tex_req_take[unit]) begin
         texture_open[unit][tex_req[unit].tag] = tex_req[unit];
         texture_open_cycle[unit][tex_req[unit].tag] = cycle;
       end
