@@ -1,4 +1,4 @@
-// Descriptor cache of a texture unit, with its fill, check and level walk.
+// Descriptor cache of a texture unit, with a fill per context, checks and level walks.
 module chr_tex_addr_desc
   import chr_pkg::*;
   import chr_tex_pkg::*;
@@ -40,9 +40,7 @@ module chr_tex_addr_desc
     output mem_rd_req_t rd_req_o,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // words 4 to 7 are reserved
     input  mem_rd_rsp_t rd_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output fault_evt_t fault_o
 );
@@ -52,14 +50,15 @@ module chr_tex_addr_desc
   localparam int unsigned UseWidth = 6;  // requests in flight per entry
   localparam int unsigned WalkStages = 3;
 
-  typedef enum logic [3:0] {
+  // Each context has a fill of its own up to its finish. The level walk and the fault output
+  // are shared and taken in turn.
+  typedef enum logic [2:0] {
     ST_IDLE,
-    ST_ADDR,
     ST_REQ,
     ST_RSP,
-    ST_DECODE,
     ST_WAIT,
     ST_CLAIM,
+    ST_FINISH,
     ST_WALK,
     ST_DONE
   } state_e;
@@ -87,33 +86,32 @@ module chr_tex_addr_desc
   logic [DescEntries-1:0][UseWidth-1:0] uses_d;
   logic [DescEntries-1:0][UseWidth-1:0] uses_q;
 
-  // FILL STATE
-  state_e state_d;
-  state_e state_q;
-  ctx_t fill_ctx_d;
-  ctx_t fill_ctx_q;
-  logic [7:0] fill_index_d;
-  logic [7:0] fill_index_q;
-  addr_t fill_addr_d;
-  addr_t fill_addr_q;
-  logic fill_exempt_d;
-  logic fill_exempt_q;
-  logic [DescIdxWidth-1:0] victim_d;
-  logic [DescIdxWidth-1:0] victim_q;
+  // FILL STATE, PER CONTEXT
+  state_e [NumContexts-1:0] state_d;
+  state_e [NumContexts-1:0] state_q;
+  logic [NumContexts-1:0][7:0] fill_index_d;
+  logic [NumContexts-1:0][7:0] fill_index_q;
+  addr_t [NumContexts-1:0] fill_addr_d;
+  addr_t [NumContexts-1:0] fill_addr_q;
+  logic [NumContexts-1:0] fill_exempt_d;
+  logic [NumContexts-1:0] fill_exempt_q;
+  logic [NumContexts-1:0][DescIdxWidth-1:0] victim_d;
+  logic [NumContexts-1:0][DescIdxWidth-1:0] victim_q;
   logic [NumContexts-1:0][DescSlotWidth-1:0] next_victim_d;
   logic [NumContexts-1:0][DescSlotWidth-1:0] next_victim_q;
-  logic [127:0] words_d;
-  logic [127:0] words_q;
-  logic first_beat_d;
-  logic first_beat_q;
-  logic err_d;
-  logic err_q;
-  logic stale_d;
-  logic stale_q;
-  logic fill_bad_d;
-  logic fill_bad_q;
-  tex_desc_t fill_desc_d;
-  tex_desc_t fill_desc_q;
+  logic [NumContexts-1:0] first_beat_d;
+  logic [NumContexts-1:0] first_beat_q;
+  logic [NumContexts-1:0] err_d;
+  logic [NumContexts-1:0] err_q;
+  logic [NumContexts-1:0] stale_d;
+  logic [NumContexts-1:0] stale_q;
+  logic [NumContexts-1:0] check_bad_d;  // the descriptor fails its checks
+  logic [NumContexts-1:0] check_bad_q;
+  tex_desc_t [NumContexts-1:0] fill_desc_d;
+  tex_desc_t [NumContexts-1:0] fill_desc_q;
+  logic [NumContexts-1:0] fill_bad;
+
+  assign fill_bad = check_bad_q | err_q;
 
   // LOOKUP
   // Each context has entries of its own, so another context's misses never
@@ -154,56 +152,120 @@ module chr_tex_addr_desc
 
   // MISSES
   logic [NumContexts-1:0] miss;
-  /* verilator lint_off UNUSEDSIGNAL */  // the grant's index is enough
-  logic [NumContexts-1:0] miss_gnt;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic [CtxWidth-1:0] miss_ctx;
-  logic miss_take;
 
   assign miss = lookup_valid_i & ~hit_o;
-  assign miss_take = (state_q == ST_IDLE) && (miss != '0);
+
+  // READ REQUESTS
+  // The contexts waiting in ST_REQ take the client in turn. The chosen context's address is
+  // formed as it is chosen, and its request is held until the port takes it.
+  logic [NumContexts-1:0] req_want;
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant's index is enough
+  logic [NumContexts-1:0] req_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxWidth-1:0] req_pick;
+  logic req_take;
+  logic req_busy_d;
+  logic req_busy_q;
+  ctx_t req_ctx_d;
+  ctx_t req_ctx_q;
+  logic req_sent;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      req_want[c] = (state_q[c] == ST_REQ) && !(req_busy_q && (req_ctx_q == ctx_t'(c)));
+    end
+  end
+
+  assign req_take = !req_busy_q && (req_want != '0);
+  assign req_sent = req_busy_q && rd_req_ready_i;
 
   chr_rr_arb #(
       .N(NumContexts)
-  ) u_miss_arb (
+  ) u_req_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (miss),
-      .accept_i (miss_take),
-      .gnt_o    (miss_gnt),
-      .gnt_idx_o(miss_ctx)
+      .req_i    (req_want),
+      .accept_i (req_take),
+      .gnt_o    (req_gnt),
+      .gnt_idx_o(req_pick)
   );
 
-  // VICTIM
-  // Among the filling context's entries, free ones come first, then the
-  // others in turn from next_victim. A request may take the victim in the
-  // clock it is dropped, so the walk waits in ST_CLAIM until that request is
-  // done with it.
-  logic [DescPerContext-1:0] idle;
-  logic [DescPerContext-1:0] idle_free;
-  logic [DescPerContext-1:0] idle_upper;
-  logic any_idle;
-  logic [DescSlotWidth-1:0] victim_slot;
-  logic [DescIdxWidth-1:0] victim;
+  always_comb begin
+    req_busy_d = req_busy_q;
+    req_ctx_d  = req_ctx_q;
+    if (req_sent) begin
+      req_busy_d = 1'b0;
+    end
+    if (req_take) begin
+      req_busy_d = 1'b1;
+      req_ctx_d  = ctx_t'(req_pick);
+    end
+  end
+
+  assign rd_req_valid_o = req_busy_q;
 
   always_comb begin
-    for (int i = 0; i < DescPerContext; i++) begin
-      idle[i] = (uses_q[int'(fill_ctx_q)*DescPerContext+i] == '0);
-      idle_free[i] = idle[i] && !valid_q[int'(fill_ctx_q)*DescPerContext+i];
-      idle_upper[i] = idle[i] && (DescSlotWidth'(i) >= next_victim_q[fill_ctx_q]);
+    rd_req_o = '0;
+    rd_req_o.ctx = req_ctx_q;
+    rd_req_o.addr = fill_addr_q[req_ctx_q];
+    rd_req_o.len = MemLenWidth'(DescBeats - 1);
+    rd_req_o.exempt = fill_exempt_q[req_ctx_q];
+  end
+
+  // READ RESPONSES
+  // Every beat is taken and registered, then decoded for its context. The four words of the
+  // descriptor are in the first beat.
+  logic rsp_valid_q;
+  /* verilator lint_off UNUSEDSIGNAL */  // the tag, the words past the fourth and reserved fields
+  mem_rd_rsp_t rsp_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign rd_rsp_ready_o = 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q <= 1'b0;
+    end else begin
+      rsp_valid_q <= rd_rsp_valid_i;
     end
-    any_idle = (idle != '0);
-    victim_slot = '0;
-    for (int i = DescPerContext - 1; i >= 0; i--) begin
-      if (idle[i]) victim_slot = DescSlotWidth'(i);
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    rsp_q <= rd_rsp_i;
+  end
+
+  // VICTIMS
+  // Among a context's entries, free ones come first, then the others in turn
+  // from next_victim. A request may take the victim in the clock it is
+  // dropped, so the fill waits in ST_CLAIM until that request is done with it.
+  logic [NumContexts-1:0] any_idle;
+  logic [NumContexts-1:0][DescSlotWidth-1:0] victim_slot;
+  logic [NumContexts-1:0][DescIdxWidth-1:0] victim;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      logic [DescPerContext-1:0] idle;
+      logic [DescPerContext-1:0] idle_free;
+      logic [DescPerContext-1:0] idle_upper;
+      for (int i = 0; i < DescPerContext; i++) begin
+        idle[i] = (uses_q[c*DescPerContext+i] == '0);
+        idle_free[i] = idle[i] && !valid_q[c*DescPerContext+i];
+        idle_upper[i] = idle[i] && (DescSlotWidth'(i) >= next_victim_q[c]);
+      end
+      any_idle[c] = (idle != '0);
+      victim_slot[c] = '0;
+      for (int i = DescPerContext - 1; i >= 0; i--) begin
+        if (idle[i]) victim_slot[c] = DescSlotWidth'(i);
+      end
+      for (int i = DescPerContext - 1; i >= 0; i--) begin
+        if (idle_upper[i]) victim_slot[c] = DescSlotWidth'(i);
+      end
+      for (int i = DescPerContext - 1; i >= 0; i--) begin
+        if (idle_free[i]) victim_slot[c] = DescSlotWidth'(i);
+      end
+      victim[c] = DescIdxWidth'(c * DescPerContext + int'(victim_slot[c]));
     end
-    for (int i = DescPerContext - 1; i >= 0; i--) begin
-      if (idle_upper[i]) victim_slot = DescSlotWidth'(i);
-    end
-    for (int i = DescPerContext - 1; i >= 0; i--) begin
-      if (idle_free[i]) victim_slot = DescSlotWidth'(i);
-    end
-    victim = DescIdxWidth'(int'(fill_ctx_q) * DescPerContext + int'(victim_slot));
   end
 
   // DECODE AND CHECK
@@ -222,10 +284,10 @@ module chr_tex_addr_desc
   logic bad;
   tex_desc_t decoded;
 
-  assign word0  = words_q[31:0];
-  assign word1  = words_q[63:32];
-  assign word2  = words_q[95:64];
-  assign word3  = words_q[127:96];
+  assign word0  = rsp_q.data[31:0];
+  assign word1  = rsp_q.data[63:32];
+  assign word2  = rsp_q.data[95:64];
+  assign word3  = rsp_q.data[127:96];
   assign width  = word1[15:0];
   assign height = word1[31:16];
   assign aniso  = word2[20:16];
@@ -280,10 +342,48 @@ module chr_tex_addr_desc
     decoded.max_lod = word3[15:8];
   end
 
+  // FINISH
+  // A fill that has its entry takes the shared finish in turn. A bad one raises its fault
+  // there and is done; a good one walks its levels, and the next finish waits for the walk.
+  logic [NumContexts-1:0] fin_want;
+  /* verilator lint_off UNUSEDSIGNAL */  // the grant's index is enough
+  logic [NumContexts-1:0] fin_gnt;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [CtxWidth-1:0] fin_pick;
+  logic fin_take;
+  logic walk_active_d;
+  logic walk_active_q;
+  ctx_t walk_ctx_d;
+  ctx_t walk_ctx_q;
+  logic walk_done;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      fin_want[c] = (state_q[c] == ST_FINISH);
+    end
+  end
+
+  assign fin_take = !walk_active_q && (fin_want != '0);
+
+  chr_rr_arb #(
+      .N(NumContexts)
+  ) u_fin_arb (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .req_i    (fin_want),
+      .accept_i (fin_take),
+      .gnt_o    (fin_gnt),
+      .gnt_idx_o(fin_pick)
+  );
+
   // LEVEL WALK
   // One level enters per clock. Its size, its blocks, their product and the
   // running offset each take a stage, so the offset adder is alone in its
   // stage.
+  tex_desc_t walk_desc_d;
+  tex_desc_t walk_desc_q;
+  logic [DescIdxWidth-1:0] walk_entry_d;
+  logic [DescIdxWidth-1:0] walk_entry_q;
   logic [LevelWidth-1:0] walk_level_d;
   logic [LevelWidth-1:0] walk_level_q;
   logic walk_issue;
@@ -300,10 +400,37 @@ module chr_tex_addr_desc
   logic [LevelOffWidth-1:0] offset_q;
   logic walk_busy;
 
-  assign walk_issue = (state_q == ST_WALK) && (walk_level_q != fill_desc_q.levels);
+  assign walk_issue = walk_active_q && (walk_level_q != walk_desc_q.levels);
   assign walk_busy = walk_issue || (walk_valid_q != '0);
-  assign walk_width_log = block_width_log(format_bytes_log(fill_desc_q.fmt));
-  assign walk_height_log = block_height_log(format_bytes_log(fill_desc_q.fmt));
+  assign walk_done = walk_active_q && !walk_busy;
+  assign walk_width_log = block_width_log(format_bytes_log(walk_desc_q.fmt));
+  assign walk_height_log = block_height_log(format_bytes_log(walk_desc_q.fmt));
+
+  always_comb begin
+    walk_active_d = walk_active_q;
+    walk_ctx_d = walk_ctx_q;
+    walk_desc_d = walk_desc_q;
+    walk_entry_d = walk_entry_q;
+    walk_level_d = walk_level_q;
+    offset_d = offset_q;
+    if (walk_issue) begin
+      walk_level_d = walk_level_q + 1'b1;
+    end
+    if (level_we_o) begin
+      offset_d = offset_q + LevelOffWidth'(w3_lines_q);
+    end
+    if (walk_done) begin
+      walk_active_d = 1'b0;
+    end
+    if (fin_take && !fill_bad[fin_pick]) begin
+      walk_active_d = 1'b1;
+      walk_ctx_d = ctx_t'(fin_pick);
+      walk_desc_d = fill_desc_q[fin_pick];
+      walk_entry_d = victim_q[fin_pick];
+      walk_level_d = '0;
+      offset_d = '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -316,130 +443,105 @@ module chr_tex_addr_desc
   // Walk data is not reset
   always_ff @(posedge clk_i) begin
     walk_stage_level_q <= {walk_stage_level_q[WalkStages-1:1], walk_level_q};
-    w1_w_q <= (fill_desc_q.width >> walk_level_q) | 13'((fill_desc_q.width >> walk_level_q) == '0);
-    w1_h_q <= (fill_desc_q.height >> walk_level_q) |
-        13'((fill_desc_q.height >> walk_level_q) == '0);
+    w1_w_q <= (walk_desc_q.width >> walk_level_q) | 13'((walk_desc_q.width >> walk_level_q) == '0);
+    w1_h_q <= (walk_desc_q.height >> walk_level_q) |
+        13'((walk_desc_q.height >> walk_level_q) == '0);
     w2_bw_q <= 11'((14'(w1_w_q) + (14'd1 << walk_width_log) - 14'd1) >> walk_width_log);
     w2_bh_q <= 11'((14'(w1_h_q) + (14'd1 << walk_height_log) - 14'd1) >> walk_height_log);
     w3_lines_q <= 22'(w2_bw_q) * 22'(w2_bh_q);
   end
 
   assign level_we_o = walk_valid_q[WalkStages];
-  assign level_waddr_o = {victim_q, walk_stage_level_q[WalkStages]};
+  assign level_waddr_o = {walk_entry_q, walk_stage_level_q[WalkStages]};
   assign level_wdata_o = offset_q;
 
-  // FILL SEQUENCE
-  logic rsp_take;
-
-  assign rsp_take = rd_rsp_valid_i && rd_rsp_ready_o;
-  assign rd_rsp_ready_o = (state_q == ST_RSP);
-  assign rd_req_valid_o = (state_q == ST_REQ);
-
-  always_comb begin
-    rd_req_o = '0;
-    rd_req_o.ctx = fill_ctx_q;
-    rd_req_o.addr = fill_addr_q;
-    rd_req_o.len = MemLenWidth'(DescBeats - 1);
-    rd_req_o.exempt = fill_exempt_q;
-  end
-
+  // FILL SEQUENCE, PER CONTEXT
   always_comb begin
     state_d = state_q;
-    fill_ctx_d = fill_ctx_q;
     fill_index_d = fill_index_q;
     fill_addr_d = fill_addr_q;
     fill_exempt_d = fill_exempt_q;
     victim_d = victim_q;
     next_victim_d = next_victim_q;
-    words_d = words_q;
     first_beat_d = first_beat_q;
     err_d = err_q;
-    stale_d = stale_q || invalidate_i[fill_ctx_q];
-    fill_bad_d = fill_bad_q;
+    stale_d = stale_q | invalidate_i;
+    check_bad_d = check_bad_q;
     fill_desc_d = fill_desc_q;
-    walk_level_d = walk_level_q;
-    offset_d = offset_q;
     valid_d = valid_q;
     bad_d = bad_q;
     index_d = index_q;
     desc_d = desc_q;
 
-    if (level_we_o) begin
-      offset_d = offset_q + LevelOffWidth'(w3_lines_q);
+    if (req_take) begin
+      fill_addr_d[req_pick] = table_q[req_pick] + {19'd0, fill_index_q[req_pick], 5'd0};
+      fill_exempt_d[req_pick] = exempt_i[req_pick];
     end
 
-    unique case (state_q)
-      ST_IDLE: begin
-        if (miss_take) begin
-          state_d = ST_ADDR;
-          fill_ctx_d = ctx_t'(miss_ctx);
-          fill_index_d = lookup_index_i[miss_ctx];
-          first_beat_d = 1'b1;
-          err_d = 1'b0;
-          stale_d = 1'b0;
-        end
-      end
-      ST_ADDR: begin
-        state_d = ST_REQ;
-        fill_addr_d = table_q[fill_ctx_q] + {19'd0, fill_index_q, 5'd0};
-        fill_exempt_d = exempt_i[fill_ctx_q];
-      end
-      ST_REQ: begin
-        if (rd_req_ready_i) begin
-          state_d = ST_RSP;
-        end
-      end
-      ST_RSP: begin
-        if (rsp_take) begin
-          first_beat_d = 1'b0;
-          err_d = err_q || rd_rsp_i.err;
-          if (first_beat_q) begin
-            words_d = rd_rsp_i.data[127:0];
-          end
-          if (rd_rsp_i.last) begin
-            state_d = ST_DECODE;
+    for (int c = 0; c < NumContexts; c++) begin
+      unique case (state_q[c])
+        ST_IDLE: begin
+          if (miss[c]) begin
+            state_d[c] = ST_REQ;
+            fill_index_d[c] = lookup_index_i[c];
+            first_beat_d[c] = 1'b1;
+            err_d[c] = 1'b0;
+            stale_d[c] = 1'b0;
           end
         end
-      end
-      ST_DECODE: begin
-        // A read error answers with zeros, and the memory port has faulted
-        // the context already.
-        fill_bad_d = bad || err_q;
-        fill_desc_d = decoded;
-        state_d = ST_WAIT;
-      end
-      ST_WAIT: begin
-        walk_level_d = '0;
-        offset_d = '0;
-        if (any_idle) begin
-          state_d = ST_CLAIM;
-          victim_d = victim;
-          next_victim_d[fill_ctx_q] = victim_slot + 1'b1;
-          valid_d[victim] = 1'b0;
+        ST_REQ: begin
+          if (req_sent && (req_ctx_q == ctx_t'(c))) begin
+            state_d[c] = ST_RSP;
+          end
         end
-      end
-      ST_CLAIM: begin
-        if (uses_q[victim_q] == '0) begin
-          state_d = fill_bad_q ? ST_DONE : ST_WALK;
+        ST_RSP: begin
+          // A read error answers with zeros, and the memory port has faulted
+          // the context already.
+          if (rsp_valid_q && (rsp_q.ctx == ctx_t'(c))) begin
+            first_beat_d[c] = 1'b0;
+            err_d[c] = err_q[c] || rsp_q.err;
+            if (first_beat_q[c]) begin
+              check_bad_d[c] = bad;
+              fill_desc_d[c] = decoded;
+            end
+            if (rsp_q.last) begin
+              state_d[c] = ST_WAIT;
+            end
+          end
         end
-      end
-      ST_WALK: begin
-        if (walk_issue) begin
-          walk_level_d = walk_level_q + 1'b1;
+        ST_WAIT: begin
+          if (any_idle[c]) begin
+            state_d[c] = ST_CLAIM;
+            victim_d[c] = victim[c];
+            next_victim_d[c] = victim_slot[c] + 1'b1;
+            valid_d[victim[c]] = 1'b0;
+          end
         end
-        if (!walk_busy) begin
-          state_d = ST_DONE;
+        ST_CLAIM: begin
+          if (uses_q[victim_q[c]] == '0) begin
+            state_d[c] = ST_FINISH;
+          end
         end
-      end
-      ST_DONE: begin
-        state_d = ST_IDLE;
-        valid_d[victim_q] = !stale_d;
-        bad_d[victim_q] = fill_bad_q;
-        index_d[victim_q] = fill_index_q;
-        desc_d[victim_q] = fill_desc_q;
-      end
-      default: state_d = ST_IDLE;
-    endcase
+        ST_FINISH: begin
+          if (fin_take && (fin_pick == CtxWidth'(c))) begin
+            state_d[c] = fill_bad[c] ? ST_DONE : ST_WALK;
+          end
+        end
+        ST_WALK: begin
+          if (walk_done) begin
+            state_d[c] = ST_DONE;
+          end
+        end
+        ST_DONE: begin
+          state_d[c] = ST_IDLE;
+          valid_d[victim_q[c]] = !stale_d[c];
+          bad_d[victim_q[c]] = fill_bad[c];
+          index_d[victim_q[c]] = fill_index_q[c];
+          desc_d[victim_q[c]] = fill_desc_q[c];
+        end
+        default: state_d[c] = ST_IDLE;
+      endcase
+    end
 
     for (int e = 0; e < DescEntries; e++) begin
       if (invalidate_i[e/DescPerContext]) begin
@@ -451,21 +553,26 @@ module chr_tex_addr_desc
   // FAULT
   always_comb begin
     fault_o = '0;
-    fault_o.valid = (state_q == ST_CLAIM) && (uses_q[victim_q] == '0) && fill_bad_q && !err_q;
-    fault_o.ctx = fill_ctx_q;
+    fault_o.valid = fin_take && fill_bad[fin_pick] && !err_q[fin_pick];
+    fault_o.ctx = ctx_t'(fin_pick);
     fault_o.cause = FAULT_BAD_DESC;
-    fault_o.addr = fill_addr_q;
+    fault_o.addr = fill_addr_q[fin_pick];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q       <= ST_IDLE;
+      for (int c = 0; c < NumContexts; c++) begin
+        state_q[c] <= ST_IDLE;
+      end
       valid_q       <= '0;
       uses_q        <= '0;
       table_q       <= '0;
       next_victim_q <= '0;
-      fill_ctx_q    <= '0;
-      stale_q       <= 1'b0;
+      stale_q       <= '0;
+      req_busy_q    <= 1'b0;
+      req_ctx_q     <= '0;
+      walk_active_q <= 1'b0;
+      walk_ctx_q    <= '0;
       walk_level_q  <= '0;
     end else begin
       state_q       <= state_d;
@@ -473,43 +580,63 @@ module chr_tex_addr_desc
       uses_q        <= uses_d;
       table_q       <= table_d;
       next_victim_q <= next_victim_d;
-      fill_ctx_q    <= fill_ctx_d;
       stale_q       <= stale_d;
+      req_busy_q    <= req_busy_d;
+      req_ctx_q     <= req_ctx_d;
+      walk_active_q <= walk_active_d;
+      walk_ctx_q    <= walk_ctx_d;
       walk_level_q  <= walk_level_d;
     end
   end
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    bad_q        <= bad_d;
-    index_q      <= index_d;
-    desc_q       <= desc_d;
-    fill_index_q <= fill_index_d;
-    fill_addr_q  <= fill_addr_d;
+    bad_q         <= bad_d;
+    index_q       <= index_d;
+    desc_q        <= desc_d;
+    fill_index_q  <= fill_index_d;
+    fill_addr_q   <= fill_addr_d;
     fill_exempt_q <= fill_exempt_d;
-    victim_q     <= victim_d;
-    words_q      <= words_d;
-    first_beat_q <= first_beat_d;
-    err_q        <= err_d;
-    fill_bad_q   <= fill_bad_d;
-    fill_desc_q  <= fill_desc_d;
-    offset_q     <= offset_d;
+    victim_q      <= victim_d;
+    first_beat_q  <= first_beat_d;
+    err_q         <= err_d;
+    check_bad_q   <= check_bad_d;
+    fill_desc_q   <= fill_desc_d;
+    walk_desc_q   <= walk_desc_d;
+    walk_entry_q  <= walk_entry_d;
+    offset_q      <= offset_d;
   end
 
   // ASSERTIONS
-  `CHR_ASSERT(walk_of_dropped_entry, (state_q inside {ST_CLAIM, ST_WALK}) |-> !valid_q[victim_q])
-  `CHR_ASSERT(no_issue_of_claimed_entry,
-              (state_q inside {ST_CLAIM, ST_WALK}) && issue_i |-> (issue_entry_i != victim_q))
-  `CHR_ASSERT(walk_of_unused_entry, (state_q == ST_WALK) |-> (uses_q[victim_q] == '0))
+  logic [NumContexts-1:0] walking;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      walking[c] = (state_q[c] == ST_WALK);
+    end
+  end
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_fill_check
+    `CHR_ASSERT(one_match, $onehot0(match[c]))
+    `CHR_ASSERT(claimed_entry_dropped,
+                (state_q[c] inside {ST_CLAIM, ST_FINISH, ST_WALK}) |-> !valid_q[victim_q[c]])
+    `CHR_ASSERT(no_issue_of_claimed_entry,
+                (state_q[c] inside {ST_CLAIM, ST_FINISH, ST_WALK}) && issue_i |->
+                (issue_entry_i != victim_q[c]))
+    `CHR_ASSERT(victim_of_own_context,
+                (state_q[c] inside {ST_CLAIM, ST_FINISH, ST_WALK, ST_DONE})
+                |-> (32'(victim_q[c]) / DescPerContext == c))
+  end
+  `CHR_ASSERT(one_walk, $onehot0(walking))
+  `CHR_ASSERT(walk_of_walking_context, walk_active_q |-> walking[walk_ctx_q])
+  `CHR_ASSERT(walk_of_unused_entry, walk_active_q |-> (uses_q[walk_entry_q] == '0))
   `CHR_ASSERT(use_count_no_overflow, issue_i |-> (uses_q[issue_entry_i] != '1))
   `CHR_ASSERT(use_count_no_underflow,
               release_i && !(issue_i && issue_entry_i == release_entry_i) |-> (uses_q[release_entry_i] != '0))
-  for (genvar c = 0; c < NumContexts; c++) begin : g_match_check
-    `CHR_ASSERT(one_match, $onehot0(match[c]))
-  end
   `CHR_ASSERT(request_stable, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                               (rd_req_o))
-  `CHR_ASSERT(response_only_when_asked, rd_rsp_valid_i |-> (state_q == ST_RSP))
+  `CHR_ASSERT(request_of_waiting_context, rd_req_valid_o |-> (state_q[req_ctx_q] == ST_REQ))
+  `CHR_ASSERT(response_only_when_asked, rsp_valid_q |-> (state_q[rsp_q.ctx] == ST_RSP))
   `CHR_ASSERT_KNOWN(lookup_valid_known, lookup_valid_i)
   `CHR_ASSERT_KNOWN(rsp_valid_known, rd_rsp_valid_i)
 
