@@ -1263,6 +1263,26 @@ chr_ctx_sched, whose ``ctx_exempt`` sets ``exempt`` on the context's reads, the 
 ``tex_req_*`` and ``tex_rsp_*`` top ports, the unit's two read clients, a fault source, and
 ``texel_cnt_*`` to chr_regs. Their internal interfaces are private to the texture path.
 
+Each context has its own queues in a texture unit, so that a context that waits holds back
+only its own requests:
+
+- Up to 16 requests of a context wait for their descriptor lookup, and their context's bit of
+  ``tex_req_ready_o`` falls only when all 16 are taken.
+- Each context has its own descriptor fill. Fills of different contexts are outstanding at the
+  memory port together, and their read requests take the descriptor client in turn. The
+  level walk that ends a fill takes a few clocks per level and is shared, in turn.
+- The cache queues each context's level steps apart, and a step waiting for its line holds
+  only the steps of its own context behind it.
+
+The cache serves the level steps whose lines are present oldest first across contexts, by the
+order in which they were tagged, and the steps of one context in their own order. A step's
+age is a major and a minor count. The major count advances with every tagged step, and stops
+while the head of a context's queue has waited 2^(AgeWidth-2) tagged steps, where AgeWidth is
+``$clog2(NumContexts*64 + 4) + 3``. The steps tagged while it stands take the next minor count
+each, so they too leave oldest first. The minor count stops in the same way while a step
+tagged in the pause waits at a head for 2^(AgeWidth-2) minor counts. Only steps tagged while
+both counts stand share an age, and they are served with the contexts in turn.
+
 Lookup-table units
 ------------------
 

@@ -261,40 +261,42 @@ module chr_tex_cache
   logic push_valid;
   ctx_t push_ctx;
   tex_ref_t push;
-  logic [AgeWidth-1:0] age_now;
+  tex_age_t age_now;
   logic age_hold;
+  logic age_minor_hold;
   logic [TexBanks-1:0] unpin_valid;
   logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot;
   logic [TexBanks-1:0][TexLinesPerBank-1:0] present;
 
   chr_tex_cache_tag u_tag (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .way_mask_i   (way_mask_q),
-      .miss_share_i (miss_share_q),
-      .invalidate_i (invalidate_q),
-      .head_valid_i (in_valid),
-      .head_i       (in_head),
-      .head_pop_o   (in_pop),
-      .step_room_i  (step_room),
-      .push_valid_o (push_valid),
-      .push_ctx_o   (push_ctx),
-      .push_o       (push),
-      .age_now_o    (age_now),
-      .age_hold_i   (age_hold),
-      .bank_free_i  (bank_free),
-      .miss_count_i (miss_count),
-      .alloc_valid_o(alloc_valid),
-      .alloc_ctx_o  (alloc_ctx),
-      .alloc_line_o (alloc_line),
-      .alloc_slot_o (alloc_slot),
-      .done_valid_i (done_valid_q),
-      .done_bank_i  (done_bank_q),
-      .done_slot_i  (done_slot_q),
-      .done_err_i   (done_err_q),
-      .unpin_valid_i(unpin_valid),
-      .unpin_slot_i (unpin_slot),
-      .present_o    (present)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .way_mask_i      (way_mask_q),
+      .miss_share_i    (miss_share_q),
+      .invalidate_i    (invalidate_q),
+      .head_valid_i    (in_valid),
+      .head_i          (in_head),
+      .head_pop_o      (in_pop),
+      .step_room_i     (step_room),
+      .push_valid_o    (push_valid),
+      .push_ctx_o      (push_ctx),
+      .push_o          (push),
+      .age_now_o       (age_now),
+      .age_hold_i      (age_hold),
+      .age_minor_hold_i(age_minor_hold),
+      .bank_free_i     (bank_free),
+      .miss_count_i    (miss_count),
+      .alloc_valid_o   (alloc_valid),
+      .alloc_ctx_o     (alloc_ctx),
+      .alloc_line_o    (alloc_line),
+      .alloc_slot_o    (alloc_slot),
+      .done_valid_i    (done_valid_q),
+      .done_bank_i     (done_bank_q),
+      .done_slot_i     (done_slot_q),
+      .done_err_i      (done_err_q),
+      .unpin_valid_i   (unpin_valid),
+      .unpin_slot_i    (unpin_slot),
+      .present_o       (present)
   );
 
   // QUEUES AHEAD OF THE DATA STAGE
@@ -358,24 +360,25 @@ module chr_tex_cache
 
   // DATA STAGE
   chr_tex_cache_data u_data (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .head_valid_i (ref_valid),
-      .head_i       (ref_head),
-      .head_pop_o   (ref_pop),
-      .present_i    (present),
-      .age_now_i    (age_now),
-      .age_hold_o   (age_hold),
-      .unpin_valid_o(unpin_valid),
-      .unpin_slot_o (unpin_slot),
-      .fill_we_i    (fill_we),
-      .fill_bank_i  (fill_bank),
-      .fill_beat_i  (fill_beat),
-      .fill_slot_i  (fill_slot),
-      .fill_data_i  (fill_data),
-      .out_valid_o  (out_valid_o),
-      .out_ready_i  (out_ready_i),
-      .out_o        (out_o)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .head_valid_i    (ref_valid),
+      .head_i          (ref_head),
+      .head_pop_o      (ref_pop),
+      .present_i       (present),
+      .age_now_i       (age_now),
+      .age_hold_o      (age_hold),
+      .age_minor_hold_o(age_minor_hold),
+      .unpin_valid_o   (unpin_valid),
+      .unpin_slot_o    (unpin_slot),
+      .fill_we_i       (fill_we),
+      .fill_bank_i     (fill_bank),
+      .fill_beat_i     (fill_beat),
+      .fill_slot_i     (fill_slot),
+      .fill_data_i     (fill_data),
+      .out_valid_o     (out_valid_o),
+      .out_ready_i     (out_ready_i),
+      .out_o           (out_o)
   );
 
   // ASSERTIONS

@@ -13,8 +13,9 @@ module chr_tex_cache_data
     input  tex_ref_t [NumContexts-1:0]                      head_i,
     output logic     [NumContexts-1:0]                      head_pop_o,
     input  logic     [   TexBanks-1:0][TexLinesPerBank-1:0] present_i,
-    input  logic     [   AgeWidth-1:0]                      age_now_i,
+    input  tex_age_t                                        age_now_i,
     output logic                                            age_hold_o,
+    output logic                                            age_minor_hold_o,
 
     // RELEASE
     output logic [TexBanks-1:0]                   unpin_valid_o,
@@ -40,6 +41,8 @@ module chr_tex_cache_data
   // READY STEPS
   logic [NumContexts-1:0] ready;
   logic [NumContexts-1:0][AgeWidth-1:0] waited;
+  logic [NumContexts-1:0] in_pause;  // tagged in the present pause
+  logic [NumContexts-1:0][AgeWidth-1:0] waited_minor;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
@@ -49,23 +52,33 @@ module chr_tex_cache_data
           ready[c] = 1'b0;
         end
       end
-      waited[c] = age_now_i - head_i[c].age;
+      waited[c] = age_now_i.major - head_i[c].age.major;
+      in_pause[c] = (head_i[c].age.major == age_now_i.major);
+      waited_minor[c] = age_now_i.minor - head_i[c].age.minor;
     end
   end
 
   // OLDEST READY STEP
   // Every pair of contexts is compared at once by the difference of their
-  // ages. The tag stage stops the age counter while a head has waited
-  // HoldWait steps, so every live age lies within HoldWait of the counter and
-  // the differences are exact for a wait of any length. Steps tagged during
-  // such a hold share one age, and a tie goes to the contexts in turn.
+  // ages. The tag stage stops the major count while a head has waited
+  // HoldWait steps, so every live major count lies within HoldWait of the
+  // counter and the differences are exact for a wait of any length. Steps
+  // tagged in such a pause are ordered by their minor count, which stops in
+  // the same way while a head of the pause has waited HoldWait minor steps.
+  // Only steps tagged while both counts stand share one age, and a tie goes to
+  // the contexts in turn.
   localparam int unsigned HoldWait = 2 ** (AgeWidth - 2);
 
-  function automatic logic age_before(input logic [AgeWidth-1:0] first,
-                                      input logic [AgeWidth-1:0] second);
+  function automatic logic count_before(input logic [AgeWidth-1:0] first,
+                                        input logic [AgeWidth-1:0] second);
     logic [AgeWidth-1:0] diff;
     diff = second - first;
     return (diff != '0) && !diff[AgeWidth-1];
+  endfunction
+
+  function automatic logic age_before(input tex_age_t first, input tex_age_t second);
+    return count_before(first.major, second.major) ||
+        ((first.major == second.major) && count_before(first.minor, second.minor));
   endfunction
 
   logic found;
@@ -97,17 +110,24 @@ module chr_tex_cache_data
   // AGE HOLD
   logic age_hold_d;
   logic age_hold_q;
+  logic age_minor_hold_d;
+  logic age_minor_hold_q;
 
   always_comb begin
     age_hold_d = 1'b0;
+    age_minor_hold_d = 1'b0;
     for (int c = 0; c < NumContexts; c++) begin
       if (head_valid_i[c] && (waited[c] >= AgeWidth'(HoldWait))) begin
         age_hold_d = 1'b1;
+      end
+      if (head_valid_i[c] && in_pause[c] && (waited_minor[c] >= AgeWidth'(HoldWait))) begin
+        age_minor_hold_d = 1'b1;
       end
     end
   end
 
   assign age_hold_o = age_hold_q;
+  assign age_minor_hold_o = age_minor_hold_q;
 
   assign found = (ready != '0);
 
@@ -253,14 +273,16 @@ module chr_tex_cache_data
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      d1_valid_q  <= 1'b0;
-      d2_valid_q  <= 1'b0;
-      age_hold_q  <= 1'b0;
-      tie_first_q <= '0;
+      d1_valid_q       <= 1'b0;
+      d2_valid_q       <= 1'b0;
+      age_hold_q       <= 1'b0;
+      age_minor_hold_q <= 1'b0;
+      tie_first_q      <= '0;
     end else begin
-      d1_valid_q <= d1_valid_d;
-      d2_valid_q <= d2_valid_d;
-      age_hold_q <= age_hold_d;
+      d1_valid_q       <= d1_valid_d;
+      d2_valid_q       <= d2_valid_d;
+      age_hold_q       <= age_hold_d;
+      age_minor_hold_q <= age_minor_hold_d;
       if (issue) begin
         tie_first_q <= pick + 1'b1;
       end
@@ -287,7 +309,8 @@ module chr_tex_cache_data
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      wait_too_long[c] = head_valid_i[c] && (waited[c] > AgeWidth'(HoldWait + HoldSlack));
+      wait_too_long[c] = head_valid_i[c] && ((waited[c] > AgeWidth'(HoldWait + HoldSlack)) ||
+          (in_pause[c] && (waited_minor[c] > AgeWidth'(HoldWait + HoldSlack))));
     end
   end
 `endif

@@ -22,8 +22,9 @@ module chr_tex_cache_tag
     output logic                       push_valid_o,
     output ctx_t                       push_ctx_o,
     output tex_ref_t                   push_o,
-    output logic     [   AgeWidth-1:0] age_now_o,
-    input  logic                       age_hold_i,
+    output tex_age_t                   age_now_o,
+    input  logic                       age_hold_i,        // stop the major count
+    input  logic                       age_minor_hold_i,  // stop the minor count too
 
     // MISS TRACKER
     input  logic       [    TexBanks-1:0]                     bank_free_i,
@@ -62,8 +63,8 @@ module chr_tex_cache_tag
   logic [NumContexts-1:0][TexBanks-1:0] served_q;
   logic [NumContexts-1:0] blocked_d;
   logic [NumContexts-1:0] blocked_q;
-  logic [AgeWidth-1:0] age_d;
-  logic [AgeWidth-1:0] age_q;
+  tex_age_t age_d;
+  tex_age_t age_q;
 
   // WINDOW
   // The two oldest parts of each context sit in a small ring, so the read
@@ -341,7 +342,19 @@ module chr_tex_cache_tag
   assign push_valid_o = push;
   assign push_ctx_o = ctx;
   assign age_now_o = age_q;
-  assign age_d = (push && !age_hold_i) ? age_q + 1'b1 : age_q;
+
+  // AGE COUNT
+  // Outside a pause every step has a major count of its own and a minor count of zero. The
+  // first step after a pause takes the paused major count with the next minor count.
+  always_comb begin
+    age_d = age_q;
+    if (push && !age_hold_i) begin
+      age_d.major = age_q.major + 1'b1;
+      age_d.minor = '0;
+    end else if (push && !age_minor_hold_i) begin
+      age_d.minor = age_q.minor + 1'b1;
+    end
+  end
 
   // BLOCKING
   logic wake;

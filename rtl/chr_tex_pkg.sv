@@ -141,6 +141,14 @@ package chr_tex_pkg;
     tex_meta_t                    meta;
   } tex_sub_t;
 
+  // AGE OF A TAGGED STEP
+  // The major count stops while a head has waited long, and the minor count then numbers the
+  // steps tagged in the pause, so they still leave oldest first.
+  typedef struct packed {
+    logic [AgeWidth-1:0] major;
+    logic [AgeWidth-1:0] minor;
+  } tex_age_t;
+
   // TAGGED STEP, TAG STAGE TO DATA STAGE
   typedef struct packed {
     logic                                last;
@@ -150,7 +158,7 @@ package chr_tex_pkg;
     logic [TexTexels-1:0]                use_texel;
     logic [TexTexels-1:0][BankWidth-1:0] texel_bank;
     logic [TexTexels-1:0][3:0]           offset;
-    logic [AgeWidth-1:0]                 age;
+    tex_age_t                            age;
     tex_meta_t                           meta;
   } tex_ref_t;
 
