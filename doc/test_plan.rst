@@ -103,6 +103,17 @@ Test groups
        or reset with requests queued, a throttled context beside one that renders, a
        descriptor miss beside another context's hits, and the isolation benchmark
      - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``
+   * - texture unit isolation
+     - texture requests put on unit 0 directly beside a context that floods the request port
+       with requests waiting for a slow descriptor, that waits on slow descriptor fills, or
+       whose line reads stall for longer than the cache's age window while two other contexts
+       flood the unit with hits. The measured context's latency, from the queueing of a
+       request in the shader-core model to its texels, is compared with its figure from the
+       same test without the flooding context. Its mean may exceed that figure by at most 8
+       clocks and its worst by at most 40. Returns must keep request order within a context
+       and match the model. The small build has no contexts to flood the unit beside the
+       stalled one, so there ``isolation_tex_age`` does not reach the age pause.
+     - ``isolation_tex_port``, ``isolation_tex_fills``, ``isolation_tex_age``
    * - preemption
      - priority doorbells at random points of victim tiles, a stop with texture misses
        outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,
