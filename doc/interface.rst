@@ -1266,8 +1266,7 @@ chr_ctx_sched, whose ``ctx_exempt`` sets ``exempt`` on the context's reads, the 
 Each context has its own queues in a texture unit, so that a context that waits holds back
 only its own requests:
 
-- Up to 16 requests of a context wait for their descriptor lookup, and their context's bit of
-  ``tex_req_ready_o`` falls only when all 16 are taken.
+- Requests wait for their descriptor lookup in a queue of 16 per context.
 - Each context has its own descriptor fill. Fills of different contexts are outstanding at the
   memory port together, and their read requests take the descriptor client in turn. The
   level walk that ends a fill takes a few clocks per level and is shared, in turn.
