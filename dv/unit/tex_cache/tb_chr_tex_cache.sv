@@ -281,6 +281,44 @@ module tb_chr_tex_cache;
     end
   end
 
+  // AGE ORDER
+  // The parts that the tag stage queues are numbered in tag order. Every read
+  // of the data stage must take the oldest of the ready heads, unless the two
+  // carry the same age, which happens only while both age counts stand.
+  longint tag_seq = 0;
+  longint tag_order[NumContexts][$];
+  int contested = 0;  // reads with another context's head ready too
+  int contested_paused = 0;  // of them, while the major count stood
+  int age_ties = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (u_dut.u_data.issue) begin
+        int pick;
+        longint seq;
+        pick = int'(u_dut.u_data.pick);
+        seq = (tag_order[pick].size() != 0) ? tag_order[pick].pop_front() : -1;
+        check(seq >= 0, $sformatf("data stage read context %0d with nothing tagged", pick));
+        for (int c = 0; c < NumContexts; c++) begin
+          if (c == pick || !u_dut.u_data.ready[c] || tag_order[c].size() == 0) continue;
+          contested++;
+          if (u_dut.age_hold) contested_paused++;
+          if (tag_order[c][0] > seq) continue;
+          if (u_dut.u_data.head_i[c].age == u_dut.u_data.head_i[pick].age) begin
+            age_ties++;
+          end else begin
+            check(1'b0, $sformatf("data stage read context %0d before the older head of %0d",
+                                  pick, c));
+          end
+        end
+      end
+      if (u_dut.push_valid) begin
+        tag_order[int'(u_dut.push_ctx)].push_back(tag_seq);
+        tag_seq++;
+      end
+    end
+  end
+
   // OUTPUT CHECK
   task automatic observe_out();
     expect_t e;
@@ -599,6 +637,10 @@ module tb_chr_tex_cache;
           "context 0 has %0d steps pending at the end of its held read", pending[0].size()));
     check(others > (1 << AgeWidth), $sformatf(
           "only %0d steps of other contexts during the held read", others));
+    // With two contexts the held one leaves a single context to serve.
+    if (NumContexts > 2) begin
+      check(contested_paused > 0, "no read of the data stage chose between heads in the age pause");
+    end
     $display("tb_chr_tex_cache: %0d steps of other contexts during a %0d-clock line read",
              others, LongWait);
     mem_hold[0] = 1'b0;
@@ -715,6 +757,11 @@ module tb_chr_tex_cache;
     end
     $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
              completed, relaxed, passes, err_beats, cfg[0].way_mask);
+    $display("tb_chr_tex_cache: %0d reads between ready heads, %0d in an age pause, %0d by turn",
+             contested, contested_paused, age_ties);
+    // Only one line read is held at a time here, so the minor count never stands and no two
+    // ready heads share an age.
+    check(age_ties == 0, $sformatf("%0d reads chose between heads of one age by turn", age_ties));
     $display("%0d passed, %0d failed", checks - errors, errors);
     if (errors != 0) $error("tb_chr_tex_cache failed");
     $finish;
