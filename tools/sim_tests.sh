@@ -1,18 +1,28 @@
 #!/usr/bin/env bash
 # Runs the simulations of a test list in parallel and prints one summary line.
 # List lines: FILELIST TOP TEST SEED [xfail] ; '#' starts a comment.
+# Runs named in the list's .weights file start first, heaviest first, then the rest in list
+# order, so that the longest runs do not start last. Weight lines: RUN SECONDS, where RUN is
+# the name of the run's log (tb_small-preempt_random-2).
 set -u
 list=$1
 out=${2:-build/sim}
 jobs=${JOBS:-$(nproc)}
+weights=${WEIGHTS:-${list%.list}.weights}
 mkdir -p "$out"
 
+# One thread a run: with every core busy, more threads cost more CPU than they save in time.
+# SIM_THREADS gives a long run alone more.
+threads=${SIM_THREADS:-1}
+
 run_one() {
-  local flist=$1 top=$2 test=$3 seed=$4 mark=$5 out=$6
-  local name log status
+  local flist=$1 top=$2 test=$3 seed=$4 mark=$5 out=$6 threads=$7
+  local name log status start
   name="$(basename "$flist" .f)-$test-$seed"
   log="$out/$name.log"
-  poppy sim -f "$flist" --top "$top" --seed "$seed" "+test=$test" >"$log" 2>&1
+  start=$(date +%s)
+  poppy sim --threads "$threads" --build-threads "$threads" -f "$flist" --top "$top" \
+    --seed "$seed" "+test=$test" >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
     result=PASS
@@ -22,13 +32,35 @@ run_one() {
   if [ "$mark" = xfail ]; then
     [ $result = PASS ] && result=XPASS || result=XFAIL
   fi
-  printf '%s %s %s\n' "$result" "$name" "$log"
+  printf '%s %s %s %ss\n' "$result" "$name" "$log" "$(($(date +%s) - start))"
 }
 export -f run_one
 
-grep -Ev '^\s*(#|$)' "$list" |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4" "${5:-}" "'"$out"'"' _ |
+# Weight first, then list position
+order_runs() {
+  awk -v weights="$weights" '
+    BEGIN {
+      while ((getline line < weights) > 0) {
+        sub(/#.*/, "", line)
+        if (split(line, field) >= 2) weight[field[1]] = field[2]
+      }
+    }
+    /^[ \t]*(#|$)/ { next }
+    {
+      name = $1
+      sub(/.*\//, "", name)
+      sub(/\.f$/, "", name)
+      name = name "-" $3 "-" $4
+      printf "%d %d %s\n", (name in weight) ? weight[name] : 0, NR, $0
+    }' "$list" | sort -k1,1nr -k2,2n | cut -d' ' -f3-
+}
+
+order_runs |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4" "${5:-}" "'"$out"'" "'"$threads"'"' _ |
   sort -k2 | tee "$out/results.txt"
+
+# Seconds per run, heaviest first, in the form of the weights file
+awk '{ sub(/s$/, "", $4); print $2, $4 }' "$out/results.txt" | sort -k2,2nr >"$out/times.txt"
 
 passed=$(grep -c '^PASS' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
