@@ -3,7 +3,8 @@
 # List lines: FILELIST TOP TEST SEED [xfail] ; '#' starts a comment.
 # Runs named in the list's .weights file start first, heaviest first, then the rest in list
 # order, so that the longest runs do not start last. Weight lines: RUN SECONDS, where RUN is
-# the name of the run's log (tb_small-preempt_random-2).
+# the name of the run's log (tb_small-preempt_random-2). The seconds of a previous run in the
+# same folder take precedence.
 set -u
 list=$1
 out=${2:-build/sim}
@@ -38,10 +39,13 @@ export -f run_one
 
 # Weight first, then list position
 order_runs() {
-  awk -v weights="$weights" '
+  awk -v weights="$weights" -v times="$out/times.txt" '
     BEGIN {
       while ((getline line < weights) > 0) {
         sub(/#.*/, "", line)
+        if (split(line, field) >= 2) weight[field[1]] = field[2]
+      }
+      while ((getline line < times) > 0) {
         if (split(line, field) >= 2) weight[field[1]] = field[2]
       }
     }
