@@ -808,8 +808,19 @@ which is then stopped as soon as it is no longer protected. Each
 preemption of a tile is therefore preceded by at least one block of its progress, and a
 victim pass whose triangles cover B blocks in all is preempted at most B times. With
 one-tile priority passes rung every 1,000 clocks or more, each preemption costs the victim
-at most 4,000 clocks of drain, save, restore and waiting at the usual memory latency (below
-400 clocks), so the victim pass ends within its time alone plus ``4,000 * B`` clocks.
+at most C clocks of drain, save, restore and waiting at the usual memory latency (below 400
+clocks), so the victim pass ends within its time alone plus ``C * B`` clocks.
+
+C allows 1,936 clocks for the drain and the waiting, plus the save and the restore, each of
+which moves the 33,024 bytes of the save area at one bus beat per clock (32 bytes on the large
+build and 16 on the small).
+
+=================================== ======= =======
+figure                              large   small
+=================================== ======= =======
+save or restore, clocks             1,032   2,064
+C, clocks per preemption            4,000   6,064
+=================================== ======= =======
 
 From the preemption until the save's last write beat is accepted, the victim context's
 drain and save requests carry the ``exempt`` bit to chr_mem_port (``ctx_exempt`` to the

@@ -12,7 +12,9 @@ localparam int unsigned PreVictim = 0;
 localparam int unsigned PrePriority = 1;
 localparam logic [31:0] PreSaveSize = 32'(SaveAreaBytes);
 localparam int unsigned PreLatencyTarget = 6000;
-localparam longint unsigned PreBlockCost = 4000;  // clocks per block of victim triangles
+// C of Preemption, clocks per block of victim triangles: drain and waiting, then the save and
+// the restore at one beat per clock
+localparam longint unsigned PreBlockCost = 1_936 + 2 * SaveAreaBytes / AxiBeatBytes;
 
 typedef struct {
   longint unsigned cycle;
@@ -1042,7 +1044,7 @@ task automatic preempt_restore_held(output bit passed);
 endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
-// victim must end within its time alone plus 4,000 clocks per block of its triangles. Memory
+// victim must end within its time alone plus C clocks per block of its triangles. Memory
 // and shader latencies are 50 clocks and the priority pass stores no depth, so that it can end
 // within the period. Otherwise the priority context keeps a backlog of passes, holds both
 // slots and the victim waits for as long as the doorbells go on. A doorbell that would let

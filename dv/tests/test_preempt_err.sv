@@ -9,8 +9,8 @@ localparam int unsigned PreemptVictim = 0;
 localparam int unsigned PreemptPriority = 1;
 localparam addr_t PreemptRecoveryOffset = 32'h0080_0000;
 localparam longint unsigned PreemptStopTimeout = 20_000;
-// Drain and save of one preemption at memory latencies below 400 clocks (Preemption)
-localparam longint unsigned PreemptCostBound = 4_000;
+// C of Preemption: drain and waiting, then the save and the restore at one beat per clock
+localparam longint unsigned PreemptCostBound = 1_936 + 2 * SaveAreaBytes / AxiBeatBytes;
 localparam int unsigned PreemptRateQuarter = 32'h0400;  // REG_RATE of 4 bytes per clock
 localparam longint PreemptBucketFloor = -64'sd65536 * 256;
 
@@ -947,10 +947,11 @@ endtask
 
 // The victim runs at REG_RATE 0x400 (4 bytes per clock) with a 64-byte bucket, and the
 // doorbell is rung once the bucket holds no tokens. At that rate the 33,024 bytes of the save
-// alone would take 8,256 clocks, while Preemption allows 4,000 clocks for drain, save and
-// restore together at memory latencies below 400 clocks. The bound checked is 4,000 clocks
-// from the stop to the last data beat of the save. The save leaves the bucket in debt by about
-// its own size, and every later request must wait for tokens again.
+// alone would take 8,256 clocks, while Preemption allows C clocks (4,000 on the large build,
+// 6,064 on the small) for drain, save and restore together at memory latencies below 400
+// clocks. The bound checked is C from the stop to the last data beat of the save. The save
+// leaves the bucket in debt by about its own size, and every later request must wait for
+// tokens again.
 localparam int unsigned PreemptSmallBucket = 64;
 localparam int unsigned PreemptGrace = 8;  // clocks for the exempt window to close
 
