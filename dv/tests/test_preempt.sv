@@ -15,6 +15,7 @@ localparam int unsigned PreLatencyTarget = 6000;
 // C of Preemption, clocks per block of victim triangles: drain and waiting, then the save and
 // the restore at one beat per clock
 localparam longint unsigned PreBlockCost = 1_936 + 2 * SaveAreaBytes / AxiBeatBytes;
+localparam int unsigned PreBackFaces = 4;  // culled copies of each preempt_frequent triangle
 
 typedef struct {
   longint unsigned cycle;
@@ -525,9 +526,11 @@ function automatic chr_ref_pkg::ref_result_t pre_repeat_result(input chr_ref_pkg
 endfunction
 
 // Square cells of size pixels over the pass, inset by a quarter pixel so that each
-// triangle's bounding box stays inside one 8x8 block when the cells are 8 pixels.
+// triangle's bounding box stays inside one 8x8 block when the cells are 8 pixels. Each
+// triangle can be followed by back-facing copies, which a state with CULL BACK removes.
 function automatic void pre_cells(inout chr_scene_pkg::scene_pass_t pass, input int size,
-                                  input int unsigned z, input int unsigned state);
+                                  input int unsigned z, input int unsigned state,
+                                  input int unsigned backs = 0);
   /* verilator no_inline_task */
   for (int y = 0; y + size <= int'(pass.height); y += size) begin
     for (int x = 0; x + size <= int'(pass.width); x += size) begin
@@ -540,13 +543,34 @@ function automatic void pre_cells(inout chr_scene_pkg::scene_pass_t pass, input 
       x1 = 256 * (x + size) - 64;
       y1 = 256 * (y + size) - 64;
       chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x1, y0, x1, y1, z, state));
+      for (int unsigned copy = 0; copy < backs; copy++) begin
+        chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x1, y1, x1, y0, z, state));
+      end
       chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x1, y1, x0, y1, z, state));
+      for (int unsigned copy = 0; copy < backs; copy++) begin
+        chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x0, y0, x0, y1, x1, y1, z, state));
+      end
     end
   end
 endfunction
 
+// Whether setup culls the triangle under its state (Setup and culling).
+function automatic bit pre_culled(input chr_scene_pkg::scene_pass_t pass,
+                                  input chr_scene_pkg::scene_tri_t prim);
+  longint area;
+  bit front;
+  rstate_t state;
+  state = pass.states[prim.state];
+  area = longint'(prim.v[1].x - prim.v[0].x) * longint'(prim.v[2].y - prim.v[0].y) -
+         longint'(prim.v[2].x - prim.v[0].x) * longint'(prim.v[1].y - prim.v[0].y);
+  front = state.front_ccw ? area < 0 : area > 0;
+  return area == 0 || state.cull == CULL_ALL || (state.cull == CULL_BACK && !front) ||
+         (state.cull == CULL_FRONT && front);
+endfunction
+
 // Blocks of 8x8 pixels that the triangles' bounding boxes meet, per tile they are binned to,
-// inside the render area. This is the B of the bound on a victim's pass time.
+// inside the render area, for the triangles that setup does not cull. This is the B of the
+// bound on a victim's pass time.
 function automatic longint unsigned pre_blocks(input chr_scene_pkg::scene_pass_t pass);
   /* verilator no_inline_task */
   longint unsigned blocks;
@@ -560,6 +584,7 @@ function automatic longint unsigned pre_blocks(input chr_scene_pkg::scene_pass_t
     int max_x;
     int min_y;
     int max_y;
+    if (pre_culled(pass, pass.tris[i])) continue;
     min_x = pass.tris[i].v[0].x >>> 8;
     max_x = min_x;
     min_y = pass.tris[i].v[0].y >>> 8;
@@ -1044,11 +1069,17 @@ task automatic preempt_restore_held(output bit passed);
 endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
-// victim must end within its time alone plus C clocks per block of its triangles. Memory
-// and shader latencies are 50 clocks and the priority pass stores no depth, so that it can end
-// within the period. Otherwise the priority context keeps a backlog of passes, holds both
-// slots and the victim waits for as long as the doorbells go on. A doorbell that would let
-// the ring fill up is skipped and counted.
+// victim must end within its time alone plus C clocks per block of its triangles, and be
+// stopped in RASTER, saved and restored at least once. Memory and shader latencies are 50
+// clocks and the priority pass stores no depth, so that it can end within the period.
+// Otherwise the priority context keeps a backlog of passes, holds both slots and the victim
+// waits for as long as the doorbells go on. A doorbell that would let the ring fill up is
+// skipped and counted.
+//
+// Each victim triangle is followed by back faces that setup culls. They keep tile fetch
+// sending a tile for most of its time in RASTER, so that a doorbell finds its PRIM_END still
+// unsent and stops it. Without them the large build sent every stream whole before the next
+// doorbell and was never stopped.
 task automatic preempt_frequent(output bit passed);
   pre_setup_t setup;
   chr_ref_pkg::image_t expected_victim;
@@ -1067,15 +1098,18 @@ task automatic preempt_frequent(output bit passed);
   int unsigned skipped;
   bit ok;
 
-  pass = chr_scene_pkg::pass_default(128, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   pass.seed = test_seed;
   state = chr_scene_pkg::state_depth(32'h0, CMP_LEQUAL, 1'b1);
   state.shader.program_id = ProgBary;
   state.shader.constant = 32'hFF00_0000;
+  state.cull = CULL_BACK;
   pass.states.push_back(state);
-  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
-  pre_cells(pass, 8, 24'h40_0000, 0);
-  pre_cells(pass, 8, 24'h40_0000, 1);
+  state = chr_scene_pkg::state_additive(AddOne);
+  state.cull = CULL_BACK;
+  pass.states.push_back(state);
+  pre_cells(pass, 8, 24'h40_0000, 0, PreBackFaces);
+  pre_cells(pass, 8, 24'h40_0000, 1, PreBackFaces);
   passes.push_back(pass);
   pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
   blocks = pre_blocks(setup.victim.scene.passes[0]);
@@ -1154,6 +1188,10 @@ task automatic preempt_frequent(output bit passed);
                   pre_raster_preempts(PreVictim), blocks));
   check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) + pre_takebacks != 0,
         "the victim was never dropped, taken back or preempted");
+  check(pre_raster_preempts(PreVictim) != 0, "no victim tile was stopped in RASTER");
+  check(pre_saves != 0 && pre_restores != 0,
+        $sformatf("%0d saves and %0d restores of the victim, at least one of each expected",
+                  pre_saves, pre_restores));
   pre_common_checks();
   reg_check_context(PreVictim, setup.victim.ring, setup.victim.result);
   setup.prio.ring.ring_head = bells % 256;
