@@ -749,8 +749,12 @@ endtask
 
 // Waits for the victim's ring to end, then stops the monitor.
 task automatic pre_victim_end(input int unsigned head, input longint unsigned timeout);
+  longint unsigned start;
   bit done;
+  start = cycle;
   wait_ring_tail(PreVictim, head, timeout, done);
+  note($sformatf("the victim's ring ended %0d clocks after the last doorbell's wait, in clock %0d of the test",
+                 cycle - start, cycle - test_start_cycle));
   wait_cycles(200);
   pre_watch = 1'b0;
 endtask
@@ -768,9 +772,9 @@ task automatic pre_check_both(const ref pre_setup_t setup);
 endtask
 
 // TESTS
-// Five random victim passes over one 128x64 target, the later four loading it, and 18 priority
-// passes of one or two tiles rung at random points of the victim's tiles, with random memory
-// and shader timing.
+// Four random victim passes over one 128x64 target, the later three loading it, and 18
+// priority passes of one or two tiles rung at random points of the victim's tiles, with random
+// memory and shader timing. The victim is sized to outlast the 18 doorbells by a short margin.
 task automatic preempt_random(output bit passed);
   pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
@@ -783,12 +787,12 @@ task automatic preempt_random(output bit passed);
 
   set_budget(2_500_000);
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 300;
+  options.triangles = 200;
   options.states = 6;
   options.use_textures = 1'b1;
   options.max_size = 24;
   options.huge_percent = 1;
-  for (int p = 0; p < 5; p++) begin
+  for (int p = 0; p < 4; p++) begin
     passes.push_back(chr_scene_pkg::random_pass(test_seed + p, 128, 64, options));
     if (p > 0) begin
       passes[p].reuse_targets = 1'b1;
@@ -1202,9 +1206,10 @@ task automatic preempt_frequent(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// The fill scene as the victim with a 500-clock shader latency, and a one-tile priority pass
-// rung at a random point of a victim tile. The latency runs from the answer to the doorbell's
-// register write to the priority tile's entry into RASTER.
+// The upper half of the fill scene, rendered twice, as the victim with a 500-clock shader
+// latency, and a one-tile priority pass rung at a random point of a victim tile. The latency
+// runs from the answer to the doorbell's register write to the priority tile's entry into
+// RASTER. Half the scene keeps the victim busy for every doorbell.
 task automatic preempt_latency(output bit passed);
   render_setup_t fill;
   pre_setup_t setup;
@@ -1222,7 +1227,9 @@ task automatic preempt_latency(output bit passed);
   victim_passes = 2;
   fill = render_setup_new();
   fill_scene(fill);
-  passes.push_back(fill.scenes[0].passes[0]);
+  pass = fill.scenes[0].passes[0];
+  pass.height = FillSize / 2;
+  passes.push_back(pass);
   pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
   pre_repeat_ring(setup.image, setup.victim.ring, victim_passes);
   pre_repeat_ring(setup.expected, setup.victim.ring, victim_passes);
