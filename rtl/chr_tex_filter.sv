@@ -23,7 +23,7 @@ module chr_tex_filter
   `include "chr_assert.svh"
 
   localparam int unsigned UnormLatency = 8;
-  localparam int unsigned HalfLatency = 12;
+  localparam int unsigned HalfLatency = 13;
   localparam int unsigned RspDepth = 24;  // above the pipeline depth, so single steps go at full rate
   localparam int unsigned RspCountWidth = $clog2(RspDepth + 1);
 
@@ -149,7 +149,7 @@ module chr_tex_filter
   logic [7:0] mip_w1_q;
   logic [ProbeLogWidth-1:0] probe_log1_q;
   format_e format1_q;
-  logic [3:0][7:0] fu1_q;
+  logic [15:0][8:0] column_weight1_q;
   logic [3:0][7:0] fv1_q;
   unorm_texel_t [15:0] unorm1_q;
   half_term_t [15:0][3:0] term1_q;
@@ -181,7 +181,11 @@ module chr_tex_filter
     mip_w1_q        <= in0_q.meta.mip_w;
     probe_log1_q  <= ProbeLogWidth'(in0_q.meta.probe_log);
     format1_q       <= in0_q.meta.fmt;
-    fu1_q           <= in0_q.meta.fu;
+    for (int p = 0; p < 4; p++) begin
+      for (int k = 0; k < 4; k++) begin
+        column_weight1_q[4*p+k] <= column_weight(in0_q.meta.fu[p], k);
+      end
+    end
     fv1_q           <= in0_q.meta.fv;
     unorm1_q        <= unorm;
     term1_q         <= term;
@@ -195,20 +199,20 @@ module chr_tex_filter
   color_t [3:0] half_color;
 
   chr_tex_filter_unorm u_unorm (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .valid_i     (valid1_q),
-      .ctx_i       (ctx1_q),
-      .first_i     (first1_q),
-      .two_level_i (two_level1_q),
-      .second_i    (second1_q),
-      .mip_w_i     (mip_w1_q),
-      .probe_log_i(probe_log1_q),
-      .format_i    (format1_q),
-      .fu_i        (fu1_q),
-      .fv_i        (fv1_q),
-      .texel_i     (unorm1_q),
-      .color_o     (unorm_color)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .valid_i        (valid1_q),
+      .ctx_i          (ctx1_q),
+      .first_i        (first1_q),
+      .two_level_i    (two_level1_q),
+      .second_i       (second1_q),
+      .mip_w_i        (mip_w1_q),
+      .probe_log_i    (probe_log1_q),
+      .format_i       (format1_q),
+      .column_weight_i(column_weight1_q),
+      .fv_i           (fv1_q),
+      .texel_i        (unorm1_q),
+      .color_o        (unorm_color)
   );
 
   chr_tex_filter_half u_half (

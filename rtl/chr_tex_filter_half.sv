@@ -21,10 +21,10 @@ module chr_tex_filter_half
     output color_t [3:0] color_o
 );
 
-  localparam int unsigned Latency = 12;
-  localparam int unsigned LowWeightBits = 13;
-  localparam int unsigned LowBits = 35;  // accumulator bits below the deferred carry
-  localparam int unsigned HighBits = AccWidth - LowBits;
+  localparam int unsigned Latency = 13;
+  localparam int unsigned WeightPieceBits = 7;
+  localparam int unsigned WeightPieces = (WeightBits + WeightPieceBits - 1) / WeightPieceBits;
+  localparam int unsigned PartBits = HalfMantBits + WeightPieceBits;
 
   typedef struct packed {
     ctx_t                      ctx;
@@ -35,7 +35,7 @@ module chr_tex_filter_half
   // STEP INFO
   info_t info;
   logic [5:1] valid_q;
-  info_t [10:1] info_q;
+  info_t [11:1] info_q;
 
   assign info.ctx = ctx_i;
   assign info.first = first_i;
@@ -51,7 +51,7 @@ module chr_tex_filter_half
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    info_q <= {info_q[9:1], info};
+    info_q <= {info_q[10:1], info};
   end
 
   // SPECIAL VALUES
@@ -112,19 +112,20 @@ module chr_tex_filter_half
     term1_q <= term_i;
   end
 
-  // H3: PRODUCT HALVES
-  logic [15:0][3:0][HalfMantBits+LowWeightBits-1:0] low_q;
-  logic [15:0][3:0][ProductBits-LowWeightBits-1:0] high_q;
+  // H3: PARTIAL PRODUCTS
+  // The weight is multiplied in 7-bit pieces. Each weight bit fans out to four channels,
+  // which leaves each product time for a carry chain of about 18 bits only.
+  logic [15:0][3:0][WeightPieces-1:0][PartBits-1:0] part_q;
   logic [15:0][3:0] sign2_q;
   logic [15:0][3:0][HalfShiftBits-1:0] shift2_q;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < 16; t++) begin
       for (int c = 0; c < 4; c++) begin
-        low_q[t][c] <= (HalfMantBits + LowWeightBits)'(term1_q[t][c].mant) *
-            (HalfMantBits + LowWeightBits)'(weight_q[t][LowWeightBits-1:0]);
-        high_q[t][c] <= (ProductBits - LowWeightBits)'(term1_q[t][c].mant) *
-            (ProductBits - LowWeightBits)'(weight_q[t][WeightBits-1:LowWeightBits]);
+        for (int i = 0; i < WeightPieces; i++) begin
+          part_q[t][c][i] <= PartBits'(term1_q[t][c].mant) *
+              PartBits'(WeightPieceBits'(weight_q[t] >> (WeightPieceBits * i)));
+        end
         sign2_q[t][c] <= term1_q[t][c].sign;
         shift2_q[t][c] <= term1_q[t][c].shift;
       end
@@ -139,8 +140,12 @@ module chr_tex_filter_half
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < 16; t++) begin
       for (int c = 0; c < 4; c++) begin
-        product_q[t][c] <= ProductBits'(low_q[t][c]) +
-            (ProductBits'(high_q[t][c]) << LowWeightBits);
+        logic [ProductBits-1:0] product;
+        product = '0;
+        for (int i = 0; i < WeightPieces; i++) begin
+          product = product + (ProductBits'(part_q[t][c][i]) << (WeightPieceBits * i));
+        end
+        product_q[t][c] <= product;
       end
     end
     sign3_q <= sign2_q;
@@ -148,53 +153,49 @@ module chr_tex_filter_half
   end
 
   // H5: ALIGNED TERMS
-  // A negative term is kept as its ones' complement and its +1 is added with
-  // the sums of the pixel's terms.
-  logic [15:0][3:0][TermBits-1:0] aligned_q;
-  logic [15:0][3:0] negative_q;
+  // From here on a sum is kept in three parts, each with the carry into it held apart,
+  // so that no carry chain runs across more than one part in a clock. A negative term
+  // is kept as its ones' complement, with its +1 as the carry into the lowest part.
+  split_sum_t [15:0][3:0] aligned_q;
 
   always_ff @(posedge clk_i) begin
     for (int t = 0; t < 16; t++) begin
       for (int c = 0; c < 4; c++) begin
         logic [TermBits-1:0] shifted;
         shifted = TermBits'(product_q[t][c]) << shift3_q[t][c];
-        aligned_q[t][c] <= sign3_q[t][c] ? ~shifted : shifted;
-        negative_q[t][c] <= sign3_q[t][c];
+        aligned_q[t][c].part <= SumWidth'($signed(sign3_q[t][c] ? ~shifted : shifted));
+        aligned_q[t][c].carry <= {4'd0, 1'b0, sign3_q[t][c]};
       end
     end
   end
 
   // H6: PAIR SUMS PER PIXEL
-  logic [3:0][3:0][1:0][StepSumBits-1:0] pair_q;
+  split_sum_t [3:0][3:0][1:0] pair_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
         for (int half = 0; half < 2; half++) begin
-          logic [1:0] ones;
-          ones = 2'(negative_q[4*p+2*half][c]) + 2'(negative_q[4*p+2*half+1][c]);
-          pair_q[p][c][half] <= StepSumBits'($signed(aligned_q[4*p+2*half][c])) +
-              StepSumBits'($signed(aligned_q[4*p+2*half+1][c])) + StepSumBits'(ones);
+          pair_q[p][c][half] <= split_add(aligned_q[4*p+2*half][c], aligned_q[4*p+2*half+1][c]);
         end
       end
     end
   end
 
   // H7: STEP SUM PER PIXEL
-  logic [3:0][3:0][StepSumBits-1:0] step_q;
+  split_sum_t [3:0][3:0] step_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
-        step_q[p][c] <= pair_q[p][c][0] + pair_q[p][c][1];
+        step_q[p][c] <= split_add(pair_q[p][c][0], pair_q[p][c][1]);
       end
     end
   end
 
   // H8: QUAD SUM
-  // The sum is kept as two halves with the carry between them held apart, so the
-  // accumulation loop of one step per clock holds only the narrower adder. The
-  // context selects are decoded a stage early for the same reason.
+  // The context selects are decoded a stage early, so the accumulation loop of one step
+  // per clock holds only the select and one part's adder.
   logic [NumContexts-1:0] read_ctx_q;
   logic [NumContexts-1:0] write_ctx_q;
 
@@ -205,35 +206,19 @@ module chr_tex_filter_half
     end
   end
 
-  logic [NumContexts-1:0][3:0][3:0][LowBits-1:0] acc_low_q;
-  logic [NumContexts-1:0][3:0][3:0][HighBits-1:0] acc_high_q;
-  logic [NumContexts-1:0][3:0][3:0] acc_carry_q;
-  logic [3:0][3:0][LowBits-1:0] low_d;
-  logic [3:0][3:0][HighBits-1:0] high_d;
-  logic [3:0][3:0] carry_d;
-  logic [3:0][3:0][LowBits-1:0] total_low_q;
-  logic [3:0][3:0][HighBits-1:0] total_high_q;
-  logic [3:0][3:0] total_carry_q;
+  split_sum_t [NumContexts-1:0][3:0][3:0] acc_q;
+  split_sum_t [3:0][3:0] sum_d;
+  split_sum_t [3:0][3:0] sum_q;
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
-        logic [LowBits-1:0] base_low;
-        logic [HighBits-1:0] base_high;
-        logic base_carry;
-        logic [AccWidth-1:0] step;
-        base_low = '0;
-        base_high = '0;
-        base_carry = 1'b0;
+        split_sum_t base;
+        base = '0;
         for (int k = 0; k < NumContexts; k++) begin
-          base_low = base_low | (acc_low_q[k][p][c] & {LowBits{read_ctx_q[k]}});
-          base_high = base_high | (acc_high_q[k][p][c] & {HighBits{read_ctx_q[k]}});
-          base_carry = base_carry | (acc_carry_q[k][p][c] & read_ctx_q[k]);
+          base = base | (acc_q[k][p][c] & {$bits(split_sum_t){read_ctx_q[k]}});
         end
-        step = AccWidth'($signed(step_q[p][c]));
-        {carry_d[p][c], low_d[p][c]} = (LowBits + 1)'(base_low) +
-            (LowBits + 1)'(step[LowBits-1:0]);
-        high_d[p][c] = base_high + step[AccWidth-1:LowBits] + HighBits'(base_carry);
+        sum_d[p][c] = split_add(base, step_q[p][c]);
       end
     end
   end
@@ -241,44 +226,72 @@ module chr_tex_filter_half
   always_ff @(posedge clk_i) begin
     for (int k = 0; k < NumContexts; k++) begin
       if (write_ctx_q[k]) begin
-        acc_low_q[k] <= low_d;
-        acc_high_q[k] <= high_d;
-        acc_carry_q[k] <= carry_d;
+        acc_q[k] <= sum_d;
       end
     end
-    total_low_q <= low_d;
-    total_high_q <= high_d;
-    total_carry_q <= carry_d;
+    sum_q <= sum_d;
   end
 
-  // H9: CARRY INTO THE HIGH HALF
+  // H9: CARRY INTO THE MIDDLE PART
+  // The lowest part never has a pending carry after an add.
+  logic [3:0][3:0][2*SumPartBits-1:0] low_q;
+  logic [3:0][3:0][SumPartBits-1:0] top_q;
+  logic [3:0][3:0][2:0] top_carry_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int p = 0; p < 4; p++) begin
+      for (int c = 0; c < 4; c++) begin
+        logic [SumPartBits:0] middle;
+        middle = (SumPartBits + 1)'(sum_q[p][c].part[1]) + (SumPartBits + 1)'(sum_q[p][c].carry[1]);
+        low_q[p][c] <= {middle[SumPartBits-1:0], sum_q[p][c].part[0]};
+        top_q[p][c] <= sum_q[p][c].part[2];
+        top_carry_q[p][c] <= 3'(sum_q[p][c].carry[2]) + 3'(middle[SumPartBits]);
+      end
+    end
+  end
+
+  // H10: CARRY INTO THE TOP PART
   logic [3:0][3:0][AccWidth-1:0] total_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
-        total_q[p][c] <= {total_high_q[p][c] + HighBits'(total_carry_q[p][c]),
-                          total_low_q[p][c]};
+        total_q[p][c] <= AccWidth'({top_q[p][c] + SumPartBits'(top_carry_q[p][c]), low_q[p][c]});
       end
     end
   end
 
-  // H10: MAGNITUDE
+  // H11: MAGNITUDE
+  // A negative total is negated part by part. The +1 enters the lowest part, and a part
+  // takes a carry only where every part below it is zero.
   logic [3:0][3:0][MagWidth-1:0] mag_q;
   logic [3:0][3:0] sign6_q;
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 4; p++) begin
       for (int c = 0; c < 4; c++) begin
+        logic [SumWidth-1:0] value;
+        /* verilator lint_off UNUSEDSIGNAL */  // the top bits of a magnitude are zero
+        logic [2:0][SumPartBits-1:0] magnitude;
+        /* verilator lint_on UNUSEDSIGNAL */
         logic negative;
+        logic below_zero;
+        value = SumWidth'($signed(total_q[p][c]));
         negative = total_q[p][c][AccWidth-1];
-        mag_q[p][c] <= MagWidth'(negative ? -total_q[p][c] : total_q[p][c]);
+        below_zero = 1'b1;
+        for (int k = 0; k < 3; k++) begin
+          logic [SumPartBits-1:0] part;
+          part = value[SumPartBits*k+:SumPartBits];
+          magnitude[k] = negative ? ~part + SumPartBits'(below_zero) : part;
+          below_zero = below_zero && (part == '0);
+        end
+        mag_q[p][c] <= MagWidth'(magnitude);
         sign6_q[p][c] <= negative;
       end
     end
   end
 
-  // H11: POSITION OF THE RESULT LSB
+  // H12: POSITION OF THE RESULT LSB
   // The value is mag * 2^-(48 + log2 N). A normal result keeps eleven bits
   // below the leading one, a denormal result its bits down to 2^-24.
   logic [3:0][3:0][MagWidth-1:0] mag7_q;
@@ -298,14 +311,14 @@ module chr_tex_filter_half
             lead = MagIdxWidth'(i);
           end
         end
-        denormal_lsb = MagIdxWidth'(24) + MagIdxWidth'(info_q[9].probe_log);
+        denormal_lsb = MagIdxWidth'(24) + MagIdxWidth'(info_q[10].probe_log);
         lsb_q[p][c] <= (lead >= denormal_lsb + MagIdxWidth'(10)) ? lead - MagIdxWidth'(10) :
             denormal_lsb;
       end
     end
   end
 
-  // H12: SIGNIFICAND, ROUND AND STICKY BITS
+  // H13: SIGNIFICAND, ROUND AND STICKY BITS
   logic [3:0][3:0][HalfMantBits-1:0] mant_q;
   logic [3:0][3:0] round_q;
   logic [3:0][3:0] sticky_q;
@@ -324,12 +337,12 @@ module chr_tex_filter_half
         round_q[p][c] <= kept[0];
         sticky_q[p][c] <= (mag7_q[p][c] & below) != '0;
         exponent_q[p][c] <= 5'(lsb_q[p][c] - MagIdxWidth'(24) -
-                              MagIdxWidth'(info_q[10].probe_log));
+                              MagIdxWidth'(info_q[11].probe_log));
       end
     end
   end
 
-  // H13: ROUNDING TO NEAREST EVEN
+  // H14: ROUNDING TO NEAREST EVEN
   // The rounded significand may carry into the next binade, which the add
   // into the exponent field absorbs. A negative mean that rounds to zero
   // returns +0.
@@ -343,7 +356,7 @@ module chr_tex_filter_half
         rounded = (HalfMantBits + 1)'(mant_q[p][c]) +
             (HalfMantBits + 1)'(round_q[p][c] && (sticky_q[p][c] || mant_q[p][c][0]));
         magnitude = {exponent_q[p][c], 10'd0} + 15'(rounded);
-        unique case (special_q[11][p][c])
+        unique case (special_q[12][p][c])
           SPECIAL_NAN: result_q[p][c] <= HalfNan;
           SPECIAL_POS_INF: result_q[p][c] <= HalfPosInf;
           SPECIAL_NEG_INF: result_q[p][c] <= HalfNegInf;

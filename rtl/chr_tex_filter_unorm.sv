@@ -16,7 +16,7 @@ module chr_tex_filter_unorm
     input logic           [           7:0] mip_w_i,
     input logic           [ProbeLogWidth-1:0] probe_log_i,
     input format_e                         format_i,
-    input logic           [      3:0][7:0] fu_i,
+    input logic           [     15:0][8:0] column_weight_i,  // of texel 4p+k
     input logic           [      3:0][7:0] fv_i,
     input unorm_texel_t   [          15:0] texel_i,
 
@@ -94,8 +94,6 @@ module chr_tex_filter_unorm
   end
 
   // Row and level weights are registered beside the values that wait for them.
-  logic [3:0][8:0] fu;
-  logic [3:0][8:0] fu_inverse;
   logic [3:0][8:0] fv_q;
   logic [3:0][8:0] fv_inverse_q;
   logic [3:0][8:0] fv2_q;
@@ -103,11 +101,6 @@ module chr_tex_filter_unorm
   logic [8:0]      mip_w_q;
   logic [8:0]      mip_w_inverse_q;
   logic [NumContexts-1:0] level_ctx_q;  // one-hot, so no decode sits before the level mux
-
-  for (genvar p = 0; p < 4; p++) begin : g_fu
-    assign fu[p] = {1'b0, fu_i[p]};
-    assign fu_inverse[p] = 9'd256 - {1'b0, fu_i[p]};
-  end
 
   always_ff @(posedge clk_i) begin
     for (int p = 0; p < 4; p++) begin
@@ -131,22 +124,21 @@ module chr_tex_filter_unorm
     localparam int unsigned SumBits = Bits + MaxProbeLog;
 
     // U2: COLUMN PRODUCTS
-    // Texel values wider than 12 bits are multiplied in two halves, for the same reason as
-    // the row products below.
-    localparam int unsigned TexelLowBits = (Bits > 12) ? 12 : Bits;
-    localparam int unsigned TexelHighBits = (Bits > 12) ? Bits - 12 : 1;
-    logic [3:0][3:0][TexelLowBits+8:0]  column_low_q;
-    logic [3:0][3:0][TexelHighBits+8:0] column_high_q;
+    // Texel values are multiplied by bytes. Every column weight bit fans out to two
+    // texels of all channels, which leaves each product time for a carry chain of about
+    // 17 bits only. The weights come registered, with no subtract or select ahead of the
+    // multipliers.
+    localparam int unsigned TexelPieces = (Bits + 7) / 8;
+    logic [3:0][3:0][TexelPieces-1:0][16:0] column_q;
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
         for (int k = 0; k < 4; k++) begin
           logic [RedBits-1:0] value;
           value = RedBits'(Bits'(channel(texel_i[4*p+k], c)));
-          column_low_q[p][k] <= (TexelLowBits + 9)'(value[TexelLowBits-1:0]) *
-              (TexelLowBits + 9)'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
-          column_high_q[p][k] <= (TexelHighBits + 9)'(value >> TexelLowBits) *
-              (TexelHighBits + 9)'((k % 2 == 1) ? fu[p] : fu_inverse[p]);
+          for (int i = 0; i < TexelPieces; i++) begin
+            column_q[p][k][i] <= 17'(value[8*i+:8]) * 17'(column_weight_i[4*p+k]);
+          end
         end
       end
     end
@@ -157,33 +149,37 @@ module chr_tex_filter_unorm
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        top_q[p] <= RowBits'(column_low_q[p][0]) + RowBits'(column_low_q[p][1]) +
-            (RowBits'(column_high_q[p][0]) << TexelLowBits) +
-            (RowBits'(column_high_q[p][1]) << TexelLowBits);
-        bottom_q[p] <= RowBits'(column_low_q[p][2]) + RowBits'(column_low_q[p][3]) +
-            (RowBits'(column_high_q[p][2]) << TexelLowBits) +
-            (RowBits'(column_high_q[p][3]) << TexelLowBits);
+        logic [RowBits-1:0] top;
+        logic [RowBits-1:0] bottom;
+        top = '0;
+        bottom = '0;
+        for (int i = 0; i < TexelPieces; i++) begin
+          top = top + (RowBits'(column_q[p][0][i]) << (8 * i)) +
+              (RowBits'(column_q[p][1][i]) << (8 * i));
+          bottom = bottom + (RowBits'(column_q[p][2][i]) << (8 * i)) +
+              (RowBits'(column_q[p][3][i]) << (8 * i));
+        end
+        top_q[p] <= top;
+        bottom_q[p] <= bottom;
       end
     end
 
     // U4: ROW PRODUCTS
-    // Each row value is multiplied in two halves, so no product holds a carry chain across
-    // the full width. U5 adds the four parts.
-    localparam int unsigned LowBits = (RowBits > 16) ? 16 : RowBits;
-    localparam int unsigned HighBits = (RowBits > 16) ? RowBits - 16 : 1;
-    logic [3:0][1:0][LowBits+8:0]  low_product_q;   // top, bottom
-    logic [3:0][1:0][HighBits+8:0] high_product_q;
+    // Each row value is multiplied in 12-bit pieces. Every row weight bit fans out to all
+    // channels, which leaves each product time for a carry chain of about 21 bits only.
+    // U5 adds the parts.
+    localparam int unsigned PieceBits = 12;
+    localparam int unsigned Pieces = (RowBits + PieceBits - 1) / PieceBits;
+    logic [3:0][1:0][Pieces-1:0][PieceBits+8:0] row_product_q;  // top, bottom
 
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
-        low_product_q[p][0] <= (LowBits + 9)'(top_q[p][LowBits-1:0]) *
-            (LowBits + 9)'(fv_inverse2_q[p]);
-        low_product_q[p][1] <= (LowBits + 9)'(bottom_q[p][LowBits-1:0]) *
-            (LowBits + 9)'(fv2_q[p]);
-        high_product_q[p][0] <= (HighBits + 9)'(ColumnBits'(top_q[p]) >> LowBits) *
-            (HighBits + 9)'(fv_inverse2_q[p]);
-        high_product_q[p][1] <= (HighBits + 9)'(ColumnBits'(bottom_q[p]) >> LowBits) *
-            (HighBits + 9)'(fv2_q[p]);
+        for (int i = 0; i < Pieces; i++) begin
+          row_product_q[p][0][i] <= (PieceBits + 9)'(PieceBits'(top_q[p] >> (PieceBits * i))) *
+              (PieceBits + 9)'(fv_inverse2_q[p]);
+          row_product_q[p][1][i] <= (PieceBits + 9)'(PieceBits'(bottom_q[p] >> (PieceBits * i))) *
+              (PieceBits + 9)'(fv2_q[p]);
+        end
       end
     end
 
@@ -193,20 +189,24 @@ module chr_tex_filter_unorm
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
         logic [ColumnBits-1:0] sum;
-        sum = ColumnBits'(low_product_q[p][0]) + ColumnBits'(low_product_q[p][1]) +
-            (ColumnBits'(high_product_q[p][0]) << LowBits) +
-            (ColumnBits'(high_product_q[p][1]) << LowBits) + ColumnBits'(32768);
+        sum = ColumnBits'(32768);
+        for (int row = 0; row < 2; row++) begin
+          for (int i = 0; i < Pieces; i++) begin
+            sum = sum + (ColumnBits'(row_product_q[p][row][i]) << (PieceBits * i));
+          end
+        end
         bilinear_q[p] <= Bits'(sum >> 16);
       end
     end
 
     // U6: LEVEL PRODUCTS
     // The first level of two is held per context for the step after it, which may follow
-    // on the next clock.
+    // on the next clock. Values are multiplied in 12-bit pieces, as in U4.
+    localparam int unsigned LevelPieces = (Bits + PieceBits - 1) / PieceBits;
     logic [NumContexts-1:0][3:0][Bits-1:0] level_q;
     logic [3:0][Bits-1:0] held;
-    logic [3:0][LevelBits-1:0] held_product_q;
-    logic [3:0][LevelBits-1:0] bilinear_product_q;
+    logic [3:0][LevelPieces-1:0][PieceBits+8:0] held_product_q;
+    logic [3:0][LevelPieces-1:0][PieceBits+8:0] bilinear_product_q;
     logic [3:0][Bits-1:0] bilinear2_q;
 
     always_comb begin
@@ -221,8 +221,13 @@ module chr_tex_filter_unorm
         level_q[info_q[4].ctx] <= bilinear_q;
       end
       for (int p = 0; p < 4; p++) begin
-        held_product_q[p] <= LevelBits'(held[p]) * LevelBits'(mip_w_inverse_q);
-        bilinear_product_q[p] <= LevelBits'(bilinear_q[p]) * LevelBits'(mip_w_q);
+        for (int i = 0; i < LevelPieces; i++) begin
+          held_product_q[p][i] <= (PieceBits + 9)'(PieceBits'(held[p] >> (PieceBits * i))) *
+              (PieceBits + 9)'(mip_w_inverse_q);
+          bilinear_product_q[p][i] <=
+              (PieceBits + 9)'(PieceBits'(bilinear_q[p] >> (PieceBits * i))) *
+              (PieceBits + 9)'(mip_w_q);
+        end
       end
       bilinear2_q <= bilinear_q;
     end
@@ -233,7 +238,11 @@ module chr_tex_filter_unorm
     always_ff @(posedge clk_i) begin
       for (int p = 0; p < 4; p++) begin
         logic [LevelBits-1:0] sum;
-        sum = held_product_q[p] + bilinear_product_q[p] + LevelBits'(128);
+        sum = LevelBits'(128);
+        for (int i = 0; i < LevelPieces; i++) begin
+          sum = sum + (LevelBits'(held_product_q[p][i]) << (PieceBits * i)) +
+              (LevelBits'(bilinear_product_q[p][i]) << (PieceBits * i));
+        end
         blend_q[p] <= info_q[5].two_level ? Bits'(sum >> 8) : bilinear2_q[p];
       end
     end
