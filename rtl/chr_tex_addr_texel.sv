@@ -31,7 +31,10 @@ module chr_tex_addr_texel
   `include "chr_assert.svh"
 
   localparam int unsigned Stages = 8;
-  localparam int unsigned ProductWidth = DiffWidth + 6;
+  localparam int unsigned OffsetShift = MaxProbeLog + 1;  // the offset is product / 2^OffsetShift
+  localparam int unsigned DiffLowBits = 17;
+  localparam int unsigned LowProductWidth = DiffLowBits + 7;
+  localparam int unsigned HighProductWidth = DiffWidth - DiffLowBits + 6;
   localparam int unsigned ProbeWidth = 4;
   localparam int unsigned OwedWidth = $clog2(TexStepInDepth + 1);
 
@@ -156,6 +159,7 @@ module chr_tex_addr_texel
   logic [ProbeWidth-1:0] last_probe;
   logic step_last;
   logic [5:0] multiple;  // 2j + 1 - N, signed
+  logic [5:0] scale;  // 2j + 1 - N times 2^MaxProbeLog / N, signed
   logic [DiffWidth-1:0] major_ds;
   logic [DiffWidth-1:0] major_dt;
   info_t p0_info;
@@ -181,6 +185,7 @@ module chr_tex_addr_texel
   assign last_probe = ProbeWidth'((5'd1 << probe_log) - 5'd1);
   assign step_last = (probe == last_probe) && (!two_level || second);
   assign multiple = {1'b0, probe, 1'b1} - 6'(6'd1 << probe_log);
+  assign scale = multiple << (ProbeLogWidth'(MaxProbeLog) - probe_log);
   assign major_ds = lod.major_y ? coord.ds[1] : coord.ds[0];
   assign major_dt = lod.major_y ? coord.dt[1] : coord.dt[0];
 
@@ -237,57 +242,72 @@ module chr_tex_addr_texel
   logic [3:0][31:0] p1_t_q;
   logic [DiffWidth-1:0] p1_ds_q;
   logic [DiffWidth-1:0] p1_dt_q;
-  logic [5:0] p1_multiple_q;
+  logic [5:0] p1_scale_q;
 
   always_ff @(posedge clk_i) begin
     if (load[1]) begin
-      p1_info_q     <= p0_info;
-      p1_entry_q    <= coord.entry;
-      p1_level_q    <= second ? lod.l1 : lod.l0;
-      p1_s_q        <= coord.s;
-      p1_t_q        <= coord.t;
-      p1_ds_q       <= major_ds;
-      p1_dt_q       <= major_dt;
-      p1_multiple_q <= multiple;
+      p1_info_q  <= p0_info;
+      p1_entry_q <= coord.entry;
+      p1_level_q <= second ? lod.l1 : lod.l0;
+      p1_s_q     <= coord.s;
+      p1_t_q     <= coord.t;
+      p1_ds_q    <= major_ds;
+      p1_dt_q    <= major_dt;
+      p1_scale_q <= scale;
     end
   end
 
-  logic signed [ProductWidth-1:0] product_s;
-  logic signed [ProductWidth-1:0] product_t;
+  // The difference is multiplied in two parts, so neither product holds a carry chain
+  // across the full width. The scale already holds the division by the probe count, so
+  // the offset needs only a fixed shift.
+  logic signed [LowProductWidth-1:0] low_product_s;
+  logic signed [LowProductWidth-1:0] low_product_t;
+  logic signed [HighProductWidth-1:0] high_product_s;
+  logic signed [HighProductWidth-1:0] high_product_t;
 
-  assign product_s = ProductWidth'($signed(p1_ds_q) * $signed(p1_multiple_q));
-  assign product_t = ProductWidth'($signed(p1_dt_q) * $signed(p1_multiple_q));
+  assign low_product_s  = $signed({1'b0, p1_ds_q[DiffLowBits-1:0]}) * $signed(p1_scale_q);
+  assign low_product_t  = $signed({1'b0, p1_dt_q[DiffLowBits-1:0]}) * $signed(p1_scale_q);
+  assign high_product_s = $signed(p1_ds_q[DiffWidth-1:DiffLowBits]) * $signed(p1_scale_q);
+  assign high_product_t = $signed(p1_dt_q[DiffWidth-1:DiffLowBits]) * $signed(p1_scale_q);
 
   // P2: PROBE PRODUCTS
-  // The product is scaled by the probe count in the next clock, beside the
-  // add, to keep the shift out of the multiply's clock.
   info_t p2_info_q;
   logic [DescIdxWidth-1:0] p2_entry_q;
   logic [LevelWidth-1:0] p2_level_q;
   logic [3:0][31:0] p2_s_q;
   logic [3:0][31:0] p2_t_q;
-  logic signed [ProductWidth-1:0] p2_product_s_q;
-  logic signed [ProductWidth-1:0] p2_product_t_q;
+  logic signed [LowProductWidth-1:0] p2_low_product_s_q;
+  logic signed [LowProductWidth-1:0] p2_low_product_t_q;
+  logic signed [HighProductWidth-1:0] p2_high_product_s_q;
+  logic signed [HighProductWidth-1:0] p2_high_product_t_q;
 
   always_ff @(posedge clk_i) begin
     if (load[2]) begin
-      p2_info_q      <= p1_info_q;
-      p2_entry_q     <= p1_entry_q;
-      p2_level_q     <= p1_level_q;
-      p2_s_q         <= p1_s_q;
-      p2_t_q         <= p1_t_q;
-      p2_product_s_q <= product_s;
-      p2_product_t_q <= product_t;
+      p2_info_q           <= p1_info_q;
+      p2_entry_q          <= p1_entry_q;
+      p2_level_q          <= p1_level_q;
+      p2_s_q              <= p1_s_q;
+      p2_t_q              <= p1_t_q;
+      p2_low_product_s_q  <= low_product_s;
+      p2_low_product_t_q  <= low_product_t;
+      p2_high_product_s_q <= high_product_s;
+      p2_high_product_t_q <= high_product_t;
     end
   end
 
   // P3: PROBE COORDINATES, LEVEL SIZES AND WRAPPED FRACTIONS
-  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate.
-  logic [33:0] p2_offset_s;
-  logic [33:0] p2_offset_t;
+  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate. The high
+  // part's weight 2^DiffLowBits is a multiple of 2^OffsetShift, so only the low part
+  // is rounded down.
+  logic [33:0] p2_offset_low_s;
+  logic [33:0] p2_offset_low_t;
+  logic [33:0] p2_offset_high_s;
+  logic [33:0] p2_offset_high_t;
 
-  assign p2_offset_s = 34'(p2_product_s_q >>> (p2_info_q.probe_log + 1'b1));
-  assign p2_offset_t = 34'(p2_product_t_q >>> (p2_info_q.probe_log + 1'b1));
+  assign p2_offset_low_s  = 34'(p2_low_product_s_q >>> OffsetShift);
+  assign p2_offset_low_t  = 34'(p2_low_product_t_q >>> OffsetShift);
+  assign p2_offset_high_s = 34'(p2_high_product_s_q) << (DiffLowBits - OffsetShift);
+  assign p2_offset_high_t = 34'(p2_high_product_t_q) << (DiffLowBits - OffsetShift);
 
   info_t p3_info_q;
   logic [DescIdxWidth-1:0] p3_entry_q;
@@ -301,8 +321,8 @@ module chr_tex_addr_texel
       p3_entry_q <= p2_entry_q;
       p3_level_q <= p2_level_q;
       for (int p = 0; p < 4; p++) begin
-        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_s;
-        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_t;
+        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_high_s + p2_offset_low_s;
+        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_high_t + p2_offset_low_t;
       end
     end
   end
@@ -337,12 +357,14 @@ module chr_tex_addr_texel
     end
   end
 
-  // B2: U AND V ON THE LEVEL
+  // B2: U AND V ON THE LEVEL, BY FRACTION BYTES
+  // The level size fans out to all four pixels, so each product is kept to a carry chain
+  // of about 21 bits. B3 adds the two bytes' products ahead of the texel choice.
   info_t b2_info_q;
   logic [1:0] b1_width_log;
   logic [10:0] b2_blocks_w_q;
-  logic [3:0][28:0] b2_u_q;
-  logic [3:0][28:0] b2_v_q;
+  logic [3:0][1:0][20:0] b2_u_q;  // low, high byte
+  logic [3:0][1:0][20:0] b2_v_q;
   logic [LevelOffWidth-1:0] b2_offset_q;
 
   assign b1_width_log = block_width_log(format_bytes_log(b1_info_q.fmt));
@@ -353,8 +375,10 @@ module chr_tex_addr_texel
       b2_offset_q   <= level_rdata_i;
       b2_blocks_w_q <= 11'((14'(b1_info_q.w) + (14'd1 << b1_width_log) - 14'd1) >> b1_width_log);
       for (int p = 0; p < 4; p++) begin
-        b2_u_q[p] <= 29'(b1_fs_q[p]) * 29'(b1_info_q.w);
-        b2_v_q[p] <= 29'(b1_ft_q[p]) * 29'(b1_info_q.h);
+        for (int j = 0; j < 2; j++) begin
+          b2_u_q[p][j] <= 21'(b1_fs_q[p][8*j+:8]) * 21'(b1_info_q.w);
+          b2_v_q[p][j] <= 21'(b1_ft_q[p][8*j+:8]) * 21'(b1_info_q.h);
+        end
       end
     end
   end
@@ -369,13 +393,19 @@ module chr_tex_addr_texel
   logic [3:0][7:0] b3_fv_q;
   logic [3:0][1:0][11:0] b3_block_row_q;
   logic [1:0] b2_height_log;
+  logic [3:0][28:0] b2_u;
+  logic [3:0][28:0] b2_v;
+  logic [3:0][31:0] b2_pair_x;
   logic [3:0][31:0] b2_pair_y;
 
   assign b2_height_log = block_height_log(format_bytes_log(b2_info_q.fmt));
 
   always_comb begin
     for (int p = 0; p < 4; p++) begin
-      b2_pair_y[p] = texel_pair(b2_v_q[p], b2_info_q.h, b2_info_q.linear, b2_info_q.wrap_t);
+      b2_u[p] = 29'(b2_u_q[p][0]) + (29'(b2_u_q[p][1]) << 8);
+      b2_v[p] = 29'(b2_v_q[p][0]) + (29'(b2_v_q[p][1]) << 8);
+      b2_pair_x[p] = texel_pair(b2_u[p], b2_info_q.w, b2_info_q.linear, b2_info_q.wrap_s);
+      b2_pair_y[p] = texel_pair(b2_v[p], b2_info_q.h, b2_info_q.linear, b2_info_q.wrap_t);
     end
   end
 
@@ -385,9 +415,7 @@ module chr_tex_addr_texel
       b3_offset_q   <= b2_offset_q;
       b3_blocks_w_q <= b2_blocks_w_q;
       for (int p = 0; p < 4; p++) begin
-        {b3_x_q[p][0], b3_x_q[p][1], b3_fu_q[p]} <= texel_pair(
-            b2_u_q[p], b2_info_q.w, b2_info_q.linear, b2_info_q.wrap_s
-        );
+        {b3_x_q[p][0], b3_x_q[p][1], b3_fu_q[p]} <= b2_pair_x[p];
         {b3_y_q[p][0], b3_y_q[p][1], b3_fv_q[p]} <= b2_pair_y[p];
         b3_block_row_q[p][0] <= b2_pair_y[p][31:20] >> b2_height_log;
         b3_block_row_q[p][1] <= b2_pair_y[p][19:8] >> b2_height_log;
@@ -507,6 +535,7 @@ module chr_tex_addr_texel
   `CHR_ASSERT(step_stable, step_valid_o && !step_ready_i |=> step_valid_o && $stable(step_o))
   `CHR_ASSERT(pop_after_last_step, (head_pop_o & ~head_valid_i) == '0)
   `CHR_ASSERT(probe_in_count, take |-> (probe <= last_probe))
+  `CHR_ASSERT(probe_log_in_build, take |-> (32'(probe_log) <= MaxProbeLog))
   `CHR_ASSERT(free_of_owed_step, free_unowed == '0)
   `CHR_ASSERT(eight_byte_texels_aligned, step_valid_o && (format_bytes_log(step_o.meta.fmt) == 2'd3)
                                          |-> (step_o.texel[0].offset[0] == 1'b0))
