@@ -83,31 +83,50 @@ module chr_tex_addr_lod
   // S1: COORDINATE DIFFERENCES
   // The differences are taken before the scale by the level-0 size, so
   // each derivative needs one product instead of two. They are registered
-  // here again so the multipliers have inputs of their own.
+  // here again so the multipliers have inputs of their own. The size is
+  // registered with its multiples up to three for S2.
   logic [3:0][32:0] s1_ds_d;  // dux, dvx, duy, dvy
   logic [3:0][32:0] s1_ds_q;
-  logic [1:0][12:0] s1_size_d;  // width, height
-  logic [1:0][12:0] s1_size_q;
+  logic [1:0][3:0][14:0] s1_size_d;  // width, height, times 0 to 3
+  logic [1:0][3:0][14:0] s1_size_q;
 
   always_comb begin
-    s1_ds_d[0]   = ds_i[0];
-    s1_ds_d[1]   = dt_i[0];
-    s1_ds_d[2]   = ds_i[1];
-    s1_ds_d[3]   = dt_i[1];
-    s1_size_d[0] = desc_i.width;
-    s1_size_d[1] = desc_i.height;
+    s1_ds_d[0] = ds_i[0];
+    s1_ds_d[1] = dt_i[0];
+    s1_ds_d[2] = ds_i[1];
+    s1_ds_d[3] = dt_i[1];
+    for (int a = 0; a < 2; a++) begin
+      logic [14:0] size;
+      size = 15'((a == 0) ? desc_i.width : desc_i.height);
+      s1_size_d[a] = {size + (size << 1), size << 1, size, 15'd0};
+    end
   end
 
-  // S2: HALF PRODUCTS OF THE DIFFERENCES
-  logic [3:0][30:0] s2_hi_d;
-  logic [3:0][30:0] s2_hi_q;
-  logic [3:0][28:0] s2_lo_d;
-  logic [3:0][28:0] s2_lo_q;
+  // S2: PARTIAL PRODUCTS OF THE DIFFERENCES
+  // Each difference is multiplied by bytes, the top piece of nine bits signed. A byte
+  // picks one of the registered size multiples per bit pair, so the wide size fan-out
+  // drives the selects directly and no product holds a carry chain beyond 22 bits.
+  function automatic logic [21:0] times_byte(input logic [7:0] value,
+                                             input logic [3:0][14:0] multiples);
+    logic [21:0] sum;
+    sum = '0;
+    for (int d = 0; d < 4; d++) begin
+      sum = sum + (22'(multiples[value[2*d+:2]]) << (2 * d));
+    end
+    return sum;
+  endfunction
+
+  logic [3:0][3:0][21:0] s2_part_d;  // signed top piece
+  logic [3:0][3:0][21:0] s2_part_q;
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      s2_lo_d[k] = 29'(s1_ds_q[k][15:0]) * 29'(s1_size_q[k%2]);
-      s2_hi_d[k] = 31'($signed(s1_ds_q[k][32:16])) * $signed({18'd0, s1_size_q[k%2]});
+      for (int j = 0; j < 4; j++) begin
+        s2_part_d[k][j] = times_byte(s1_ds_q[k][8*j+:8], s1_size_q[k%2]);
+      end
+      if (s1_ds_q[k][32]) begin
+        s2_part_d[k][3] = s2_part_d[k][3] - (22'(s1_size_q[k%2][1]) << 8);
+      end
     end
   end
 
@@ -125,7 +144,12 @@ module chr_tex_addr_lod
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      s3_d_d[k] = sat24((47'($signed(s2_hi_q[k])) <<< 16) + 47'(s2_lo_q[k]));
+      logic [46:0] product;
+      product = 47'($signed(s2_part_q[k][3])) <<< 24;
+      for (int j = 0; j < 3; j++) begin
+        product = product + (47'(s2_part_q[k][j]) << (8 * j));
+      end
+      s3_d_d[k] = sat24(product);
     end
   end
 
@@ -386,8 +410,7 @@ module chr_tex_addr_lod
   always_ff @(posedge clk_i) begin
     s1_ds_q   <= s1_ds_d;
     s1_size_q <= s1_size_d;
-    s2_hi_q   <= s2_hi_d;
-    s2_lo_q   <= s2_lo_d;
+    s2_part_q <= s2_part_d;
     s3_d_q    <= s3_d_d;
     s4_hh_q   <= s4_hh_d;
     s4_hl_q   <= s4_hl_d;
