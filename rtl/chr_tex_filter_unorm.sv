@@ -165,10 +165,10 @@ module chr_tex_filter_unorm
     end
 
     // U4: ROW PRODUCTS
-    // Each row value is multiplied in 12-bit pieces. Every row weight bit fans out to all
-    // channels, which leaves each product time for a carry chain of about 21 bits only.
-    // U5 adds the parts.
-    localparam int unsigned PieceBits = 12;
+    // Each row value is multiplied by bytes. Every row weight bit fans out to all channels,
+    // which leaves each product time for a carry chain of about 17 bits only. U5 adds the
+    // parts.
+    localparam int unsigned PieceBits = 8;
     localparam int unsigned Pieces = (RowBits + PieceBits - 1) / PieceBits;
     logic [3:0][1:0][Pieces-1:0][PieceBits+8:0] row_product_q;  // top, bottom
 
@@ -201,7 +201,7 @@ module chr_tex_filter_unorm
 
     // U6: LEVEL PRODUCTS
     // The first level of two is held per context for the step after it, which may follow
-    // on the next clock. Values are multiplied in 12-bit pieces, as in U4.
+    // on the next clock. Values are multiplied by bytes, as in U4.
     localparam int unsigned LevelPieces = (Bits + PieceBits - 1) / PieceBits;
     logic [NumContexts-1:0][3:0][Bits-1:0] level_q;
     logic [3:0][Bits-1:0] held;
