@@ -35,6 +35,8 @@ module chr_tex_addr_texel
   localparam int unsigned DiffLowBits = 17;
   localparam int unsigned LowProductWidth = DiffLowBits + 7;
   localparam int unsigned HighProductWidth = DiffWidth - DiffLowBits + 6;
+  localparam int unsigned CoordLowBits = 17;  // probe coordinate bits below the held carry
+  localparam int unsigned CoordHighBits = 34 - CoordLowBits;
   localparam int unsigned ProbeWidth = 4;
   localparam int unsigned OwedWidth = $clog2(TexStepInDepth + 1);
 
@@ -298,7 +300,8 @@ module chr_tex_addr_texel
   // P3: PROBE COORDINATES, LEVEL SIZES AND WRAPPED FRACTIONS
   // The offset stays below 2^31, so 34 bits hold its sum with the coordinate. The high
   // part's weight 2^DiffLowBits is a multiple of 2^OffsetShift, so only the low part
-  // is rounded down.
+  // is rounded down. The sum is registered as a low and a high part, and the carry of
+  // up to 2 between them is added ahead of the wrap, which needs few bits of it.
   logic [33:0] p2_offset_low_s;
   logic [33:0] p2_offset_low_t;
   logic [33:0] p2_offset_high_s;
@@ -312,8 +315,10 @@ module chr_tex_addr_texel
   info_t p3_info_q;
   logic [DescIdxWidth-1:0] p3_entry_q;
   logic [LevelWidth-1:0] p3_level_q;
-  logic [3:0][33:0] p3_s_q;
-  logic [3:0][33:0] p3_t_q;
+  logic [3:0][CoordLowBits+1:0] p3_s_low_q;  // with its carry out
+  logic [3:0][CoordLowBits+1:0] p3_t_low_q;
+  logic [3:0][CoordHighBits-1:0] p3_s_high_q;
+  logic [3:0][CoordHighBits-1:0] p3_t_high_q;
 
   always_ff @(posedge clk_i) begin
     if (load[3]) begin
@@ -321,8 +326,20 @@ module chr_tex_addr_texel
       p3_entry_q <= p2_entry_q;
       p3_level_q <= p2_level_q;
       for (int p = 0; p < 4; p++) begin
-        p3_s_q[p] <= 34'($signed(p2_s_q[p])) + p2_offset_high_s + p2_offset_low_s;
-        p3_t_q[p] <= 34'($signed(p2_t_q[p])) + p2_offset_high_t + p2_offset_low_t;
+        logic [33:0] s;
+        logic [33:0] t;
+        s = 34'($signed(p2_s_q[p]));
+        t = 34'($signed(p2_t_q[p]));
+        p3_s_low_q[p] <= (CoordLowBits + 2)'(s[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_high_s[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_low_s[CoordLowBits-1:0]);
+        p3_t_low_q[p] <= (CoordLowBits + 2)'(t[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_high_t[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_low_t[CoordLowBits-1:0]);
+        p3_s_high_q[p] <= s[33:CoordLowBits] + p2_offset_high_s[33:CoordLowBits] +
+            p2_offset_low_s[33:CoordLowBits];
+        p3_t_high_q[p] <= t[33:CoordLowBits] + p2_offset_high_t[33:CoordLowBits] +
+            p2_offset_low_t[33:CoordLowBits];
       end
     end
   end
@@ -336,8 +353,14 @@ module chr_tex_addr_texel
     p3_info.w = (p3_info_q.w >> p3_level_q) | 13'((p3_info_q.w >> p3_level_q) == '0);
     p3_info.h = (p3_info_q.h >> p3_level_q) | 13'((p3_info_q.h >> p3_level_q) == '0);
     for (int p = 0; p < 4; p++) begin
-      p3_fs[p] = wrap_frac(p3_s_q[p], p3_info_q.wrap_s);
-      p3_ft[p] = wrap_frac(p3_t_q[p], p3_info_q.wrap_t);
+      logic [33:0] s;
+      logic [33:0] t;
+      s = {p3_s_high_q[p] + CoordHighBits'(p3_s_low_q[p][CoordLowBits+1:CoordLowBits]),
+           p3_s_low_q[p][CoordLowBits-1:0]};
+      t = {p3_t_high_q[p] + CoordHighBits'(p3_t_low_q[p][CoordLowBits+1:CoordLowBits]),
+           p3_t_low_q[p][CoordLowBits-1:0]};
+      p3_fs[p] = wrap_frac(s, p3_info_q.wrap_s);
+      p3_ft[p] = wrap_frac(t, p3_info_q.wrap_t);
     end
   end
 
@@ -427,7 +450,7 @@ module chr_tex_addr_texel
   /* verilator lint_off UNUSEDSIGNAL */  // the level size and base are used up by now
   info_t b4_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  line_addr_t b4_start_q;  // start of the level
+  line_addr_t [3:0][1:0] b4_start_q;  // start of the level plus the texel's block column
   logic [3:0][1:0][11:0] b4_x_q;
   /* verilator lint_off UNUSEDSIGNAL */  // rows beyond the set bits come from the product
   logic [3:0][1:0][11:0] b4_y_q;
@@ -435,18 +458,21 @@ module chr_tex_addr_texel
   logic [3:0][1:0][21:0] b4_row_q;
   logic [3:0][7:0] b4_fu_q;
   logic [3:0][7:0] b4_fv_q;
+  logic [1:0] b3_width_log;
 
+  assign b3_width_log = block_width_log(format_bytes_log(b3_info_q.fmt));
 
   always_ff @(posedge clk_i) begin
     if (load[7]) begin
-      b4_info_q   <= b3_info_q;
-      b4_start_q  <= b3_info_q.base + line_addr_t'(b3_offset_q);
-      b4_x_q      <= b3_x_q;
-      b4_y_q      <= b3_y_q;
-      b4_fu_q     <= b3_fu_q;
-      b4_fv_q     <= b3_fv_q;
+      b4_info_q <= b3_info_q;
+      b4_x_q    <= b3_x_q;
+      b4_y_q    <= b3_y_q;
+      b4_fu_q   <= b3_fu_q;
+      b4_fv_q   <= b3_fv_q;
       for (int p = 0; p < 4; p++) begin
         for (int j = 0; j < 2; j++) begin
+          b4_start_q[p][j] <= b3_info_q.base + line_addr_t'(b3_offset_q) +
+              line_addr_t'(10'(b3_x_q[p][j] >> b3_width_log));
           b4_row_q[p][j] <= 22'(b3_block_row_q[p][j]) * 22'(b3_blocks_w_q);
         end
       end
@@ -483,23 +509,22 @@ module chr_tex_addr_texel
       for (int k = 0; k < 4; k++) begin
         logic [11:0] x;
         logic [11:0] y;
-        logic [9:0] column;
+        logic [4:0] column;  // low bits of the block column
         logic [4:0] row;
         logic [5:0] set;
         logic [5:0] place;  // byte in the block
         x = b4_x_q[p][k%2];
         y = b4_y_q[p][k/2];
-        column = 10'(x >> b4_width_log);
+        column = 5'(x >> b4_width_log);
         row = 5'(y >> b4_height_log);
-        set = block_set(column[4:0], row);
+        set = block_set(column, row);
         unique case (b4_bytes_log)
           2'd0: place = {y[2:0], x[2:0]};
           2'd1: place = {y[1:0], x[2:0], 1'b0};
           2'd3: place = {y[0], x[1:0], 3'b000};
           default: place = {y[1:0], x[1:0], 2'b00};
         endcase
-        b5_step_d.texel[4*p+k].line = b4_start_q + line_addr_t'(b4_row_q[p][k/2]) +
-            line_addr_t'(column);
+        b5_step_d.texel[4*p+k].line = b4_start_q[p][k%2] + line_addr_t'(b4_row_q[p][k/2]);
         b5_step_d.texel[4*p+k].bank = set[1:0];
         b5_step_d.texel[4*p+k].set_hi = set[5:2];
         b5_step_d.texel[4*p+k].offset = place[5:2];
