@@ -103,29 +103,33 @@ module chr_tex_addr_lod
   end
 
   // S2: PARTIAL PRODUCTS OF THE DIFFERENCES
-  // Each difference is multiplied by bytes, the top piece of nine bits signed. A byte
-  // picks one of the registered size multiples per bit pair, so the wide size fan-out
-  // drives the selects directly and no product holds a carry chain beyond 22 bits.
-  function automatic logic [21:0] times_byte(input logic [7:0] value,
-                                             input logic [3:0][14:0] multiples);
-    logic [21:0] sum;
+  // Each difference is multiplied in 11-bit pieces, the top one signed. A piece picks one
+  // of the registered size multiples per bit pair, so the wide size fan-out drives the
+  // selects directly and no product holds a carry chain beyond 24 bits.
+  localparam int unsigned PieceBits = 11;
+
+  function automatic logic [23:0] times_piece(input logic [PieceBits-1:0] value,
+                                              input logic [3:0][14:0] multiples);
+    logic [PieceBits:0] pairs;
+    logic [23:0] sum;
+    pairs = {1'b0, value};
     sum = '0;
-    for (int d = 0; d < 4; d++) begin
-      sum = sum + (22'(multiples[value[2*d+:2]]) << (2 * d));
+    for (int d = 0; d < (PieceBits + 1) / 2; d++) begin
+      sum = sum + (24'(multiples[pairs[2*d+:2]]) << (2 * d));
     end
     return sum;
   endfunction
 
-  logic [3:0][3:0][21:0] s2_part_d;  // signed top piece
-  logic [3:0][3:0][21:0] s2_part_q;
+  logic [3:0][2:0][23:0] s2_part_d;  // signed top piece
+  logic [3:0][2:0][23:0] s2_part_q;
 
   always_comb begin
     for (int k = 0; k < 4; k++) begin
-      for (int j = 0; j < 4; j++) begin
-        s2_part_d[k][j] = times_byte(s1_ds_q[k][8*j+:8], s1_size_q[k%2]);
-      end
+      s2_part_d[k][0] = times_piece(s1_ds_q[k][PieceBits-1:0], s1_size_q[k%2]);
+      s2_part_d[k][1] = times_piece(s1_ds_q[k][2*PieceBits-1:PieceBits], s1_size_q[k%2]);
+      s2_part_d[k][2] = times_piece({1'b0, s1_ds_q[k][31:2*PieceBits]}, s1_size_q[k%2]);
       if (s1_ds_q[k][32]) begin
-        s2_part_d[k][3] = s2_part_d[k][3] - (22'(s1_size_q[k%2][1]) << 8);
+        s2_part_d[k][2] = s2_part_d[k][2] - (24'(s1_size_q[k%2][1]) << (PieceBits - 1));
       end
     end
   end
@@ -145,10 +149,8 @@ module chr_tex_addr_lod
   always_comb begin
     for (int k = 0; k < 4; k++) begin
       logic [46:0] product;
-      product = 47'($signed(s2_part_q[k][3])) <<< 24;
-      for (int j = 0; j < 3; j++) begin
-        product = product + (47'(s2_part_q[k][j]) << (8 * j));
-      end
+      product = (47'($signed(s2_part_q[k][2])) <<< (2 * PieceBits)) +
+          (47'(s2_part_q[k][1]) << PieceBits) + 47'(s2_part_q[k][0]);
       s3_d_d[k] = sat24(product);
     end
   end
