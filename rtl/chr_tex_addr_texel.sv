@@ -409,7 +409,7 @@ module chr_tex_addr_texel
   // B3: TEXEL COORDINATES AND WEIGHTS
   info_t b3_info_q;
   logic [LevelOffWidth-1:0] b3_offset_q;
-  logic [10:0] b3_blocks_w_q;
+  logic [3:0][12:0] b3_blocks_w_q;  // blocks per row, times 0 to 3
   logic [3:0][1:0][11:0] b3_x_q;
   logic [3:0][1:0][11:0] b3_y_q;
   logic [3:0][7:0] b3_fu_q;
@@ -436,7 +436,8 @@ module chr_tex_addr_texel
     if (load[6]) begin
       b3_info_q     <= b2_info_q;
       b3_offset_q   <= b2_offset_q;
-      b3_blocks_w_q <= b2_blocks_w_q;
+      b3_blocks_w_q <= {13'(b2_blocks_w_q) + (13'(b2_blocks_w_q) << 1), 13'(b2_blocks_w_q) << 1,
+                        13'(b2_blocks_w_q), 13'd0};
       for (int p = 0; p < 4; p++) begin
         {b3_x_q[p][0], b3_x_q[p][1], b3_fu_q[p]} <= b2_pair_x[p];
         {b3_y_q[p][0], b3_y_q[p][1], b3_fv_q[p]} <= b2_pair_y[p];
@@ -447,6 +448,18 @@ module chr_tex_addr_texel
   end
 
   // B4: BLOCK ROWS
+  // The row picks one of the registered multiples of the row length per bit pair, so
+  // the length's fan-out to all eight products drives the selects directly.
+  function automatic logic [21:0] block_rows(input logic [11:0] row,
+                                             input logic [3:0][12:0] multiples);
+    logic [21:0] sum;
+    sum = '0;
+    for (int d = 0; d < 6; d++) begin
+      sum = sum + (22'(multiples[row[2*d+:2]]) << (2 * d));
+    end
+    return sum;
+  endfunction
+
   /* verilator lint_off UNUSEDSIGNAL */  // the level size and base are used up by now
   info_t b4_info_q;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -473,7 +486,7 @@ module chr_tex_addr_texel
         for (int j = 0; j < 2; j++) begin
           b4_start_q[p][j] <= b3_info_q.base + line_addr_t'(b3_offset_q) +
               line_addr_t'(10'(b3_x_q[p][j] >> b3_width_log));
-          b4_row_q[p][j] <= 22'(b3_block_row_q[p][j]) * 22'(b3_blocks_w_q);
+          b4_row_q[p][j] <= block_rows(b3_block_row_q[p][j], b3_blocks_w_q);
         end
       end
     end
