@@ -23,6 +23,9 @@ rtl/common/chr_srgb_enc_table.sv
 rtl/chr_cmd.sv
 rtl/chr_ctx_sched.sv
 rtl/chr_ctx_sched_grant.sv
+rtl/chr_ctx_sched_pass.sv
+rtl/chr_ctx_sched_slot.sv
+rtl/chr_ctx_sched_wait.sv
 rtl/chr_dispatch.sv
 rtl/chr_hiz.sv
 rtl/chr_mem_port.sv

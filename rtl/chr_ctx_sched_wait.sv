@@ -1,0 +1,134 @@
+// Waiting-tile store of the scheduler: dropped and saved tiles, granted again before the context's other tiles.
+module chr_ctx_sched_wait
+  import chr_pkg::*;
+#(
+    parameter int unsigned SeqWidth = 2,
+    parameter int unsigned Waiting  = 2   // dropped or saved tiles per context
+) (
+    input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
+    input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input logic [NumContexts-1:0] clear_i,  // the context faulted or is in reset
+
+    // Grant of entry 0
+    input  ctx_t      head_ctx_i,
+    output tile_job_t head_job_o,
+    input  logic      pop_i,
+
+    // A stopped tile left work, so it will be restored
+    input logic                     save_i,
+    input tile_job_t                save_job_i,
+    input logic      [SeqWidth-1:0] save_seq_i,
+    input resume_t                  save_resume_i,
+
+    // A tile in PREPARE or a next tile was dropped
+    input logic                     drop_i,
+    input tile_job_t                drop_job_i,
+    input logic      [SeqWidth-1:0] drop_seq_i,
+
+    // Entry 0 is granted first
+    output logic [NumContexts-1:0][Waiting-1:0]               valid_o,
+    output logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] seq_o,
+    output logic [NumContexts-1:0][Waiting-1:0]               restore_o
+);
+
+  `include "chr_assert.svh"
+
+  logic [NumContexts-1:0][Waiting-1:0] wait_valid_d, wait_valid_q;
+  tile_job_t [NumContexts-1:0][Waiting-1:0] wait_job_d, wait_job_q;
+  logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] wait_seq_d, wait_seq_q;
+
+  // Tile fetch has seen the pass's first tile already, so a job granted
+  // again is never first of its pass.
+  ctx_t save_ctx;
+  tile_job_t save_job;
+  ctx_t drop_ctx;
+  tile_job_t drop_job;
+
+  always_comb begin
+    save_job = save_job_i;
+    save_job.first_of_pass = 1'b0;
+    save_job.restore = 1'b1;
+    save_job.resume = save_resume_i;
+    drop_job = drop_job_i;
+    drop_job.first_of_pass = 1'b0;
+  end
+
+  assign save_ctx = save_job_i.pass.ctx;
+  assign drop_ctx = drop_job_i.pass.ctx;
+
+  always_comb begin
+    wait_valid_d = wait_valid_q;
+    wait_job_d   = wait_job_q;
+    wait_seq_d   = wait_seq_q;
+
+    if (pop_i) begin
+      wait_valid_d[head_ctx_i][0] = wait_valid_q[head_ctx_i][1];
+      wait_job_d[head_ctx_i][0]   = wait_job_q[head_ctx_i][1];
+      wait_seq_d[head_ctx_i][0]   = wait_seq_q[head_ctx_i][1];
+      wait_valid_d[head_ctx_i][1] = 1'b0;
+    end
+    if (save_i) begin
+      wait_valid_d[save_ctx][1] = wait_valid_d[save_ctx][0];
+      wait_job_d[save_ctx][1]   = wait_job_d[save_ctx][0];
+      wait_seq_d[save_ctx][1]   = wait_seq_d[save_ctx][0];
+      wait_valid_d[save_ctx][0] = 1'b1;
+      wait_job_d[save_ctx][0]   = save_job;
+      wait_seq_d[save_ctx][0]   = save_seq_i;
+    end
+    if (drop_i) begin
+      if (wait_valid_d[drop_ctx][0]) begin
+        wait_valid_d[drop_ctx][1] = 1'b1;
+        wait_job_d[drop_ctx][1]   = drop_job;
+        wait_seq_d[drop_ctx][1]   = drop_seq_i;
+      end else begin
+        wait_valid_d[drop_ctx][0] = 1'b1;
+        wait_job_d[drop_ctx][0]   = drop_job;
+        wait_seq_d[drop_ctx][0]   = drop_seq_i;
+      end
+    end
+
+    // A fault or reset forgets the context's dropped and saved tiles.
+    for (int c = 0; c < NumContexts; c++) begin
+      if (clear_i[c]) begin
+        wait_valid_d[c] = '0;
+      end
+    end
+  end
+
+  assign head_job_o = wait_job_q[head_ctx_i][0];
+  assign valid_o = wait_valid_q;
+  assign seq_o = wait_seq_q;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_restore
+    for (genvar w = 0; w < Waiting; w++) begin : g_entry
+      assign restore_o[c][w] = wait_job_q[c][w].restore;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_valid_q <= '0;
+      wait_seq_q   <= '0;
+    end else begin
+      wait_valid_q <= wait_valid_d;
+      wait_seq_q   <= wait_seq_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    wait_job_q <= wait_job_d;
+  end
+
+  // ASSERTIONS
+  for (genvar c = 0; c < NumContexts; c++) begin : g_ctx_check
+    `CHR_ASSERT(wait_in_order, wait_valid_q[c][1] |-> wait_valid_q[c][0])
+    `CHR_ASSERT(wait_room,
+                !(wait_valid_q[c][1] && ((save_i && (save_ctx == ctx_t'(c))) ||
+                (drop_i && (drop_ctx == ctx_t'(c)))) &&
+                !(pop_i && (head_ctx_i == ctx_t'(c)))))
+  end
+
+endmodule
