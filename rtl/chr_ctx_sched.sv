@@ -74,7 +74,7 @@ module chr_ctx_sched
   `include "chr_assert.svh"
 
   localparam int unsigned MaxOpen = 3;  // passes accepted and not ended, per context
-  localparam int unsigned SeqWidth = 2;
+  localparam int unsigned SeqWidth = $clog2(MaxOpen);  // sequence numbers count modulo MaxOpen
   localparam int unsigned Waiting = 2;  // dropped or saved tiles per context
 
   // Ready outputs stay low until the first clock after reset.
@@ -133,6 +133,7 @@ module chr_ctx_sched
   logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] wait_seq;
   logic [NumContexts-1:0][Waiting-1:0] wait_restore;
   tile_job_t wait_job;
+  pass_t wait_pass;
 
   // RASTER SLOTS
   logic [NumSlots-1:0] in_raster;
@@ -602,6 +603,8 @@ module chr_ctx_sched
       .iter_valid_o     (iter_valid),
       .iter_seq_o       (iter_seq),
       .iter_job_o       (iter_job),
+      .wait_seq_i       (wait_seq[grant_ctx][0]),
+      .wait_pass_o      (wait_pass),
       .old_seq_o        (old_seq),
       .open_any_o       (open_any),
       .tex_pend_o       (tex_pend),
@@ -627,6 +630,7 @@ module chr_ctx_sched
       .rst_ni       (rst_ni),
       .clear_i      (halt | ctx_reset_i),
       .head_ctx_i   (grant_ctx),
+      .head_pass_i  (wait_pass),
       .head_job_o   (wait_job),
       .pop_i        (take && take_wait),
       .save_i       (save_push),

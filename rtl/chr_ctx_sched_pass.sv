@@ -38,6 +38,10 @@ module chr_ctx_sched_pass
     output logic [NumContexts-1:0][SeqWidth-1:0] iter_seq_o,
     output tile_job_t iter_job_o,  // tile of grant_ctx_i
 
+    // Pass of a waiting tile of grant_ctx_i
+    input  logic  [SeqWidth-1:0] wait_seq_i,
+    output pass_t                wait_pass_o,
+
     // Open passes
     output logic [NumContexts-1:0][SeqWidth-1:0] old_seq_o,  // oldest open pass
     output logic [NumContexts-1:0] open_any_o,
@@ -63,7 +67,7 @@ module chr_ctx_sched_pass
 
   // CONTEXT STATE
   logic [NumContexts-1:0] iter_valid_d, iter_valid_q;
-  pass_t [NumContexts-1:0] iter_pass_d, iter_pass_q;
+  pass_t [NumContexts-1:0] iter_pass;
   logic [NumContexts-1:0][7:0] tx_d, tx_q;
   logic [NumContexts-1:0][7:0] ty_d, ty_q;
   logic [NumContexts-1:0][15:0] index_d, index_q;  // tile index k of the next tile
@@ -71,7 +75,6 @@ module chr_ctx_sched_pass
   logic [NumContexts-1:0][SeqWidth-1:0] iter_seq_d, iter_seq_q;
   logic [NumContexts-1:0][OpenWidth-1:0] open_d, open_q;  // passes accepted, not ended
   logic [NumContexts-1:0][SeqWidth-1:0] old_seq_d, old_seq_q;  // oldest open pass
-  addr_t [NumContexts-1:0][MaxOpen:0] desc_d, desc_q;  // TEX_DESC_BASE by sequence number
   logic [NumContexts-1:0] tex_pend_d, tex_pend_q;
   logic [NumContexts-1:0][StoreCountWidth-1:0] stores_d, stores_q;  // stores not acked
   logic [NumContexts-1:0] faulted_d, faulted_q;
@@ -88,17 +91,40 @@ module chr_ctx_sched_pass
   logic [NumContexts-1:0] tile_cnt_d, tile_cnt_q;
   fault_evt_t [NumContexts-1:0] fault_rec_d, fault_rec_q;
 
+  // PASS RECORD
+  // Every open pass of a context is kept by its sequence number, which counts
+  // modulo MaxOpen. A tile taken back from its slot keeps only its sequence
+  // number, and its job is rebuilt from the record when it is granted again.
+  // A pass that has ended can still have a tile in STORE whose number matches
+  // a younger pass, but that tile holds its own job and its number is no
+  // longer compared.
+  pass_t [NumContexts-1:0][MaxOpen-1:0] record_d, record_q;
+
+  function automatic logic [SeqWidth-1:0] seq_add(input logic [SeqWidth-1:0] seq,
+                                                  input logic [OpenWidth-1:0] count);
+    logic [SeqWidth:0] sum;
+    sum = (SeqWidth + 1)'(seq) + (SeqWidth + 1)'(count);
+    return (sum >= (SeqWidth + 1)'(MaxOpen)) ? SeqWidth'(sum - (SeqWidth + 1)'(MaxOpen)) :
+        SeqWidth'(sum);
+  endfunction
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_iter_pass
+    assign iter_pass[c] = record_q[c][iter_seq_q[c]];
+  end
+
+  assign wait_pass_o = record_q[grant_ctx_i][wait_seq_i];
+
   // TILE OF THE GRANTED CONTEXT
   // An RGBA16F pass grants every tile twice, once per half.
   logic grant_halves;
   logic grant_tile_done;
   logic grant_last;
 
-  assign grant_halves = (iter_pass_q[grant_ctx_i].color_fmt == FMT_RGBA16F);
+  assign grant_halves = (iter_pass[grant_ctx_i].color_fmt == FMT_RGBA16F);
   assign grant_tile_done = !grant_halves || half_q[grant_ctx_i];
   assign grant_last = grant_tile_done &&
-      (tx_q[grant_ctx_i] == iter_pass_q[grant_ctx_i].tiles_x - 1'b1) &&
-      (ty_q[grant_ctx_i] == iter_pass_q[grant_ctx_i].tiles_y - 1'b1);
+      (tx_q[grant_ctx_i] == iter_pass[grant_ctx_i].tiles_x - 1'b1) &&
+      (ty_q[grant_ctx_i] == iter_pass[grant_ctx_i].tiles_y - 1'b1);
 
   always_comb begin
     iter_job_o = '0;
@@ -110,7 +136,7 @@ module chr_ctx_sched_pass
         !half_q[grant_ctx_i];
     iter_job_o.last_of_pass = grant_last;
     iter_job_o.save_base = save_base_q[grant_ctx_i];
-    iter_job_o.pass = iter_pass_q[grant_ctx_i];
+    iter_job_o.pass = iter_pass[grant_ctx_i];
   end
 
   // PASS END
@@ -168,7 +194,7 @@ module chr_ctx_sched_pass
   // CONTEXT UPDATE
   always_comb begin
     iter_valid_d = iter_valid_q;
-    iter_pass_d = iter_pass_q;
+    record_d = record_q;
     tx_d = tx_q;
     ty_d = ty_q;
     index_d = index_q;
@@ -176,7 +202,6 @@ module chr_ctx_sched_pass
     iter_seq_d = iter_seq_q;
     open_d = open_q;
     old_seq_d = old_seq_q;
-    desc_d = desc_q;
     tex_pend_d = tex_pend_q;
     stores_d = stores_q;
     faulted_d = faulted_q | fault_new;
@@ -192,7 +217,7 @@ module chr_ctx_sched_pass
     if (tex_any) begin
       tex_valid_d = 1'b1;
       tex_ctx_d = tex_pick;
-      tex_desc_d = desc_q[tex_pick][old_seq_q[tex_pick]];
+      tex_desc_d = record_q[tex_pick][old_seq_q[tex_pick]].tex_desc_base;
       tex_pend_d[tex_pick] = 1'b0;
     end
 
@@ -203,7 +228,7 @@ module chr_ctx_sched_pass
         iter_valid_d[grant_ctx_i] = 1'b0;
       end else if (grant_tile_done) begin
         index_d[grant_ctx_i] = index_q[grant_ctx_i] + 1'b1;
-        if (tx_q[grant_ctx_i] == iter_pass_q[grant_ctx_i].tiles_x - 1'b1) begin
+        if (tx_q[grant_ctx_i] == iter_pass[grant_ctx_i].tiles_x - 1'b1) begin
           tx_d[grant_ctx_i] = '0;
           ty_d[grant_ctx_i] = ty_q[grant_ctx_i] + 1'b1;
         end else begin
@@ -231,24 +256,23 @@ module chr_ctx_sched_pass
       if (pass_end[c]) begin
         pass_done_d[c] = 1'b1;
         open_left = open_q[c] - 1'b1;
-        old_seq_d[c] = old_seq_q[c] + 1'b1;
+        old_seq_d[c] = seq_add(old_seq_q[c], OpenWidth'(1));
         if (open_left != '0) begin
           tex_pend_d[c] = 1'b1;
         end
       end
 
       // pass accept
-      new_seq   = old_seq_d[c] + SeqWidth'(open_left);
+      new_seq   = seq_add(old_seq_d[c], open_left);
       open_d[c] = open_left;
       if (pass_valid_i[c] && pass_ready_o[c]) begin
         iter_valid_d[c] = 1'b1;
-        iter_pass_d[c] = pass_i[c];
+        record_d[c][new_seq] = pass_i[c];
         tx_d[c] = '0;
         ty_d[c] = '0;
         index_d[c] = '0;
         half_d[c] = 1'b0;
         iter_seq_d[c] = new_seq;
-        desc_d[c][new_seq] = pass_i[c].tex_desc_base;
         open_d[c] = open_left + 1'b1;
         if (open_left == '0) begin
           tex_pend_d[c] = 1'b1;
@@ -353,8 +377,7 @@ module chr_ctx_sched_pass
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    iter_pass_q <= iter_pass_d;
-    desc_q <= desc_d;
+    record_q <= record_d;
   end
 
   // ASSERTIONS
@@ -363,6 +386,8 @@ module chr_ctx_sched_pass
     `CHR_ASSERT(open_no_wrap, (open_q[c] == OpenWidth'(MaxOpen)) |=> (open_q[c] != '0))
     `CHR_ASSERT(stores_no_wrap, stores_q[c] != '1)
     `CHR_ASSERT(fault_once, fault_rec_o[c].valid |-> faulted_q[c])
+    `CHR_ASSERT(seq_in_record,
+                (old_seq_q[c] < SeqWidth'(MaxOpen)) && (iter_seq_q[c] < SeqWidth'(MaxOpen)))
   end
 
 endmodule

@@ -11,20 +11,25 @@ module chr_ctx_sched_wait
     /* verilator lint_on SYNCASYNCNET */
     input logic [NumContexts-1:0] clear_i,  // the context faulted or is in reset
 
-    // Grant of entry 0
+    // Grant of entry 0, with the pass of its sequence number
     input  ctx_t      head_ctx_i,
+    input  pass_t     head_pass_i,
     output tile_job_t head_job_o,
     input  logic      pop_i,
 
     // A stopped tile left work, so it will be restored
     input logic                     save_i,
+    /* verilator lint_off UNUSEDSIGNAL */  // the pass is rebuilt from its record
     input tile_job_t                save_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [SeqWidth-1:0] save_seq_i,
     input resume_t                  save_resume_i,
 
     // A tile in PREPARE or a next tile was dropped
     input logic                     drop_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input tile_job_t                drop_job_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic      [SeqWidth-1:0] drop_seq_i,
 
     // Entry 0 is granted first
@@ -35,24 +40,44 @@ module chr_ctx_sched_wait
 
   `include "chr_assert.svh"
 
+  // Fields of a tile that the pass record cannot give back
+  typedef struct packed {
+    logic [7:0]  tx;
+    logic [7:0]  ty;
+    logic [15:0] index;
+    logic        half;
+    logic        last;
+    logic        restore;
+    resume_t     resume;
+    addr_t       save_base;
+  } tile_t;
+
   logic [NumContexts-1:0][Waiting-1:0] wait_valid_d, wait_valid_q;
-  tile_job_t [NumContexts-1:0][Waiting-1:0] wait_job_d, wait_job_q;
+  tile_t [NumContexts-1:0][Waiting-1:0] wait_tile_d, wait_tile_q;
   logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] wait_seq_d, wait_seq_q;
 
-  // Tile fetch has seen the pass's first tile already, so a job granted
-  // again is never first of its pass.
-  ctx_t save_ctx;
-  tile_job_t save_job;
-  ctx_t drop_ctx;
-  tile_job_t drop_job;
+  ctx_t  save_ctx;
+  tile_t save_tile;
+  ctx_t  drop_ctx;
+  tile_t drop_tile;
 
   always_comb begin
-    save_job = save_job_i;
-    save_job.first_of_pass = 1'b0;
-    save_job.restore = 1'b1;
-    save_job.resume = save_resume_i;
-    drop_job = drop_job_i;
-    drop_job.first_of_pass = 1'b0;
+    save_tile.tx = save_job_i.tx;
+    save_tile.ty = save_job_i.ty;
+    save_tile.index = save_job_i.index;
+    save_tile.half = save_job_i.half;
+    save_tile.last = save_job_i.last_of_pass;
+    save_tile.restore = 1'b1;
+    save_tile.resume = save_resume_i;
+    save_tile.save_base = save_job_i.save_base;
+    drop_tile.tx = drop_job_i.tx;
+    drop_tile.ty = drop_job_i.ty;
+    drop_tile.index = drop_job_i.index;
+    drop_tile.half = drop_job_i.half;
+    drop_tile.last = drop_job_i.last_of_pass;
+    drop_tile.restore = drop_job_i.restore;
+    drop_tile.resume = drop_job_i.resume;
+    drop_tile.save_base = drop_job_i.save_base;
   end
 
   assign save_ctx = save_job_i.pass.ctx;
@@ -60,31 +85,31 @@ module chr_ctx_sched_wait
 
   always_comb begin
     wait_valid_d = wait_valid_q;
-    wait_job_d   = wait_job_q;
+    wait_tile_d  = wait_tile_q;
     wait_seq_d   = wait_seq_q;
 
     if (pop_i) begin
       wait_valid_d[head_ctx_i][0] = wait_valid_q[head_ctx_i][1];
-      wait_job_d[head_ctx_i][0]   = wait_job_q[head_ctx_i][1];
+      wait_tile_d[head_ctx_i][0]  = wait_tile_q[head_ctx_i][1];
       wait_seq_d[head_ctx_i][0]   = wait_seq_q[head_ctx_i][1];
       wait_valid_d[head_ctx_i][1] = 1'b0;
     end
     if (save_i) begin
       wait_valid_d[save_ctx][1] = wait_valid_d[save_ctx][0];
-      wait_job_d[save_ctx][1]   = wait_job_d[save_ctx][0];
+      wait_tile_d[save_ctx][1]  = wait_tile_d[save_ctx][0];
       wait_seq_d[save_ctx][1]   = wait_seq_d[save_ctx][0];
       wait_valid_d[save_ctx][0] = 1'b1;
-      wait_job_d[save_ctx][0]   = save_job;
+      wait_tile_d[save_ctx][0]  = save_tile;
       wait_seq_d[save_ctx][0]   = save_seq_i;
     end
     if (drop_i) begin
       if (wait_valid_d[drop_ctx][0]) begin
         wait_valid_d[drop_ctx][1] = 1'b1;
-        wait_job_d[drop_ctx][1]   = drop_job;
+        wait_tile_d[drop_ctx][1]  = drop_tile;
         wait_seq_d[drop_ctx][1]   = drop_seq_i;
       end else begin
         wait_valid_d[drop_ctx][0] = 1'b1;
-        wait_job_d[drop_ctx][0]   = drop_job;
+        wait_tile_d[drop_ctx][0]  = drop_tile;
         wait_seq_d[drop_ctx][0]   = drop_seq_i;
       end
     end
@@ -97,13 +122,26 @@ module chr_ctx_sched_wait
     end
   end
 
-  assign head_job_o = wait_job_q[head_ctx_i][0];
+  // Tile fetch has seen the pass's first tile already, so a job granted
+  // again is never first of its pass.
+  always_comb begin
+    head_job_o = '0;
+    head_job_o.tx = wait_tile_q[head_ctx_i][0].tx;
+    head_job_o.ty = wait_tile_q[head_ctx_i][0].ty;
+    head_job_o.index = wait_tile_q[head_ctx_i][0].index;
+    head_job_o.half = wait_tile_q[head_ctx_i][0].half;
+    head_job_o.last_of_pass = wait_tile_q[head_ctx_i][0].last;
+    head_job_o.restore = wait_tile_q[head_ctx_i][0].restore;
+    head_job_o.resume = wait_tile_q[head_ctx_i][0].resume;
+    head_job_o.save_base = wait_tile_q[head_ctx_i][0].save_base;
+    head_job_o.pass = head_pass_i;
+  end
   assign valid_o = wait_valid_q;
-  assign seq_o = wait_seq_q;
+  assign seq_o   = wait_seq_q;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_restore
     for (genvar w = 0; w < Waiting; w++) begin : g_entry
-      assign restore_o[c][w] = wait_job_q[c][w].restore;
+      assign restore_o[c][w] = wait_tile_q[c][w].restore;
     end
   end
 
@@ -119,7 +157,7 @@ module chr_ctx_sched_wait
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    wait_job_q <= wait_job_d;
+    wait_tile_q <= wait_tile_d;
   end
 
   // ASSERTIONS
