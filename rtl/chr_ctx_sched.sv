@@ -130,8 +130,10 @@ module chr_ctx_sched
   // Tiles taken back from their slots, granted again before the context's other tiles.
   // Entry 0 is granted first.
   logic [NumContexts-1:0][Waiting-1:0] wait_valid;
-  logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] wait_seq;
-  logic [NumContexts-1:0][Waiting-1:0] wait_restore;
+  logic [NumContexts-1:0] wait_head_restore;
+  logic [NumContexts-1:0] wait_held;  // a restore waits
+  logic [NumContexts-1:0] behind;  // tiles of the oldest pass wait to be granted again
+  logic [SeqWidth-1:0] wait_seq;  // of the granted context's entry 0
   tile_job_t wait_job;
   pass_t wait_pass;
 
@@ -216,14 +218,7 @@ module chr_ctx_sched
   logic [NumContexts-1:0] saved_held;
 
   always_comb begin
-    saved_held = '0;
-    for (int c = 0; c < NumContexts; c++) begin
-      for (int w = 0; w < Waiting; w++) begin
-        if (wait_valid[c][w] && wait_restore[c][w]) begin
-          saved_held[c] = 1'b1;
-        end
-      end
-    end
+    saved_held = wait_held;
     for (int s = 0; s < NumSlots; s++) begin
       if ((state[s] == SLOT_PREPARE) && job[s].restore) begin
         saved_held[slot_ctx[s]] = 1'b1;
@@ -236,7 +231,7 @@ module chr_ctx_sched
 
   // A restore waits for every write response of its save.
   for (genvar c = 0; c < NumContexts; c++) begin : g_eligible
-    assign wait_ready[c] = !wait_restore[c][0] || stores_idle[c];
+    assign wait_ready[c] = !wait_head_restore[c] || stores_idle[c];
     assign eligible[c] = !halt[c] && !ctx_reset_i[c] && !stopping[c] &&
         (wait_valid[c][0] ? wait_ready[c] : iter_valid[c]);
   end
@@ -319,20 +314,8 @@ module chr_ctx_sched
   logic [NumSlots-1:0] waiting;  // granted, not yet in RASTER
   logic [NumSlots-1:0] blocked;  // held until an older pass of its context ends
   ctx_t [NumSlots-1:0] waiting_ctx;
-  logic [NumContexts-1:0] behind;  // tiles of the oldest pass wait to be granted again
   logic [NumSlots-1:0] oldest_prepare;
   logic [NumSlots-1:0] feed_ok;
-
-  always_comb begin
-    behind = '0;
-    for (int c = 0; c < NumContexts; c++) begin
-      for (int w = 0; w < Waiting; w++) begin
-        if (wait_valid[c][w] && (wait_seq[c][w] == old_seq[c])) begin
-          behind[c] = 1'b1;
-        end
-      end
-    end
-  end
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_prepare
     assign in_prepare[s] = state[s] == SLOT_PREPARE;
@@ -516,7 +499,7 @@ module chr_ctx_sched
       .pre_slot_i          (pre_slot),
       .target_i            (target),
       .grant_job_i         (grant_job),
-      .grant_seq_i         (take_wait ? wait_seq[grant_ctx][0] : iter_seq[grant_ctx]),
+      .grant_seq_i         (take_wait ? wait_seq : iter_seq[grant_ctx]),
       .grant_again_i       (take_wait),
       .drop_now_i          (drop_now),
       .pre_now_i           (pre_now),
@@ -603,7 +586,7 @@ module chr_ctx_sched
       .iter_valid_o     (iter_valid),
       .iter_seq_o       (iter_seq),
       .iter_job_o       (iter_job),
-      .wait_seq_i       (wait_seq[grant_ctx][0]),
+      .wait_seq_i       (wait_seq),
       .wait_pass_o      (wait_pass),
       .old_seq_o        (old_seq),
       .open_any_o       (open_any),
@@ -626,23 +609,26 @@ module chr_ctx_sched
       .SeqWidth(SeqWidth),
       .Waiting (Waiting)
   ) u_wait (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .clear_i      (halt | ctx_reset_i),
-      .head_ctx_i   (grant_ctx),
-      .head_pass_i  (wait_pass),
-      .head_job_o   (wait_job),
-      .pop_i        (take && take_wait),
-      .save_i       (save_push),
-      .save_job_i   (job[raster_done_slot_i]),
-      .save_seq_i   (seq[raster_done_slot_i]),
-      .save_resume_i(raster_done_resume_i),
-      .drop_i       (drop_now || pre_now),
-      .drop_job_i   (pre_now ? pre_job[victim] : job[victim]),
-      .drop_seq_i   (pre_now ? pre_seq[victim] : seq[victim]),
-      .valid_o      (wait_valid),
-      .seq_o        (wait_seq),
-      .restore_o    (wait_restore)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (halt | ctx_reset_i),
+      .head_ctx_i    (grant_ctx),
+      .head_pass_i   (wait_pass),
+      .head_job_o    (wait_job),
+      .pop_i         (take && take_wait),
+      .save_i        (save_push),
+      .save_job_i    (job[raster_done_slot_i]),
+      .save_seq_i    (seq[raster_done_slot_i]),
+      .save_resume_i (raster_done_resume_i),
+      .drop_i        (drop_now || pre_now),
+      .drop_job_i    (pre_now ? pre_job[victim] : job[victim]),
+      .drop_seq_i    (pre_now ? pre_seq[victim] : seq[victim]),
+      .old_seq_i     (old_seq),
+      .valid_o       (wait_valid),
+      .head_seq_o    (wait_seq),
+      .head_restore_o(wait_head_restore),
+      .held_o        (wait_held),
+      .behind_o      (behind)
   );
 
 

@@ -1,4 +1,4 @@
-// Pass bookkeeping of the scheduler: tile iterators, open passes, stores, faults and context resets.
+// Pass bookkeeping of the scheduler: iterators, open passes, stores, faults and resets.
 module chr_ctx_sched_pass
   import chr_pkg::*;
 #(

@@ -1,4 +1,4 @@
-// Slot state machine of the scheduler: FREE, PREPARE, RASTER, DRAIN and STORE, with each slot's jobs.
+// Slot state machine of the scheduler, with each slot's job and next tile.
 module chr_ctx_sched_slot
   import chr_pkg::*;
 #(

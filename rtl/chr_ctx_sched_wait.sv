@@ -1,4 +1,4 @@
-// Waiting-tile store of the scheduler: dropped and saved tiles, granted again before the context's other tiles.
+// Waiting-tile store of the scheduler: the dropped and saved tiles of each context.
 module chr_ctx_sched_wait
   import chr_pkg::*;
 #(
@@ -33,9 +33,12 @@ module chr_ctx_sched_wait
     input logic      [SeqWidth-1:0] drop_seq_i,
 
     // Entry 0 is granted first
-    output logic [NumContexts-1:0][Waiting-1:0]               valid_o,
-    output logic [NumContexts-1:0][Waiting-1:0][SeqWidth-1:0] seq_o,
-    output logic [NumContexts-1:0][Waiting-1:0]               restore_o
+    input  logic [NumContexts-1:0][SeqWidth-1:0] old_seq_i,       // oldest open pass
+    output logic [NumContexts-1:0][ Waiting-1:0] valid_o,
+    output logic [   SeqWidth-1:0]               head_seq_o,      // of head_ctx_i
+    output logic [NumContexts-1:0]               head_restore_o,
+    output logic [NumContexts-1:0]               held_o,          // a restore waits
+    output logic [NumContexts-1:0]               behind_o         // a tile of the oldest pass waits
 );
 
   `include "chr_assert.svh"
@@ -137,11 +140,21 @@ module chr_ctx_sched_wait
     head_job_o.pass = head_pass_i;
   end
   assign valid_o = wait_valid_q;
-  assign seq_o   = wait_seq_q;
+  assign head_seq_o = wait_seq_q[head_ctx_i][0];
 
-  for (genvar c = 0; c < NumContexts; c++) begin : g_restore
-    for (genvar w = 0; w < Waiting; w++) begin : g_entry
-      assign restore_o[c][w] = wait_tile_q[c][w].restore;
+  always_comb begin
+    held_o   = '0;
+    behind_o = '0;
+    for (int c = 0; c < NumContexts; c++) begin
+      head_restore_o[c] = wait_tile_q[c][0].restore;
+      for (int w = 0; w < Waiting; w++) begin
+        if (wait_valid_q[c][w] && wait_tile_q[c][w].restore) begin
+          held_o[c] = 1'b1;
+        end
+        if (wait_valid_q[c][w] && (wait_seq_q[c][w] == old_seq_i[c])) begin
+          behind_o[c] = 1'b1;
+        end
+      end
     end
   end
 
