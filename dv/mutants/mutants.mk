@@ -5,13 +5,10 @@ MUTANTS_OUT   := $(OUT)/mutants
 MUTANTS_EQUIV := m03
 MUTANTS_JOBS  ?= $(shell nproc)
 
-.PHONY: mutants mutants-ci mutants-equiv
+.PHONY: mutants mutants-equiv
 
 mutants: regs-header
 	tools/mutants.sh $(MUTANTS_TABLE) $(MUTANTS_OUT)
-
-mutants-ci: regs-header
-	tools/mutants.sh --ci $(MUTANTS_TABLE) $(MUTANTS_OUT)
 
 # Equivalence of the survivors that no test can kill, each on its own copy of the RTL
 mutants-equiv:
