@@ -14,6 +14,7 @@
 `include "test_handover.sv"
 `include "test_preempt_err.sv"
 `include "test_tex_isolation.sv"
+`include "test_closure.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -82,6 +83,7 @@ initial begin
     if (!review_found) run_preempt_err_test(review_request, review_found, review_passed);
     if (!review_found) run_handover_test(review_request, review_found, review_passed);
     if (!review_found) run_tex_isolation_test(review_request, review_found, review_passed);
+    if (!review_found) run_closure_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -136,6 +138,8 @@ task automatic all_test_names(output string names[$]);
   handover_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   tex_isolation_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  closure_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
