@@ -128,6 +128,17 @@ Test groups
        its acceptance at the memory port, and repay the debt afterwards.
      - ``preempt_*``, ``save_regulated``, ``drain_regulated``, ``tb_chr_tile_buf``,
        ``tb_chr_mem_port``
+   * - resets and errors in mid-traffic
+     - hardware reset with quads in flight, texture misses outstanding and a write burst half
+       sent, and during a preemption save, each followed by an access in the first clock after
+       the release; a context reset of each context with its quads in flight and texture
+       misses outstanding, and of a victim during its save; an error response to a texture
+       fill while the context's quads wait for it; a window fault in mid-tile of the priority
+       context during a preemption; faults of every context within a few clocks of each
+       other; a context reset while its texture requests are in the filter; invalid
+       descriptors of formats that lack channels. The other contexts' images match the model
+       byte for byte, and the reset or faulted context reads clean and renders again.
+     - ``closure_*``
    * - fill rate and hand-over
      - the benchmark of the architecture's budget table, both builds, and no clock without a
        quad at the scoreboard at a tile boundary when the next tile is in RASTER
@@ -136,14 +147,179 @@ Test groups
 Cover points
 ============
 
-The following conditions must be seen by the suite. The review tests check that their own
-stimulus reached their case and fail otherwise. For the rest, the RTL carries ``CHR_COVER``
-properties, but their hits are not yet collected into a report (``doc/known_issues.rst``).
+Every ``CHR_COVER`` property of the RTL is a cover point. ``make coverage`` reads the table
+below, fails when a point is never hit over the test list, when a point of the RTL is missing
+here or when the named test is not in the list, and reports the run that first hit each point
+(``build/cov/covers_by_run.txt``). The test named is the one meant to hit the point, and other
+tests may hit it too. Points are named by the file's module and the property.
 
-- A sample exactly on an edge, for a top-left and for another edge.
-- A quad retired as a no-op after failing every sample in the early test.
-- A late quad whose pending write holds a younger quad at its position late.
-- A read of a word with a write to it one and two stages ahead (forwarding).
-- A tile store of a render area that ends inside the tile.
-- A texture footprint that wraps around a repeat texture.
-- A context fault while another context renders.
+.. list-table::
+   :header-rows: 1
+   :widths: 38 40 22
+
+   * - point
+     - condition
+     - test
+   * - ``chr_cmd.bad_command_seen``
+     - a ring entry that is not a valid command
+     - ``mem_bad_command``
+   * - ``chr_cmd.nop_seen``
+     - a NOP ring entry
+     - ``render_cases``
+   * - ``chr_ctx_sched.both_slots_busy``
+     - both slots hold tiles
+     - ``render_multi_context``
+   * - ``chr_ctx_sched.next_pass_waits``
+     - a context's next pass waits for its previous one
+     - ``render_back_to_back``
+   * - ``chr_ctx_sched.two_in_raster``
+     - tiles of both slots in RASTER at a hand-over
+     - ``handover_no_bubble``
+   * - ``chr_ctx_sched.slot_dropped``
+     - a PREPARE tile dropped for a priority tile
+     - ``preempt_drop_prepare``
+   * - ``chr_ctx_sched.next_tile_dropped``
+     - a waiting next tile taken back for a priority tile
+     - ``preempt_random``
+   * - ``chr_ctx_sched.next_tile_granted``
+     - a slot's next tile granted while it works
+     - ``render_random_1``
+   * - ``chr_ctx_sched.slot_stopped``
+     - a tile in RASTER stopped for a priority tile
+     - ``preempt_tex_miss``
+   * - ``chr_ctx_sched.tile_saved``
+     - a stopped tile saved
+     - ``preempt_tex_miss``
+   * - ``chr_ctx_sched.tile_restored``
+     - a saved tile restored
+     - ``preempt_tex_miss``
+   * - ``chr_hiz.rejected``
+     - a block rejected by HiZ
+     - ``render_hiz_both``
+   * - ``chr_hiz.skipped_for_pending``
+     - a HiZ answer held back by pending writers
+     - ``review_hiz_shader_depth``
+   * - ``chr_mem_port_rd.internal_answer``
+     - a faulted read answered inside the block
+     - ``mem_ring_window_fault``
+   * - ``chr_mem_port_rd.contention``
+     - read clients competing for the bus
+     - ``mem_passes_random``
+   * - ``chr_mem_port_wr.write_dropped``
+     - a faulted write's data consumed and dropped
+     - ``mem_store_window_fault``
+   * - ``chr_order_lane.cover_retire_chain``
+     - retirement passing down a chain of entries at one position
+     - ``tb_chr_order``
+   * - ``chr_order_lane.cover_retire_tail_append``
+     - an entry appended at the tail of a position as another retires
+     - ``tb_chr_order``
+   * - ``chr_order_lane.cover_late_by_position``
+     - a quad made late by a pending late quad at its position
+     - ``render_late_early_mix``
+   * - ``chr_rop.blend_wait``
+     - a blend waiting for its destination
+     - ``render_blend``
+   * - ``chr_rop.wide_second_wait``
+     - the second half of an RGBA16F quad waiting
+     - ``format_blend_fp16``
+   * - ``chr_rop.forward_into_read``
+     - a bank write forwarded into a read
+     - ``render_blend``
+   * - ``chr_rop.forward_eight_ahead``
+     - a bank write forwarded eight stages ahead
+     - ``tb_chr_rop``
+   * - ``chr_rop.forward_into_merge``
+     - a bank write forwarded into a merge
+     - ``format_blend_fp16``
+   * - ``chr_setup.culled_triangle``
+     - a culled triangle
+     - ``render_cull``
+   * - ``chr_setup.stalled``
+     - setup stalled by the rasterizer
+     - ``render_random_1``
+   * - ``chr_tile_buf_load.lone_last_row``
+     - a load whose last row stands alone
+     - ``render_odd_sizes``
+   * - ``chr_tile_buf_load.queue_backpressure``
+     - load beats held back by a full queue
+     - ``render_load_store``
+   * - ``chr_tile_buf_load.stale_beat``
+     - a load beat of a dropped tile discarded
+     - ``preempt_drop_prepare``
+   * - ``chr_tile_buf_load.orphan_read``
+     - a load read left by a dropped tile
+     - ``preempt_drop_prepare``
+   * - ``chr_tile_buf_store.depth_burst_crosses_page``
+     - a depth store request across a 4 KiB page
+     - ``render_load_store``
+   * - ``chr_tile_buf_store.half_pair``
+     - both halves of an RGBA16F tile stored
+     - ``format_clear_load``
+   * - ``chr_tile_buf_store.arrivals_together``
+     - store data of both banks arriving in one clock
+     - ``render_load_store``
+   * - ``chr_tile_buf_store.save_record_sent``
+     - a save record written
+     - ``preempt_tex_miss``
+   * - ``chr_tile_fetch.state_miss``
+     - a state record missing in the state cache
+     - ``render_state_changes``
+   * - ``chr_tile_fetch.state_hit``
+     - a state record found in the state cache
+     - ``render_state_changes``
+   * - ``chr_tile_fetch.record_fault``
+     - a tile table entry or stream record that faults
+     - ``render_bad_record``
+   * - ``chr_tile_fetch.job_killed``
+     - a tile job ended by its context's fault
+     - ``fault_mid_tile``
+   * - ``chr_tile_fetch.job_dropped``
+     - a PREPARE tile job dropped
+     - ``preempt_drop_prepare``
+   * - ``chr_tile_fetch.job_cut``
+     - a RASTER tile job cut
+     - ``preempt_tex_miss``
+   * - ``chr_tile_fetch.stop_trimmed``
+     - queued records of a stopped job dropped
+     - ``preempt_random``
+   * - ``chr_tile_fetch.restore_sent``
+     - the resume of a restored tile sent
+     - ``preempt_tex_miss``
+   * - ``chr_tile_fetch_state.hint_allocated``
+     - a state cache line taken for a hint
+     - ``render_state_changes``
+   * - ``chr_tile_fetch_state.miss_allocated``
+     - a state cache line taken for a miss
+     - ``render_state_changes``
+   * - ``chr_tile_fetch_table.prefetched``
+     - a tile table entry read ahead
+     - ``render_random_1``
+   * - ``chr_tile_fetch_table.entry_on_chip``
+     - a tile table entry found on chip
+     - ``render_random_1``
+   * - ``chr_zs.forward_one_ahead``
+     - a depth read with a write to its word one stage ahead
+     - ``render_depth_funcs``
+   * - ``chr_zs.forward_two_ahead``
+     - a depth read with a write to its word two stages ahead
+     - ``render_depth_funcs``
+   * - ``chr_zs.forward_four_ahead``
+     - a depth read with a write to its word four stages ahead
+     - ``render_depth_funcs``
+   * - ``chr_zs.early_blocked_by_late``
+     - an early quad held behind a late quad
+     - ``render_late_early_mix``
+
+The following conditions have no cover point of their own. The review tests check that their
+own stimulus reached their case and fail otherwise. For the others, the test named is the one
+meant to reach the condition, and nothing counts whether it does.
+
+- A sample exactly on an edge, for a top-left and for another edge (``render_sample_edges``).
+- A quad retired as a no-op after failing every sample in the early test
+  (``render_depth_funcs``).
+- A late quad whose pending write holds a younger quad at its position late
+  (``review_last_late``).
+- A tile store of a render area that ends inside the tile (``render_odd_sizes``).
+- A texture footprint that wraps around a repeat texture (``texture_wrap_260``).
+- A context fault while another context renders (``fault_mid_tile``).

@@ -1,21 +1,28 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import glob
 import re
 import sys
 
 RTL_PREFIX = "rtl/"
 
 
-def parse_points(path):
+def parse_points(path, errors):
     points = collections.defaultdict(int)
     spans = {}
     with open(path, encoding="utf-8", errors="replace") as data:
-        for text in data:
-            if not text.startswith("C '"):
+        for number, text in enumerate(data, 1):
+            text = text.rstrip("\n")
+            if not text or text.startswith("# "):
                 continue
-            key, count = text[3:].rsplit("' ", 1)
-            fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:])
+            match = re.fullmatch(r"C '(.*)' (\d+)", text)
+            if not match:
+                errors.append(f"{path}:{number}: unparsed line")
+                continue
+            key, count = match.groups()
+            fields = dict(item.split("\x02", 1) for item in key.split("\x01")[1:]
+                          if "\x02" in item)
             name = fields.get("f", "")
             if not name.startswith(RTL_PREFIX):
                 continue
@@ -25,6 +32,8 @@ def parse_points(path):
             # Specializations and instances of one module share a point.
             points[point] += int(count)
             spans[point] = expand_lines(fields.get("S", ""), point[1])
+    if not points:
+        errors.append(f"{path}: no point of rtl/")
     return points, spans
 
 
@@ -71,16 +80,87 @@ def percent(hit, total):
     return 100.0 * hit / total if total else 100.0
 
 
+def read_plan(path, errors):
+    """Cover points of the test plan's table: point name to the test meant to hit it."""
+    rows = []
+    inside = False
+    try:
+        lines = open(path, encoding="utf-8").read().splitlines()
+    except OSError as error:
+        errors.append(f"{path}: {error.strerror}")
+        return {}
+    for number, text in enumerate(lines):
+        heading = number + 1 < len(lines) and re.fullmatch(r"=+", lines[number + 1] or "-")
+        if heading:
+            inside = text.strip() == "Cover points"
+            continue
+        if not inside:
+            continue
+        if text.startswith("   * - "):
+            rows.append([text[7:].strip()])
+        elif text.startswith("     - ") and rows:
+            rows[-1].append(text[7:].strip())
+        elif text.startswith("       ") and rows and text.strip():
+            rows[-1][-1] += " " + text.strip()
+    plan = {}
+    for row in rows[1:]:
+        if len(row) != 3:
+            errors.append(f"{path}: cover point row {row[0]} has {len(row)} cells, not 3")
+            continue
+        name, test = row[0].strip("`"), row[2].strip("`")
+        if name in plan:
+            errors.append(f"{path}: cover point {name} is listed twice")
+        plan[name] = test
+    if not plan:
+        errors.append(f"{path}: no cover point table under 'Cover points'")
+    return plan
+
+
+def read_tests(path):
+    tests = set()
+    with open(path, encoding="utf-8") as listing:
+        for text in listing:
+            fields = text.split("#", 1)[0].split()
+            if len(fields) >= 4 and (len(fields) < 5 or fields[4] != "xfail"):
+                tests.add(fields[1] if fields[2] == "unit" else fields[2])
+    return tests
+
+
+def cover_name(name, label):
+    return f"{name.rsplit('/', 1)[-1][:-3]}.{label}"
+
+
+def covers_by_run(folder, errors):
+    """Runs that hit each cover point, from the coverage file of every run."""
+    hits = collections.defaultdict(list)
+    for path in sorted(glob.glob(f"{folder}/*.dat")):
+        run = path.rsplit("/", 1)[-1][:-4]
+        run_errors = []
+        points, _ = parse_points(path, run_errors)
+        errors.extend(run_errors)
+        for (name, _line, _column, kind, label), count in points.items():
+            if kind == "v_user" and count:
+                hits[cover_name(name, label)].append(run)
+    return hits
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("merged")
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--min", type=float, default=90.0)
     parser.add_argument("--out", required=True)
+    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
+    parser.add_argument("--tests", required=True, help="test list")
+    parser.add_argument("--runs", help="folder of the runs' coverage files, to list their hits")
     args = parser.parse_args()
 
-    points, spans = parse_points(args.merged)
-    exclusions, errors = read_exclusions(args.exclusions)
+    errors = []
+    points, spans = parse_points(args.merged, errors)
+    exclusions, exclusion_errors = read_exclusions(args.exclusions)
+    errors.extend(exclusion_errors)
+    plan = read_plan(args.plan, errors)
+    tests = read_tests(args.tests)
 
     # LINES
     # A line is hit when every block that contains it was entered.
@@ -136,17 +216,45 @@ def main():
     rows.append("-" * len(header))
     rows.append(format_row("total", total))
 
+    # COVER POINTS
+    # Every point must be in the test plan with the test meant to hit it, and must be hit.
     rows.append("")
-    hit_covers = sum(1 for cover in covers if cover[3] and not cover[4])
-    live_covers = sum(1 for cover in covers if not cover[4])
-    rows.append(f"cover points: {hit_covers} of {live_covers} hit")
+    by_run = covers_by_run(args.runs, errors) if args.runs else {}
+    seen = set()
+    missed_covers = 0
     for name, line, label, count, skipped in covers:
-        state = "excluded" if skipped else ("hit" if count else "MISSED")
-        rows.append(f"  {name}:{line} {label} {state} ({count})")
+        point = cover_name(name, label)
+        seen.add(point)
+        test = plan.get(point)
+        if skipped:
+            state = "excluded"
+        elif test is None:
+            state = "NOT IN THE TEST PLAN"
+            errors.append(f"cover point {point} ({name}:{line}) has no test in the test plan")
+        elif count:
+            state = f"hit ({count}), planned in {test}"
+        else:
+            state = f"MISSED, planned in {test}"
+            missed_covers += 1
+        if test is not None and test not in tests:
+            errors.append(f"cover point {point}: its test {test} is not in the test list")
+        runs = by_run.get(point, [])
+        first = f", first hit in {runs[0]}" if runs else ""
+        rows.append(f"  {point} ({name}:{line}): {state}{first}")
+    for point in sorted(set(plan) - seen):
+        errors.append(f"cover point {point} of the test plan is not in the coverage data")
+    live_covers = sum(1 for cover in covers if not cover[4])
+    rows.insert(len(rows) - len(covers), f"cover points: {live_covers - missed_covers} of "
+                f"{live_covers} hit")
+    if args.runs:
+        with open(f"{args.out}/covers_by_run.txt", "w", encoding="utf-8") as listing:
+            for point in sorted(by_run):
+                listing.write(f"{point} {' '.join(by_run[point])}\n")
 
     line_rate = percent(*total["lines"])
     branch_rate = percent(*total["branches"])
-    verdict = line_rate >= args.min and branch_rate >= args.min and not errors
+    verdict = (line_rate >= args.min and branch_rate >= args.min and not errors and
+               missed_covers == 0 and live_covers > 0)
     rows.append("")
     for entry in exclusions:
         if not entry["used"]:

@@ -27,14 +27,15 @@ export -f build_name
 # Filelists of the whole chip go first because they take longest. Only rtl/ is
 # instrumented, so the testbench, the RAM models and the unit benches add no points.
 # The C++ is compiled without optimization because the chip model takes far longer
-# to compile than its tests take to run.
+# to compile than its tests take to run. Verilator stops on the testbench helpers that take
+# arrays by reference and read the models' state (IMPURE), so that warning is off.
 build_one() {
   local flist=$1 top=$2 out=$3 threads=$4 vlt=$5
   local name log
   name=$(build_name "$flist" "$top")
   log="$out/log/build-$name.log"
   if verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --x-assign unique --x-initial unique \
        -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
        --build-jobs "$threads" -f "$flist" "$vlt" --top-module "$top" \
        -Mdir "$out/obj/$name" >"$log" 2>&1 && [ -x "$out/obj/$name/V$top" ]; then
@@ -98,8 +99,10 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
 verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" \
   >>"$out/log/annotate.log" 2>&1 || { echo "coverage: lcov export failed"; status=1; }
 
-python3 "$here/cov_report.py" --exclusions "$here/exclusions.txt" \
-  --min "${COV_MIN:-90}" --out "$out" "$out/merged.dat" || status=1
+python3 "$here/cov_report.py" --exclusions "$here/exclusions.txt" --plan doc/test_plan.rst \
+  --tests "$list" --runs "$out/dat" --min "${COV_MIN:-90}" --out "$out" "$out/merged.dat" ||
+  status=1
+[ -s "$out/summary.txt" ] || { echo "coverage: no report"; status=1; }
 
 built=$(grep -c '^BUILT' "$out/build_results.txt")
 build_failed=$(grep -c '^FAIL' "$out/build_results.txt")
