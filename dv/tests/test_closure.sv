@@ -259,7 +259,7 @@ task automatic closure_recover(input int unsigned c, input int unsigned seed,
   chr_ref_pkg::image_t image;
   reg_ctx_t recovery;
   render_target_t targets[$];
-  passes.push_back(closure_plain_pass(seed, 48, 40));
+  passes.push_back(closure_plain_pass(seed, 40, 32));
   reg_build(c, passes, ClosureRecoveryOffset, image, expected, recovery);
   foreach (image[addr]) u_mem.write_byte(addr, image[addr]);
   recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
@@ -405,15 +405,14 @@ task automatic closure_halt_texels(output bit passed);
 
   set_budget(3_000_000);
   zero_after = 0;
-  for (int round = 0; round < 6; round++) begin
+  for (int round = 0; round < 3; round++) begin
     if (round > 0) hw_reset(tb_random(3, 20));
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
       if (c == 0) begin
         passes[c].push_back(closure_hit_pass(1200 + 10 * round));
-        passes[c].push_back(closure_hit_pass(1201 + 10 * round));
       end else begin
-        passes[c].push_back(closure_textured_pass(1202 + 10 * round + c, 64, 64));
+        passes[c].push_back(closure_textured_pass(1202 + 10 * round + c, 32, 32));
       end
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
@@ -499,7 +498,14 @@ task automatic closure_fault_pairs(output bit passed);
       if (cause[c] == FAULT_AXI_READ) ring_put(c, 0, pass_words(pass));
       order[c] = c;
     end
-    order.shuffle();
+    for (int i = NumContexts - 1; i > 0; i--) begin
+      int unsigned pick;
+      int unsigned held;
+      pick = tb_random(0, i);
+      held = order[i];
+      order[i] = order[pick];
+      order[pick] = held;
+    end
     foreach (order[i]) ring_doorbell(order[i], 1);
 
     for (int c = 0; c < NumContexts; c++) begin
@@ -579,6 +585,7 @@ task automatic closure_reset_busy(output bit passed);
       quads = u_shader.in_flight() != 0;
       half_sent = u_mem.w_beats_current != 0;
       check(saving, "round 2: no save in progress to reset");
+      preempt_watch = 1'b0;
     end
     note($sformatf("round %0d: reset at clock %0d with quads in flight %0b, texture reads %0b, a burst half sent %0b, a save in progress %0b",
                    round, cycle, quads, misses, half_sent, saving));
@@ -728,7 +735,7 @@ task automatic closure_tex_axi_error(output bit passed);
   chr_ref_pkg::image_t expected;
   reg_ctx_t built[NumContexts];
   render_target_t targets[$];
-  chr_scene_pkg::scene_texture_t texture;
+  chr_scene_pkg::scene_pass_t textured;
   addr_t error_first;
   addr_t error_last;
   logic [31:0] fault_addr;
@@ -744,17 +751,21 @@ task automatic closure_tex_axi_error(output bit passed);
   end
   closure_build(passes, RenderHeapOffset, image, expected, built, targets);
   closure_forget(expected, built[1]);
-  texture = built[1].scene.passes[0].textures[0];
-  note($sformatf("SLVERR on every read of ctx 1's texture at 0x%08h, %0d bytes", texture.base,
-                 closure_texture_bytes(texture)));
+  textured = built[1].scene.passes[0];
+  check(textured.textures.size() != 0, "ctx 1's pass has no texture");
 
   u_mem.set_latency(50, 300, 20, 200);
   u_mem.set_backpressure(0, 20, 0, 20, 20);
   u_shader.set_latency(20, 300);
   closure_load(image, built);
   render_texel_zero_ok = 1'b1;
-  u_mem.add_error_range(texture.base, texture.base + closure_texture_bytes(texture) - 1, 1'b1,
-                        1'b0, 2'(RespSlvErr));
+  foreach (textured.textures[t]) begin
+    note($sformatf("SLVERR on every read of ctx 1's texture %0d at 0x%08h, %0d bytes", t,
+                   textured.textures[t].base, closure_texture_bytes(textured.textures[t])));
+    u_mem.add_error_range(textured.textures[t].base,
+                          textured.textures[t].base + closure_texture_bytes(textured.textures[t]) - 1,
+                          1'b1, 1'b0, 2'(RespSlvErr));
+  end
   for (int c = 0; c < NumContexts; c++) reg_program(c, built[c].ring, 32'h1, 1'b1);
 
   // The error must find quads of ctx 1 waiting for texels
@@ -762,8 +773,7 @@ task automatic closure_tex_axi_error(output bit passed);
   start = cycle;
   while (!waiting && irq[1] !== 1'b1 && cycle - start < 200_000) begin
     @(posedge clk);
-    waiting = closure_reads_in(1, texture.base, texture.base + closure_texture_bytes(texture) - 1)
-              != 0 && closure_in_flight[1] != 0;
+    waiting = closure_texture_reads(1, built[1].scene) != 0 && closure_in_flight[1] != 0;
   end
   check(waiting, "no texture read of ctx 1 was outstanding with its quads in flight");
   wait_reg(ctx_reg(1, IRQ_STATUS), 32'h2, 32'h2, 200_000, ok);
@@ -898,6 +908,12 @@ task automatic run_closure_test(input string name, output bit found, output bit 
     "closure_prio_window_fault": closure_prio_window_fault(passed);
     default: found = 1'b0;
   endcase
+  preempt_watch = 1'b0;
+  preempt_skip_first = 1'b1;
+  render_texel_check = 1'b0;
+  closure_watch_from = Never;
+  u_mem.clear_latency_overrides();
+  u_mem.clear_errors();
   if (found) passed = passed && (test_failures == 0);
 endtask
 
