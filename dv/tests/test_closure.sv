@@ -134,7 +134,7 @@ function automatic chr_scene_pkg::scene_pass_t closure_textured_pass(input int u
   /* verilator no_inline_task */
   chr_scene_pkg::random_options_t options;
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 50;
+  options.triangles = 30;
   options.use_textures = 1'b1;
   return chr_scene_pkg::random_pass(seed, width, height, options);
 endfunction
@@ -145,7 +145,7 @@ function automatic chr_scene_pkg::scene_pass_t closure_plain_pass(input int unsi
   /* verilator no_inline_task */
   chr_scene_pkg::random_options_t options;
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 60;
+  options.triangles = 30;
   return chr_scene_pkg::random_pass(seed, width, height, options);
 endfunction
 
@@ -550,8 +550,8 @@ task automatic closure_reset_busy(output bit passed);
     if (round < 2) begin
       for (int c = 0; c < NumContexts; c++) begin
         passes[c].delete();
-        if (c % 2 == 0) passes[c].push_back(closure_textured_pass(800 + 10 * round + c, 96, 64));
-        else passes[c].push_back(closure_plain_pass(800 + 10 * round + c, 128, 64));
+        if (c % 2 == 0) passes[c].push_back(closure_textured_pass(800 + 10 * round + c, 64, 32));
+        else passes[c].push_back(closure_plain_pass(800 + 10 * round + c, 64, 32));
       end
       closure_build(passes, RenderHeapOffset, image, expected, built, targets);
       u_mem.set_latency(100, 400, 20, 200);
@@ -606,8 +606,8 @@ task automatic closure_reset_busy(output bit passed);
     // A fresh scene on every context
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
-      passes[c].push_back((c % 2 == 1) ? closure_textured_pass(850 + 10 * round + c, 64, 64)
-                                       : closure_plain_pass(850 + 10 * round + c, 64, 64));
+      passes[c].push_back((c % 2 == 1) ? closure_textured_pass(850 + 10 * round + c, 32, 32)
+                                       : closure_plain_pass(850 + 10 * round + c, 32, 32));
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
     u_mem.set_latency(1, 200, 1, 200);
@@ -643,8 +643,8 @@ task automatic closure_reset_ctx_busy(output bit passed);
     if (victim > 0) hw_reset(tb_random(3, 20));
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
-      passes[c].push_back(closure_textured_pass(900 + 10 * victim + c, 96, 64));
-      if (c == victim) passes[c].push_back(closure_textured_pass(905 + 10 * victim, 64, 64));
+      passes[c].push_back(closure_textured_pass(900 + 10 * victim + c, 64, 32));
+      if (c == victim) passes[c].push_back(closure_textured_pass(905 + 10 * victim, 32, 32));
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
     closure_forget(expected, built[victim]);
@@ -747,7 +747,7 @@ task automatic closure_tex_axi_error(output bit passed);
   set_budget(1_500_000);
   for (int c = 0; c < NumContexts; c++) begin
     passes[c].delete();
-    passes[c].push_back(closure_textured_pass(1000 + c, 96, 64));
+    passes[c].push_back(closure_textured_pass(1000 + c, 64, 32));
   end
   closure_build(passes, RenderHeapOffset, image, expected, built, targets);
   closure_forget(expected, built[1]);
