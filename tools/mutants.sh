@@ -24,8 +24,14 @@ mkdir -p "$out"
 
 # FILE LISTS ON THE COPY
 # Copies a file list and the lists it pulls in with -f, so that rtl/ paths name the copy.
+# Lists under rtl/ are read from the snapshot, so that a change to rtl/ during the run
+# cannot name files that the copy lacks.
 copy_list() {
-  local list=$1 dir=$2 dest line
+  local list=$1 dir=$2 dest line source
+  source=$list
+  case $list in
+    rtl/*) source="$out/snapshot/$list" ;;
+  esac
   dest="$dir/lists/$list"
   [ -f "$dest" ] && return 0
   mkdir -p "$(dirname "$dest")"
@@ -39,7 +45,7 @@ copy_list() {
       rtl/*) printf '%s\n' "$dir/$line" >>"$dest" ;;
       *) printf '%s\n' "$line" >>"$dest" ;;
     esac
-  done <"$list"
+  done <"$source"
 }
 
 # One simulation, then its class from the exit code and the log
