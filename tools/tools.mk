@@ -16,5 +16,8 @@ sim_tests = tools/sim_tests.sh
 # Synthesis of one build: $(call synth_cmd,FILELIST,OUTDIR)
 synth_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) $(shell nproc)
 
+# Worst slack per unit of a build, from its endpoint report: $(call synth_table_cmd,OUTDIR)
+synth_table_cmd = python3 tools/synth_slack.py rtl/chr_rbe.sv $(1)
+
 # Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
 synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
