@@ -30,8 +30,10 @@ test: regs-header
 	$(sim_tests) dv/tests/tests.list $(OUT)/sim
 
 # SYNTHESIS (outside CI)
+# Both builds, then the worst slack of each unit
 synth:
-	$(call synth_cmd,rtl/chr_large.f,$(OUT)/synth/large)
+	for build in $(BUILDS); do $(call synth_cmd,rtl/chr_$$build.f,$(OUT)/synth/$$build) || exit 1; done
+	for build in $(BUILDS); do $(call synth_table_cmd,$(OUT)/synth/$$build) || exit 1; done
 
 # One unit of the large build, for example make synth-unit UNIT=chr_rop
 synth-unit:
