@@ -30,9 +30,10 @@ module chr_rop
   `include "chr_assert.svh"
 
   localparam int unsigned KeyBits = $bits(slot_t) + WordAddrWidth;
-  localparam int unsigned WriteStage = 9;
-  localparam int unsigned LastStage = 11;  // two stages past the write, for forwarding
-  localparam int unsigned BlendWindow = 5;  // a blending word waits for these stages
+  localparam int unsigned WriteStage = 10;
+  localparam int unsigned MergeStage = WriteStage - 1;
+  localparam int unsigned LastStage = WriteStage + 2;  // two stages past the write, for forwarding
+  localparam int unsigned BlendWindow = WriteStage - 4;  // a blending word waits for these stages
 
   typedef logic [KeyBits-1:0] key_t;
 
@@ -162,28 +163,29 @@ module chr_rop
   assign crd_o.word  = ctl_q[1].word;
 
   // FORWARDING
-  // The plane write leaves in stage 9. A word read in stage 1 misses the writes of the three
-  // accesses ahead of it at distances 6 to 8, which stage 3 takes from stages 9 to 11. A
-  // word that does not blend may follow closer, and stages 4 to 8 take any newer write of
-  // its word from stage 9 before the merge.
+  // The plane write leaves in stage 10. A word read in stage 1 misses the writes of the three
+  // accesses ahead of it at distances 7 to 9, which stage 3 takes from stages 10 to 12. A
+  // word that does not blend may follow closer, and stages 4 to 9 take any newer write of
+  // its word from stage 10 before the merge.
   function automatic logic same_word(input logic valid_a, input ctl_t ctl_a, input logic valid_b,
                                      input ctl_t ctl_b);
     return valid_a && valid_b && ctl_a.access && ctl_b.access && (key_of(ctl_a) == key_of(ctl_b));
   endfunction
 
-  logic [2:0]          read_hit_d;  // stage 2 against stages 8, 9 and 10
-  logic [2:0]          read_hit_q;
-  logic [8:4]          late_hit_d;  // stages 3 to 7 against stage 8
-  logic [8:4]          late_hit_q;
+  logic [2:0]                     read_hit_d;  // stage 2 against stages 9, 10 and 11
+  logic [2:0]                     read_hit_q;
+  logic [MergeStage:4]            late_hit_d;  // stages 3 to 8 against stage 9
+  logic [MergeStage:4]            late_hit_q;
   word_t [LastStage:WriteStage] data_q;
 
   for (genvar distance = 0; distance < 3; distance++) begin : g_read_hit
-    assign read_hit_d[distance] = same_word(valid_q[2], ctl_q[2], valid_q[8+distance],
-                                            ctl_q[8+distance]);
+    assign read_hit_d[distance] = same_word(valid_q[2], ctl_q[2], valid_q[MergeStage+distance],
+                                            ctl_q[MergeStage+distance]);
   end
 
-  for (genvar stage = 4; stage <= 8; stage++) begin : g_late_hit
-    assign late_hit_d[stage] = same_word(valid_q[stage-1], ctl_q[stage-1], valid_q[8], ctl_q[8]);
+  for (genvar stage = 4; stage <= MergeStage; stage++) begin : g_late_hit
+    assign late_hit_d[stage] = same_word(valid_q[stage-1], ctl_q[stage-1], valid_q[MergeStage],
+                                         ctl_q[MergeStage]);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -201,27 +203,27 @@ module chr_rop
 
   always_comb begin
     if (read_hit_q[0]) begin
-      stored_word = data_q[9];
+      stored_word = data_q[WriteStage];
     end else if (read_hit_q[1]) begin
-      stored_word = data_q[10];
+      stored_word = data_q[WriteStage+1];
     end else if (read_hit_q[2]) begin
-      stored_word = data_q[11];
+      stored_word = data_q[WriteStage+2];
     end else begin
       stored_word = crd_data_i;
     end
   end
 
-  // STAGES 4 TO 8: STORED WORD CARRIED TO THE MERGE
-  word_t [8:4] old_q;
-  word_t [8:4] old;
+  // STAGES 4 TO 9: STORED WORD CARRIED TO THE MERGE
+  word_t [MergeStage:4] old_q;
+  word_t [MergeStage:4] old;
 
   always_ff @(posedge clk_i) begin
     old_q[4] <= stored_word;
   end
 
-  for (genvar stage = 4; stage <= 8; stage++) begin : g_old
-    assign old[stage] = late_hit_q[stage] ? data_q[9] : old_q[stage];
-    if (stage < 8) begin : g_next
+  for (genvar stage = 4; stage <= MergeStage; stage++) begin : g_old
+    assign old[stage] = late_hit_q[stage] ? data_q[WriteStage] : old_q[stage];
+    if (stage < MergeStage) begin : g_next
       always_ff @(posedge clk_i) begin
         old_q[stage+1] <= old[stage];
       end
@@ -251,10 +253,12 @@ module chr_rop
       .result_o(wide_result)
   );
 
-  // STAGE 8: MERGE
+  // STAGE 8: WRITTEN BITS
   // Uncovered samples, masked channels and channels that the format lacks keep their bits.
+  // The unorm result is ready a clock ahead of the FP16 one and waits here.
   word_t written;
-  word_t merged;
+  word_t s9_written_q;
+  word_t s9_unorm_q;
 
   always_comb begin
     written = '0;
@@ -278,17 +282,25 @@ module chr_rop
     end
   end
 
-  assign merged = (written & ((ctl_q[8].fmt == FMT_RGBA16F) ? wide_result : unorm_result)) |
-      (~written & old[8]);
+  always_ff @(posedge clk_i) begin
+    s9_written_q <= written;
+    s9_unorm_q   <= unorm_result;
+  end
+
+  // STAGE 9: MERGE
+  word_t merged;
+
+  assign merged = (s9_written_q & ((ctl_q[MergeStage].fmt == FMT_RGBA16F) ? wide_result :
+                                   s9_unorm_q)) | (~s9_written_q & old[MergeStage]);
 
   always_ff @(posedge clk_i) begin
-    data_q[9] <= merged;
+    data_q[WriteStage] <= merged;
     for (int unsigned stage = WriteStage + 1; stage <= LastStage; stage++) begin
       data_q[stage] <= data_q[stage-1];
     end
   end
 
-  // STAGE 9: PLANE WRITE AND COMMIT
+  // STAGE 10: PLANE WRITE AND COMMIT
   assign cwr_valid_o = valid_q[WriteStage] && ctl_q[WriteStage].access;
   assign cwr_o.slot = ctl_q[WriteStage].slot;
   assign cwr_o.word = ctl_q[WriteStage].word;
@@ -303,14 +315,15 @@ module chr_rop
   `CHR_ASSERT(target_format, crd_valid_o |-> format_is_target(slot_fmt_i[crd_o.slot]))
   `CHR_ASSERT(write_needs_access, cwr_valid_o |-> ctl_q[WriteStage].access)
   `CHR_ASSERT(blend_sees_every_write, (late_hit_q != '0) |-> !(|(late_hit_q & {
-              ctl_q[8].blend, ctl_q[7].blend, ctl_q[6].blend, ctl_q[5].blend, ctl_q[4].blend})))
+              ctl_q[9].blend, ctl_q[8].blend, ctl_q[7].blend, ctl_q[6].blend, ctl_q[5].blend,
+              ctl_q[4].blend})))
   `CHR_ASSERT(plane_data_known,
               valid_q[3] && ctl_q[3].access && (read_hit_q == '0) |-> !$isunknown(crd_data_i))
   `CHR_ASSERT_KNOWN(in_valid_known, in_valid_i)
   `CHR_COVER(blend_wait, in_valid_i && hazard)
   `CHR_COVER(wide_second_wait, in_valid_i && second_q && hazard)
   `CHR_COVER(forward_into_read, valid_q[3] && read_hit_q[0])
-  `CHR_COVER(forward_eight_ahead, valid_q[3] && (read_hit_q == 3'b100))
-  `CHR_COVER(forward_into_merge, valid_q[8] && late_hit_q[8])
+  `CHR_COVER(forward_nine_ahead, valid_q[3] && (read_hit_q == 3'b100))
+  `CHR_COVER(forward_into_merge, valid_q[MergeStage] && late_hit_q[MergeStage])
 
 endmodule

@@ -14,7 +14,7 @@ module chr_rop_fp16
     // STAGE 3: STORED WORD
     input word_t dst_i,
 
-    // STAGE 8: STORED LAYOUT, BEFORE MASKS
+    // STAGE 9: STORED LAYOUT, BEFORE MASKS
     output word_t result_o
 );
 
@@ -41,7 +41,7 @@ module chr_rop_fp16
     PICK_EARLY,            // chosen from source, constant and d in stage 3
     PICK_ONE_MINUS_DST,
     PICK_ONE_MINUS_DST_ALPHA,
-    PICK_SATURATE          // min(s.a, 1 - d.a), in stage 5 beside the products
+    PICK_SATURATE          // min(s.a, 1 - d.a), in stage 6 beside the products
   } pick_e;
 
   // CONTROL PIPELINE
@@ -51,7 +51,8 @@ module chr_rop_fp16
   equations_t s5_blend_q;
   equations_t s6_blend_q;
   equations_t s7_blend_q;
-  logic       s8_enable_q;
+  equations_t s8_blend_q;
+  logic       s9_enable_q;
 
   always_ff @(posedge clk_i) begin
     s2_blend_q <= '{
@@ -66,7 +67,8 @@ module chr_rop_fp16
     s5_blend_q <= s4_blend_q;
     s6_blend_q <= s5_blend_q;
     s7_blend_q <= s6_blend_q;
-    s8_enable_q <= s7_blend_q.enable;
+    s8_blend_q <= s7_blend_q;
+    s9_enable_q <= s8_blend_q.enable;
   end
 
   // STAGE 1: SOURCE, CONSTANT AND 1 - s ALIGNMENT
@@ -122,16 +124,17 @@ module chr_rop_fp16
     s3_konst_q <= s2_konst_q;
   end
 
-  // STAGE 3: DESTINATION, 1 - d ALIGNMENT AND FACTORS THAT DO NOT WAIT
+  // STAGE 3: DESTINATION AND FACTORS THAT DO NOT WAIT
+  // The stored word comes late in the clock, behind the forwarding select, so 1 - d starts
+  // from its register in stage 4.
   pixel_t                         s3_konst_inverse;
-  pixel_t    [SamplesPerWideWord-1:0] s4_raw_q;
-  pixel_t    [SamplesPerWideWord-1:0] s4_src_q;
-  pixel_t    [SamplesPerWideWord-1:0] s4_dst_q;
-  half_sum_t [SamplesPerWideWord-1:0][NumChannels-1:0] s4_dst_inverse_q;
-  pixel_t    [SamplesPerWideWord-1:0] s4_src_factor_q;
-  pixel_t    [SamplesPerWideWord-1:0] s4_dst_factor_q;
-  pick_e     [NumChannels-1:0]    s4_src_pick_q;
-  pick_e     [NumChannels-1:0]    s4_dst_pick_q;
+  pixel_t [SamplesPerWideWord-1:0] s4_raw_q;
+  pixel_t [SamplesPerWideWord-1:0] s4_src_q;
+  pixel_t [SamplesPerWideWord-1:0] s4_dst_q;
+  pixel_t [SamplesPerWideWord-1:0] s4_src_factor_q;
+  pixel_t [SamplesPerWideWord-1:0] s4_dst_factor_q;
+  pick_e  [NumChannels-1:0]        s4_src_pick_q;
+  pick_e  [NumChannels-1:0]        s4_dst_pick_q;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_konst_round
     assign s3_konst_inverse[channel] = half_add_round(s3_konst_inverse_q[channel]);
@@ -183,7 +186,6 @@ module chr_rop_fp16
       assign dst[channel] = half_flush(dst_i[64*sample+16*channel+:16]);
 
       always_ff @(posedge clk_i) begin
-        s4_dst_inverse_q[sample][channel] <= half_add_align(HalfOne, half_negate(dst[channel]));
         s4_src_factor_q[sample][channel] <= early_factor(
             (channel == 3) ? s3_blend_q.src_alpha : s3_blend_q.src_rgb, channel,
             s3_src_q[sample], s3_src_inverse_q[sample], dst, s3_konst_q, s3_konst_inverse);
@@ -203,29 +205,22 @@ module chr_rop_fp16
     s4_src_q <= s3_src_q;
   end
 
-  // STAGE 4: 1 - d ROUNDING
-  pixel_t [SamplesPerWideWord-1:0] s5_raw_q;
-  pixel_t [SamplesPerWideWord-1:0] s5_src_q;
-  pixel_t [SamplesPerWideWord-1:0] s5_dst_q;
-  pixel_t [SamplesPerWideWord-1:0] s5_dst_inverse_q;
-  pixel_t [SamplesPerWideWord-1:0] s5_src_factor_q;
-  pixel_t [SamplesPerWideWord-1:0] s5_dst_factor_q;
-  pick_e  [NumChannels-1:0]        s5_src_pick_q;
-  pick_e  [NumChannels-1:0]        s5_dst_pick_q;
+  // STAGE 4: 1 - d ALIGNMENT
+  pixel_t    [SamplesPerWideWord-1:0]                  s5_raw_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s5_src_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s5_dst_q;
+  half_sum_t [SamplesPerWideWord-1:0][NumChannels-1:0] s5_dst_inverse_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s5_src_factor_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s5_dst_factor_q;
+  pick_e     [NumChannels-1:0]                         s5_src_pick_q;
+  pick_e     [NumChannels-1:0]                         s5_dst_pick_q;
 
-  // 1 - d.a is registered twice. The copy feeds only the six saturate multipliers, to
-  // keep their operand fanout off the other products.
-  half_t [SamplesPerWideWord-1:0] s5_alpha_inverse_q;
-
-  for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_late
+  for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_dst_inverse
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
-        s5_dst_inverse_q[sample][channel] <= half_add_round(s4_dst_inverse_q[sample][channel]);
+        s5_dst_inverse_q[sample][channel] <= half_add_align(HalfOne,
+                                                            half_negate(s4_dst_q[sample][channel]));
       end
-    end
-
-    always_ff @(posedge clk_i) begin
-      s5_alpha_inverse_q[sample] <= half_add_round(s4_dst_inverse_q[sample][3]);
     end
   end
 
@@ -239,20 +234,61 @@ module chr_rop_fp16
     s5_dst_pick_q   <= s4_dst_pick_q;
   end
 
-  // STAGE 5: FACTOR PICK AND PRODUCTS
+  // STAGE 5: 1 - d ROUNDING
+  pixel_t [SamplesPerWideWord-1:0] s6_raw_q;
+  pixel_t [SamplesPerWideWord-1:0] s6_src_q;
+  pixel_t [SamplesPerWideWord-1:0] s6_dst_q;
+  pixel_t [SamplesPerWideWord-1:0] s6_dst_inverse_q;
+  pixel_t [SamplesPerWideWord-1:0] s6_src_factor_q;
+  pixel_t [SamplesPerWideWord-1:0] s6_dst_factor_q;
+  pick_e  [NumChannels-1:0]        s6_src_pick_q;
+  pick_e  [NumChannels-1:0]        s6_dst_pick_q;
+
+  // The saturate multipliers take 1 - d.a from two registers of their own, one for the
+  // source side and one for the destination side. Each is cleared unless its side saturates,
+  // so that synthesis cannot join it with 1 - d.a, and no operand reaches more than three
+  // multipliers.
+  half_t [SamplesPerWideWord-1:0] s6_src_alpha_inverse_q;
+  half_t [SamplesPerWideWord-1:0] s6_dst_alpha_inverse_q;
+
+  for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_late
+    pixel_t inverse;
+
+    for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
+      assign inverse[channel] = half_add_round(s5_dst_inverse_q[sample][channel]);
+    end
+
+    always_ff @(posedge clk_i) begin
+      s6_dst_inverse_q[sample] <= inverse;
+      s6_src_alpha_inverse_q[sample] <= (s5_src_pick_q[0] == PICK_SATURATE) ? inverse[3] : '0;
+      s6_dst_alpha_inverse_q[sample] <= (s5_dst_pick_q[0] == PICK_SATURATE) ? inverse[3] : '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    s6_raw_q        <= s5_raw_q;
+    s6_src_q        <= s5_src_q;
+    s6_dst_q        <= s5_dst_q;
+    s6_src_factor_q <= s5_src_factor_q;
+    s6_dst_factor_q <= s5_dst_factor_q;
+    s6_src_pick_q   <= s5_src_pick_q;
+    s6_dst_pick_q   <= s5_dst_pick_q;
+  end
+
+  // STAGE 6: FACTOR PICK AND PRODUCTS
   // A saturate factor holds s.a from stage 3. The product with 1 - d.a is formed beside it,
-  // and stage 6 picks one by min(s.a, 1 - d.a), so the compare runs beside the multipliers
+  // and stage 7 picks one by min(s.a, 1 - d.a), so the compare runs beside the multipliers
   // and its wide fanout starts from a flop.
-  half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_src_product_q;
-  half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s6_dst_product_q;
-  half_prod_t [SamplesPerWideWord-1:0][2:0]             s6_src_saturated_q;
-  half_prod_t [SamplesPerWideWord-1:0][2:0]             s6_dst_saturated_q;
-  logic       [SamplesPerWideWord-1:0]                  s6_inverse_smaller_q;
-  logic       [2:0]                                     s6_src_saturate_q;
-  logic       [2:0]                                     s6_dst_saturate_q;
-  pixel_t     [SamplesPerWideWord-1:0]                  s6_raw_q;
-  pixel_t     [SamplesPerWideWord-1:0]                  s6_src_q;
-  pixel_t     [SamplesPerWideWord-1:0]                  s6_dst_q;
+  half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s7_src_product_q;
+  half_prod_t [SamplesPerWideWord-1:0][NumChannels-1:0] s7_dst_product_q;
+  half_prod_t [SamplesPerWideWord-1:0][2:0]             s7_src_saturated_q;
+  half_prod_t [SamplesPerWideWord-1:0][2:0]             s7_dst_saturated_q;
+  logic       [SamplesPerWideWord-1:0]                  s7_inverse_smaller_q;
+  logic       [2:0]                                     s7_src_saturate_q;
+  logic       [2:0]                                     s7_dst_saturate_q;
+  pixel_t     [SamplesPerWideWord-1:0]                  s7_raw_q;
+  pixel_t     [SamplesPerWideWord-1:0]                  s7_src_q;
+  pixel_t     [SamplesPerWideWord-1:0]                  s7_dst_q;
 
   function automatic half_t pick_factor(input pick_e pick, input int unsigned channel,
                                         input half_t early, input pixel_t dst_inverse);
@@ -267,31 +303,31 @@ module chr_rop_fp16
     half_t src_alpha;
     half_t alpha_inverse;
 
-    assign src_alpha = s5_src_q[sample][3];
-    assign alpha_inverse = s5_dst_inverse_q[sample][3];
+    assign src_alpha = s6_src_q[sample][3];
+    assign alpha_inverse = s6_dst_inverse_q[sample][3];
 
     // min(s.a, 1 - d.a) is 1 - d.a, NaN included
     always_ff @(posedge clk_i) begin
-      s6_inverse_smaller_q[sample] <= half_is_nan(alpha_inverse) ||
+      s7_inverse_smaller_q[sample] <= half_is_nan(alpha_inverse) ||
           (!half_is_nan(src_alpha) && half_less(alpha_inverse, src_alpha));
     end
 
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
-        s6_src_product_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel],
-            pick_factor(s5_src_pick_q[channel], channel, s5_src_factor_q[sample][channel],
-                        s5_dst_inverse_q[sample]));
-        s6_dst_product_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel],
-            pick_factor(s5_dst_pick_q[channel], channel, s5_dst_factor_q[sample][channel],
-                        s5_dst_inverse_q[sample]));
+        s7_src_product_q[sample][channel] <= half_mul_start(s6_src_q[sample][channel],
+            pick_factor(s6_src_pick_q[channel], channel, s6_src_factor_q[sample][channel],
+                        s6_dst_inverse_q[sample]));
+        s7_dst_product_q[sample][channel] <= half_mul_start(s6_dst_q[sample][channel],
+            pick_factor(s6_dst_pick_q[channel], channel, s6_dst_factor_q[sample][channel],
+                        s6_dst_inverse_q[sample]));
       end
 
       if (channel < 3) begin : g_saturate
         always_ff @(posedge clk_i) begin
-          s6_src_saturated_q[sample][channel] <= half_mul_start(s5_src_q[sample][channel],
-                                                                s5_alpha_inverse_q[sample]);
-          s6_dst_saturated_q[sample][channel] <= half_mul_start(s5_dst_q[sample][channel],
-                                                                s5_alpha_inverse_q[sample]);
+          s7_src_saturated_q[sample][channel] <= half_mul_start(s6_src_q[sample][channel],
+                                                                s6_src_alpha_inverse_q[sample]);
+          s7_dst_saturated_q[sample][channel] <= half_mul_start(s6_dst_q[sample][channel],
+                                                                s6_dst_alpha_inverse_q[sample]);
         end
       end
     end
@@ -299,22 +335,22 @@ module chr_rop_fp16
 
   for (genvar channel = 0; channel < 3; channel++) begin : g_saturate_pick
     always_ff @(posedge clk_i) begin
-      s6_src_saturate_q[channel] <= (s5_src_pick_q[channel] == PICK_SATURATE);
-      s6_dst_saturate_q[channel] <= (s5_dst_pick_q[channel] == PICK_SATURATE);
+      s7_src_saturate_q[channel] <= (s6_src_pick_q[channel] == PICK_SATURATE);
+      s7_dst_saturate_q[channel] <= (s6_dst_pick_q[channel] == PICK_SATURATE);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s6_raw_q <= s5_raw_q;
-    s6_src_q <= s5_src_q;
-    s6_dst_q <= s5_dst_q;
+    s7_raw_q <= s6_raw_q;
+    s7_src_q <= s6_src_q;
+    s7_dst_q <= s6_dst_q;
   end
 
-  // STAGE 6: SATURATE PICK, PRODUCT ROUNDING AND EQUATION OPERANDS
-  pixel_t [SamplesPerWideWord-1:0] s7_first_q;   // ps, or pd for REV_SUB
-  pixel_t [SamplesPerWideWord-1:0] s7_second_q;  // pd, -pd or -ps
-  pixel_t [SamplesPerWideWord-1:0] s7_raw_q;
-  pixel_t [SamplesPerWideWord-1:0] s7_fixed_q;   // MIN, MAX or s
+  // STAGE 7: SATURATE PICK, PRODUCT ROUNDING AND EQUATION OPERANDS
+  pixel_t [SamplesPerWideWord-1:0] s8_first_q;   // ps, or pd for REV_SUB
+  pixel_t [SamplesPerWideWord-1:0] s8_second_q;  // pd, -pd or -ps
+  pixel_t [SamplesPerWideWord-1:0] s8_raw_q;
+  pixel_t [SamplesPerWideWord-1:0] s8_fixed_q;   // MIN, MAX or s
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product_round
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
@@ -325,85 +361,85 @@ module chr_rop_fp16
       half_t      dst_product;
 
       if (channel < 3) begin : g_saturate
-        assign src_exact = (s6_src_saturate_q[channel] && s6_inverse_smaller_q[sample]) ?
-            s6_src_saturated_q[sample][channel] : s6_src_product_q[sample][channel];
-        assign dst_exact = (s6_dst_saturate_q[channel] && s6_inverse_smaller_q[sample]) ?
-            s6_dst_saturated_q[sample][channel] : s6_dst_product_q[sample][channel];
+        assign src_exact = (s7_src_saturate_q[channel] && s7_inverse_smaller_q[sample]) ?
+            s7_src_saturated_q[sample][channel] : s7_src_product_q[sample][channel];
+        assign dst_exact = (s7_dst_saturate_q[channel] && s7_inverse_smaller_q[sample]) ?
+            s7_dst_saturated_q[sample][channel] : s7_dst_product_q[sample][channel];
       end else begin : g_plain
-        assign src_exact = s6_src_product_q[sample][channel];
-        assign dst_exact = s6_dst_product_q[sample][channel];
+        assign src_exact = s7_src_product_q[sample][channel];
+        assign dst_exact = s7_dst_product_q[sample][channel];
       end
 
-      assign equation = (channel == 3) ? s6_blend_q.eq_alpha : s6_blend_q.eq_rgb;
+      assign equation = (channel == 3) ? s7_blend_q.eq_alpha : s7_blend_q.eq_rgb;
       assign src_product = half_mul_round(src_exact);
       assign dst_product = half_mul_round(dst_exact);
 
       always_ff @(posedge clk_i) begin
         case (equation)
           BEQ_SUB: begin
-            s7_first_q[sample][channel] <= src_product;
-            s7_second_q[sample][channel] <= half_negate(dst_product);
+            s8_first_q[sample][channel] <= src_product;
+            s8_second_q[sample][channel] <= half_negate(dst_product);
           end
           BEQ_REV_SUB: begin
-            s7_first_q[sample][channel] <= dst_product;
-            s7_second_q[sample][channel] <= half_negate(src_product);
+            s8_first_q[sample][channel] <= dst_product;
+            s8_second_q[sample][channel] <= half_negate(src_product);
           end
           default: begin
-            s7_first_q[sample][channel] <= src_product;
-            s7_second_q[sample][channel] <= dst_product;
+            s8_first_q[sample][channel] <= src_product;
+            s8_second_q[sample][channel] <= dst_product;
           end
         endcase
-        s7_fixed_q[sample][channel] <= (equation == BEQ_MIN) ?
-            half_min(s6_src_q[sample][channel], s6_dst_q[sample][channel]) :
-            half_max(s6_src_q[sample][channel], s6_dst_q[sample][channel]);
+        s8_fixed_q[sample][channel] <= (equation == BEQ_MIN) ?
+            half_min(s7_src_q[sample][channel], s7_dst_q[sample][channel]) :
+            half_max(s7_src_q[sample][channel], s7_dst_q[sample][channel]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s7_raw_q <= s6_raw_q;
+    s8_raw_q <= s7_raw_q;
   end
 
-  // STAGE 7: EQUATION SUM
-  half_sum_t [SamplesPerWideWord-1:0][NumChannels-1:0] s8_sum_q;
-  logic      [NumChannels-1:0]                         s8_arith_q;
-  pixel_t    [SamplesPerWideWord-1:0]                  s8_raw_q;
-  pixel_t    [SamplesPerWideWord-1:0]                  s8_fixed_q;
+  // STAGE 8: EQUATION SUM
+  half_sum_t [SamplesPerWideWord-1:0][NumChannels-1:0] s9_sum_q;
+  logic      [NumChannels-1:0]                         s9_arith_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s9_raw_q;
+  pixel_t    [SamplesPerWideWord-1:0]                  s9_fixed_q;
 
   for (genvar channel = 0; channel < NumChannels; channel++) begin : g_arith
     blend_eq_e equation;
-    assign equation = (channel == 3) ? s7_blend_q.eq_alpha : s7_blend_q.eq_rgb;
+    assign equation = (channel == 3) ? s8_blend_q.eq_alpha : s8_blend_q.eq_rgb;
     always_ff @(posedge clk_i) begin
-      s8_arith_q[channel] <= equation inside {BEQ_ADD, BEQ_SUB, BEQ_REV_SUB};
+      s9_arith_q[channel] <= equation inside {BEQ_ADD, BEQ_SUB, BEQ_REV_SUB};
     end
   end
 
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_sum
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
-        s8_sum_q[sample][channel] <= half_add_align(s7_first_q[sample][channel],
-                                                    s7_second_q[sample][channel]);
+        s9_sum_q[sample][channel] <= half_add_align(s8_first_q[sample][channel],
+                                                    s8_second_q[sample][channel]);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    s8_raw_q   <= s7_raw_q;
-    s8_fixed_q <= s7_fixed_q;
+    s9_raw_q   <= s8_raw_q;
+    s9_fixed_q <= s8_fixed_q;
   end
 
-  // STAGE 8: EQUATION ROUNDING AND RESULT
+  // STAGE 9: EQUATION ROUNDING AND RESULT
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_result
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       half_t value;
 
       always_comb begin
-        if (!s8_enable_q) begin
-          value = s8_raw_q[sample][channel];
-        end else if (s8_arith_q[channel]) begin
-          value = half_add_round(s8_sum_q[sample][channel]);
+        if (!s9_enable_q) begin
+          value = s9_raw_q[sample][channel];
+        end else if (s9_arith_q[channel]) begin
+          value = half_add_round(s9_sum_q[sample][channel]);
         end else begin
-          value = s8_fixed_q[sample][channel];
+          value = s9_fixed_q[sample][channel];
         end
       end
 
