@@ -623,9 +623,14 @@ module chr_zs
   logic                          late_result_ready;
   result_t                       late_result_push;
   result_t                       late_result_head;
+  logic                          late_out_valid;
+  logic                          late_out_ready;
+  retire_t                       late_out;
   /* verilator lint_off UNUSEDSIGNAL */  // occupancy outputs of the queues are not needed
   logic         [CountWidth-1:0] queue_count        [4];
   logic                          queue_full         [4];
+  logic         [1:0]            rop_count;
+  logic                          rop_full;
   /* verilator lint_on UNUSEDSIGNAL */
 
   chr_fifo #(
@@ -713,15 +718,35 @@ module chr_zs
       .full_o      (queue_full[3])
   );
 
-  assign rop_valid_o = late_queue_valid && late_result_valid;
-  assign late_queue_pop = rop_valid_o && rop_ready_i;
+  assign late_out_valid = late_queue_valid && late_result_valid;
+  assign late_queue_pop = late_out_valid && late_out_ready;
 
   always_comb begin
-    rop_o = late_queue_head;
+    late_out = late_queue_head;
     if (late_result_head.replace) begin
-      rop_o.coverage = late_result_head.coverage;
+      late_out.coverage = late_result_head.coverage;
     end
   end
+
+  // ROP QUEUE
+  // The ROP's ready depends on the quad that it is offered, so retired quads reach it
+  // through a two-entry queue whose room is a register. The late queue and its results
+  // are then popped without the ROP's ready.
+  chr_fifo #(
+      .Width($bits(retire_t)),
+      .Depth(2)
+  ) u_rop_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(late_out_valid),
+      .push_ready_o(late_out_ready),
+      .push_data_i (late_out),
+      .pop_valid_o (rop_valid_o),
+      .pop_ready_i (rop_ready_i),
+      .pop_data_o  (rop_o),
+      .count_o     (rop_count),
+      .full_o      (rop_full)
+  );
 
   // ASSERTIONS
   `CHR_ASSERT(early_payload_stable, early_valid_i && !early_ready_o |=> early_valid_i && $stable
