@@ -120,7 +120,9 @@ Test groups
        a restore while the save's write responses are held back, doorbells every 1,000
        clocks, the delay from doorbell to the priority tile's RASTER, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
-       in a tile of late-Z, discarding and blending quads, a save of a regulated victim. Every
+       in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
+       random doorbells of one seed at which both slots once stopped in PREPARE, the older
+       holding a guarded victim tile of a later pass and the younger a priority tile. Every
        test checks from the scheduler's ports and the bus that its preemption happened, that
        no restore read precedes the save's last write response, that a context holds one saved
        tile, and that both images match the model. A regulated victim stopped with texture

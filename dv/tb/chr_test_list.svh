@@ -14,6 +14,7 @@
 `include "test_handover.sv"
 `include "test_preempt_err.sv"
 `include "test_tex_isolation.sv"
+`include "test_preempt_order.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -80,6 +81,7 @@ initial begin
     if (!review_found) run_format_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_err_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_order_test(review_request, review_found, review_passed);
     if (!review_found) run_handover_test(review_request, review_found, review_passed);
     if (!review_found) run_tex_isolation_test(review_request, review_found, review_passed);
     review_request = "";
@@ -132,6 +134,8 @@ task automatic all_test_names(output string names[$]);
   preempt_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   preempt_err_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  preempt_order_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   handover_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
