@@ -134,11 +134,9 @@ module chr_raster
   logic [NumLanes-1:0] lane_want;
   logic [NumLanes-1:0] lane_room_need;  // lane_want before a first-clock rejection
   logic [NumLanes-1:0] lane_push;
-  logic [NumLanes-1:0] lane_push_ready;
+  logic [NumLanes-1:0] lane_room;
   lane_entry_t [NumLanes-1:0] lane_push_data;
-  logic [NumLanes-1:0] lane_head_valid;
-  lane_entry_t [NumLanes-1:0] lane_head;
-  logic [NumLanes-1:0] lane_pop;
+  tri_idx_t [NumLanes-1:0] lane_head_idx;
   logic [NumLanes-1:0] lane_head_done;
   logic [NumLanes-1:0] lane_passed;  // every entry before the oldest end is sent and taken
   logic [NumLanes-1:0] pushed_d;  // parts of the push-stage block already queued
@@ -344,9 +342,9 @@ module chr_raster
   // independently, so one full lane queue does not starve the other.
   assign reject = is_block && (asked_q ? rejected_q : hiz_reject_i);
   assign lane_want = ((is_block && !reject) ? lane_need : '0) & ~pushed_q;
-  assign lane_push = b3_valid_q ? (lane_want & lane_push_ready) : '0;
-  assign end_slot_push = b3_adv && is_end;
-  assign b3_adv = b3_valid_q && ((lane_want & ~lane_push_ready) == '0) &&
+  assign lane_push = b3_valid_q ? (lane_want & lane_room) : '0;
+  assign end_slot_push = b3_valid_q && is_end && end_slot_ready;
+  assign b3_adv = b3_valid_q && ((lane_want & ~lane_room) == '0) &&
       (!is_end || end_slot_ready);
   assign pushed_d = b3_adv ? '0 : (pushed_q | lane_push);
   assign asked_d = b3_valid_q && !b3_adv;
@@ -356,7 +354,7 @@ module chr_raster
   // their enables. A block rejected in its first clock while a lane queue it would have
   // needed is full leaves one empty clock behind it.
   assign lane_room_need = ((is_block && !(asked_q && rejected_q)) ? lane_need : '0) & ~pushed_q;
-  assign b3_free = !b3_valid_q || (((lane_room_need & ~lane_push_ready) == '0) &&
+  assign b3_free = !b3_valid_q || (((lane_room_need & ~lane_room) == '0) &&
       (!is_end || end_slot_ready));
 
   assign hiz_qry_valid_o = b3_valid_q && is_block && !asked_q;
@@ -409,40 +407,21 @@ module chr_raster
   );
 
   for (genvar l = 0; l < NumLanes; l++) begin : g_lane
-    chr_fifo #(
-        .Width ($bits(lane_entry_t)),
-        .Depth (LaneDepth),
-        .UseRam(1'b1)
-    ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(lane_push[l]),
-        .push_ready_o(lane_push_ready[l]),
-        .push_data_i (lane_push_data[l]),
-        .pop_valid_o (lane_head_valid[l]),
-        .pop_ready_i (lane_pop[l]),
-        .pop_data_o  (lane_head[l]),
-        /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
-        .count_o     (),
-        .full_o      ()
-        /* verilator lint_on PINCONNECTEMPTY */
-    );
-
     chr_raster_lane #(
         .Lane(l)
     ) u_lane (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .head_valid_i(lane_head_valid[l]),
-        .head_i      (lane_head[l]),
-        .attr_i      (attr_q[lane_head[l].idx]),
+        .room_o      (lane_room[l]),
+        .push_valid_i(lane_push[l]),
+        .push_i      (lane_push_data[l]),
+        .head_idx_o  (lane_head_idx[l]),
+        .attr_i      (attr_q[lane_head_idx[l]]),
         .head_done_o (lane_head_done[l]),
         .quad_valid_o(quad_valid_o[l]),
         .quad_ready_i(quad_ready_i[l]),
         .quad_o      (quad_o[l])
     );
-
-    assign lane_pop[l] = lane_head_done[l];
   end
 
   // TABLE BOOKKEEPING
@@ -456,7 +435,7 @@ module chr_raster
         ref_inc[e] = TriRefWidth'($countones(lane_push));
       end
       for (int l = 0; l < NumLanes; l++) begin
-        if (lane_head_done[l] && (lane_head[l].idx == tri_idx_t'(e))) begin
+        if (lane_head_done[l] && (lane_head_idx[l] == tri_idx_t'(e))) begin
           ref_dec[e] = ref_dec[e] + 1'b1;
         end
       end

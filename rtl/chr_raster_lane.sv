@@ -1,4 +1,4 @@
-// Output of one lane: sends the covered quads of its queued block entries, one per clock.
+// One lane: a push register, the queue of block entries and the output of covered quads.
 module chr_raster_lane
   import chr_pkg::*;
   import chr_raster_pkg::*;
@@ -9,10 +9,10 @@ module chr_raster_lane
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
     input  logic        rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input  logic        head_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */  // slot and triangle index are read by the parent
-    input  lane_entry_t head_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    output logic        room_o,        // the push register takes an entry this clock
+    input  logic        push_valid_i,
+    input  lane_entry_t push_i,
+    output tri_idx_t    head_idx_o,    // triangle of the head entry
     input  tri_attr_t   attr_i,        // attributes of the head's triangle
     output logic        head_done_o,   // last quad of the head taken
     output logic        quad_valid_o,
@@ -22,6 +22,14 @@ module chr_raster_lane
 
   `include "chr_assert.svh"
 
+  logic stage_valid_d;
+  logic stage_valid_q;
+  lane_entry_t stage_q;
+  logic queue_ready;
+  logic head_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // the slot is not read here
+  lane_entry_t head;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [CandPerLane-1:0] done_d;
   logic [CandPerLane-1:0] done_q;
   logic [CandPerLane-1:0] occupied;
@@ -36,10 +44,54 @@ module chr_raster_lane
   quad_t out_d;
   quad_t out_q;
 
+  // PUSH REGISTER
+  // The push stage's HiZ answer only sets the valid bit here, so it does not reach the
+  // queue. The room depends on registers alone, and the payload loads whenever the
+  // register is free.
+  assign room_o = !stage_valid_q || queue_ready;
+  assign stage_valid_d = push_valid_i || (stage_valid_q && !queue_ready);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage_valid_q <= 1'b0;
+    end else begin
+      stage_valid_q <= stage_valid_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (room_o) begin
+      stage_q <= push_i;
+    end
+  end
+
+  // QUEUE
+  chr_fifo #(
+      .Width ($bits(lane_entry_t)),
+      .Depth (LaneDepth),
+      .UseRam(1'b1)
+  ) u_queue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .push_valid_i(stage_valid_q),
+      .push_ready_o(queue_ready),
+      .push_data_i (stage_q),
+      .pop_valid_o (head_valid),
+      .pop_ready_i (head_done_o),
+      .pop_data_o  (head),
+      /* verilator lint_off PINCONNECTEMPTY */  // occupancy is not needed
+      .count_o     (),
+      .full_o      ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  assign head_idx_o = head.idx;
+
   // CANDIDATE SELECTION
   always_comb begin
     for (int i = 0; i < CandPerLane; i++) begin
-      occupied[i] = |head_i.coverage[i];
+      occupied[i] = |head.coverage[i];
     end
     remaining = occupied & ~done_q;
 
@@ -56,7 +108,7 @@ module chr_raster_lane
   end
 
   assign out_free = !out_valid_q || quad_ready_i;
-  assign load = head_valid_i && out_free && (remaining != '0);
+  assign load = head_valid && out_free && (remaining != '0);
   assign head_done_o = load && last;
 
   always_comb begin
@@ -79,9 +131,9 @@ module chr_raster_lane
     out_d.ctx = attr_i.ctx;
     out_d.tx = attr_i.tx;
     out_d.ty = attr_i.ty;
-    out_d.qx = {head_i.bx, qx};
-    out_d.qy = {head_i.by, qy};
-    out_d.coverage = head_i.coverage[pick_idx];
+    out_d.qx = {head.bx, qx};
+    out_d.qy = {head.by, qy};
+    out_d.coverage = head.coverage[pick_idx];
     out_d.prim_id = attr_i.prim_id;
     out_d.z = attr_i.z;
     out_d.iw = attr_i.iw;
@@ -114,7 +166,8 @@ module chr_raster_lane
   assign quad_o = out_q;
 
   // ASSERTIONS
-  `CHR_ASSERT(entry_not_empty, head_valid_i |-> remaining != '0)
+  `CHR_ASSERT(push_has_room, push_valid_i |-> room_o)
+  `CHR_ASSERT(entry_not_empty, head_valid |-> remaining != '0)
   `CHR_ASSERT(quad_covered, quad_valid_o |-> quad_o.coverage != '0)
   `CHR_ASSERT(quad_on_lane, quad_valid_o |-> (32'(quad_o.qx) % NumLanes) == Lane)
   `CHR_ASSERT(quad_stable, quad_valid_o && !quad_ready_i |=> quad_valid_o && $stable(quad_o))
