@@ -36,7 +36,10 @@ rtl/chr_mem_port_req.sv
 rtl/chr_mem_port_rsp.sv
 rtl/chr_mem_port_wr.sv
 rtl/chr_order.sv
+rtl/chr_order_issue.sv
 rtl/chr_order_lane.sv
+rtl/chr_order_list.sv
+rtl/chr_order_retire.sv
 rtl/chr_order_tagq.sv
 rtl/chr_raster.sv
 rtl/chr_raster_cover.sv

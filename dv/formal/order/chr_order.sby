@@ -14,7 +14,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=8
+read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_list.sv chr_order_issue.sv chr_order_retire.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=8
 prep -flatten -top chr_order_formal
 memory_map
 opt -full
@@ -31,6 +31,9 @@ opt_clean -purge
 ../../../rtl/common/chr_ram_1r1w.sv
 ../../../rtl/common/chr_fifo.sv
 ../../../rtl/chr_order_tagq.sv
+../../../rtl/chr_order_list.sv
+../../../rtl/chr_order_issue.sv
+../../../rtl/chr_order_retire.sv
 ../../../rtl/chr_order_lane.sv
 ../../../rtl/chr_order.sv
 chr_order_formal.sv
