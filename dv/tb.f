@@ -13,4 +13,5 @@ dv/model/chr_scene_iso_pkg.sv
 dv/tb/chr_axi_mem.sv
 dv/tb/chr_axil_drv.sv
 dv/tb/chr_shader_model.sv
+dv/formal/tex_cache/chr_tex_cache_miss_sva.sv
 dv/tb/tb_top.sv
