@@ -133,6 +133,32 @@ Test groups
        quad at the scoreboard at a tile boundary when the next tile is in RASTER
      - ``fill_rate``, ``handover_no_bubble``
 
+Proofs
+======
+
+``make formal`` runs two proofs with SymbiYosys, each limited to 600 seconds. Every property
+they prove is also written as a concurrent assertion, so that every top-level test checks it
+in simulation.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - proof
+     - bound
+     - in simulation
+   * - retirement order of ``chr_order`` (each retirement is the oldest unretired quad of its
+       position, and the early or late flag follows the quad's state)
+     - 14 steps on a scoreboard of 4 entries, which reaches tag reuse (a tag issued a second
+       time at step 11 and a retirement after it at step 12, shown by the cover task)
+     - ``retire_oldest_of_position``, ``retire_has_unretired``, ``retire_in_place`` and
+       ``early_late_by_state`` in ``chr_order_lane``
+   * - texture miss tracker (``chr_tex_cache_miss``, two banks of two entries)
+     - unbounded, induction depth 8, and 24 steps of BMC
+     - ``dv/formal/tex_cache/chr_tex_cache_miss_sva.sv``, bound into every tracker
+
+Each of these assertions was seen to fire on a copy of the RTL with a planted fault.
+
 Cover points
 ============
 

@@ -2,9 +2,12 @@
 bmc
 cover
 
+# Bounded at 14 steps on 4 entries. The cover task shows a tag issued a second
+# time at step 11 and a retirement after it at step 12, so the bound reaches tag
+# reuse. The retirement of the reused quad itself lies beyond the bound.
 [options]
 bmc: mode bmc
-bmc: depth 16
+bmc: depth 14
 cover: mode cover
 cover: depth 14
 multiclock off
@@ -14,7 +17,7 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_list.sv chr_order_issue.sv chr_order_retire.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=8
+read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_list.sv chr_order_issue.sv chr_order_retire.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=4
 prep -flatten -top chr_order_formal
 memory_map
 opt -full

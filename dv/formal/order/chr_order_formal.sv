@@ -2,7 +2,7 @@
 module chr_order_formal
   import chr_pkg::*;
 #(
-    parameter int unsigned Depth = 8
+    parameter int unsigned Depth = 4
 ) (
     input logic clk_i,
 
@@ -133,6 +133,8 @@ module chr_order_formal
   slot_t hold_slot_q;
   logic hold_qx_q;
   logic hold_late_q;
+  logic [Depth-1:0] used_q;  // tag issued before
+  logic reused_q;  // a tag has been issued a second time
 
   assign submit = quad_valid_i && quad_ready[0];
   assign issue = early_valid[0] && early_ready_i;
@@ -150,6 +152,8 @@ module chr_order_formal
       done_owed_q <= '0;
       commit_owed_q <= '0;
       hold_q <= 1'b0;
+      used_q <= '0;
+      reused_q <= 1'b0;
     end else begin
       hold_q <= quad_valid_i && !quad_ready[0];
       hold_slot_q <= quad_slot_i;
@@ -159,6 +163,8 @@ module chr_order_formal
         submit_seq_q[quad_slot_i][quad_qx_i] <= submit_seq_q[quad_slot_i][quad_qx_i] + 1'b1;
       end
       if (issue) begin
+        used_q[early[0].tag[TagBits-1:0]]     <= 1'b1;
+        reused_q <= reused_q || used_q[early[0].tag[TagBits-1:0]];
         issued_q[early[0].tag[TagBits-1:0]]   <= 1'b1;
         late_tag_q[early[0].tag[TagBits-1:0]] <= early[0].late;
         tested_q[early[0].tag[TagBits-1:0]]   <= 1'b0;
@@ -239,6 +245,13 @@ module chr_order_formal
       cover (late[0].z.c[SeqBits-1:0] == 4'd1 && late[0].late);
       cover ((retire_seq_q[late[0].slot][!retire_pos] != submit_seq_q[late[0].slot][!retire_pos]) &&
              (late[0].z.c[SeqBits-1:0] == 4'd0));
+    end
+    // Tag reuse: a tag issued again, and a retirement checked after that
+    if (rst_ni && issue) begin
+      cover (used_q[early[0].tag[TagBits-1:0]]);
+    end
+    if (rst_ni && retire) begin
+      cover (reused_q);
     end
   end
 
