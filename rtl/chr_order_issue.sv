@@ -3,7 +3,7 @@ module chr_order_issue
   import chr_pkg::*;
 #(
     parameter  int unsigned Depth        = ScoreboardDepth,
-    parameter  int unsigned NumPositions = QuadsPerSide * QuadsPerSide,  // per slot
+    parameter  int unsigned NumPositions = QuadsPerSide * QuadsPerSide,                // per slot
     localparam int unsigned TagBits      = $clog2(Depth),
     localparam int unsigned PosPerLane   = NumPositions / NumLanes,
     localparam int unsigned PosBits      = (PosPerLane > 1) ? $clog2(PosPerLane) : 1,
@@ -13,10 +13,10 @@ module chr_order_issue
     input logic rst_ni,
 
     // ALLOCATION
-    input logic               alloc_valid_i,
-    input logic [TagBits-1:0] alloc_tag_i,
-    input slot_t              alloc_slot_i,
-    input logic [PosBits-1:0] alloc_pos_i,
+    input logic                alloc_valid_i,
+    input logic  [TagBits-1:0] alloc_tag_i,
+    input slot_t               alloc_slot_i,
+    input logic  [PosBits-1:0] alloc_pos_i,
 
     // EARLY TEST COVERAGE
     input logic               cov_valid_i,
@@ -33,18 +33,18 @@ module chr_order_issue
     input logic  [       Depth-1:0]              noop_i,
 
     // POP
-    input  logic               room_i,            // the retirement pipeline takes a pop
-    output logic               issue_valid_o,
-    output logic               pop_o,
-    output logic [TagBits-1:0] pop_tag_o,
-    output logic [  Depth-1:0] pop_sel_o,
-    output slot_t              pop_slot_o,
-    output logic [PosBits-1:0] pop_pos_o,
-    output logic               pop_noop_o,
-    output logic [       15:0] pop_cov_o,
-    output logic               pop_next_valid_o,
-    output logic [TagBits-1:0] pop_next_o,
-    output logic [  Depth-1:0] pop_next_sel_o
+    input  logic                room_i,            // the retirement pipeline takes a pop
+    output logic                issue_valid_o,
+    output logic                pop_o,
+    output logic  [TagBits-1:0] pop_tag_o,
+    output logic  [  Depth-1:0] pop_sel_o,
+    output slot_t               pop_slot_o,
+    output logic  [PosBits-1:0] pop_pos_o,
+    output logic                pop_noop_o,
+    output logic  [       15:0] pop_cov_o,
+    output logic                pop_next_valid_o,
+    output logic  [TagBits-1:0] pop_next_o,
+    output logic  [  Depth-1:0] pop_next_sel_o
 );
 
   `include "chr_assert.svh"
@@ -86,15 +86,15 @@ module chr_order_issue
 
   // A tag waiting to retire with the entry fields the retirement needs
   typedef struct packed {
-    ltag_t    tag;
-    tag_sel_t tag_sel;
-    slot_t    slot;
-    pos_t     pos;
-    ltag_t    next;
-    tag_sel_t next_sel;
-    logic     next_valid;
-    logic     noop;
-    logic [15:0] cov;  // coverage left by the early test
+    ltag_t       tag;
+    tag_sel_t    tag_sel;
+    slot_t       slot;
+    pos_t        pos;
+    ltag_t       next;
+    tag_sel_t    next_sel;
+    logic        next_valid;
+    logic        noop;
+    logic [15:0] cov;         // coverage left by the early test
   } issue_t;
 
   // READY QUEUE
@@ -146,7 +146,7 @@ module chr_order_issue
   end
 
   assign fetch_valid_d = ready_move || bypass_valid;
-  assign fetch_tag_d = ready_move ? ready_head[0] : bypass_tag;
+  assign fetch_tag_d   = ready_move ? ready_head[0] : bypass_tag;
 
   chr_order_tagq #(
       .Depth   (Depth),
@@ -253,8 +253,8 @@ module chr_order_issue
 
   // ASSERTIONS
   `CHR_ASSERT(issue_selects_match,
-              issue_valid_o |-> (issue_head.tag_sel == select_of(pop_tag_o)) &&
-                  (!issue_head.next_valid || (issue_head.next_sel == select_of(pop_next_o))))
+              issue_valid_o |-> (issue_head.tag_sel == select_of(pop_tag_o
+              )) && (!issue_head.next_valid || (issue_head.next_sel == select_of(pop_next_o))))
   `CHR_ASSERT(
       issue_fields_current,
       issue_valid_o |-> (pop_slot_o == entry_slot_i[pop_tag_o]) && (pop_pos_o == entry_pos_i[pop_tag_o]) && (pop_noop_o == noop_i[pop_tag_o]) && (issue_head.next_valid == next_valid_i[pop_tag_o]) && (!issue_head.next_valid || (pop_next_o == next_i[pop_tag_o])))

@@ -3,7 +3,7 @@ module chr_order_list
   import chr_pkg::*;
 #(
     parameter  int unsigned Depth        = ScoreboardDepth,
-    parameter  int unsigned NumPositions = QuadsPerSide * QuadsPerSide,  // per slot
+    parameter  int unsigned NumPositions = QuadsPerSide * QuadsPerSide,                // per slot
     localparam int unsigned TagBits      = $clog2(Depth),
     localparam int unsigned PosPerLane   = NumPositions / NumLanes,
     localparam int unsigned PosBits      = (PosPerLane > 1) ? $clog2(PosPerLane) : 1,
@@ -13,22 +13,22 @@ module chr_order_list
     input logic rst_ni,
 
     // ALLOCATION
-    input logic               alloc_valid_i,
-    input logic [TagBits-1:0] alloc_tag_i,
-    input slot_t              alloc_slot_i,
-    input logic [PosBits-1:0] alloc_pos_i,
-    input logic               alloc_late_i,
+    input logic                alloc_valid_i,
+    input logic  [TagBits-1:0] alloc_tag_i,
+    input slot_t               alloc_slot_i,
+    input logic  [PosBits-1:0] alloc_pos_i,
+    input logic                alloc_late_i,
 
     // RETIREMENT ISSUE
-    input logic               issue_valid_i,     // an issue queue head waits
-    input logic               pop_i,
-    input logic [TagBits-1:0] pop_tag_i,
-    input logic [  Depth-1:0] pop_sel_i,         // pop tag, one-hot
-    input slot_t              pop_slot_i,
-    input logic [PosBits-1:0] pop_pos_i,
-    input logic               pop_next_valid_i,
-    input logic [TagBits-1:0] pop_next_i,
-    input logic [  Depth-1:0] pop_next_sel_i,    // successor, one-hot
+    input logic                issue_valid_i,     // an issue queue head waits
+    input logic                pop_i,
+    input logic  [TagBits-1:0] pop_tag_i,
+    input logic  [  Depth-1:0] pop_sel_i,         // pop tag, one-hot
+    input slot_t               pop_slot_i,
+    input logic  [PosBits-1:0] pop_pos_i,
+    input logic                pop_next_valid_i,
+    input logic  [TagBits-1:0] pop_next_i,
+    input logic  [  Depth-1:0] pop_next_sel_i,    // successor, one-hot
 
     // REGISTERED EVENTS
     input logic               ret_event_i,
@@ -95,7 +95,7 @@ module chr_order_list
   logic succ_valid_q;
   ltag_t succ_tag_q;
 
-  assign succ_linked = pop_i && pop_next_valid_i;
+  assign succ_linked  = pop_i && pop_next_valid_i;
 
   // A successor that returned before the pop clock is queued in the next
   // clock. One that returns in the pop clock is queued by its own return.
@@ -325,8 +325,9 @@ module chr_order_list
       succ_valid_q |-> listed_q[succ_tag_q] && is_head_q[succ_tag_q] && returned_q[succ_tag_q])
   `CHR_ASSERT(issue_tag_listed, issue_valid_i |-> listed_q[pop_tag_i] && returned_q[pop_tag_i])
   `CHR_ASSERT(issue_head_heads_list, issue_valid_i |-> is_head_q[pop_tag_i])
-  `CHR_ASSERT(pop_selects_match, pop_i |-> (pop_sel_i == (Depth'(1) << pop_tag_i)) &&
-              (!pop_next_valid_i || (pop_next_sel_i == (Depth'(1) << pop_next_i))))
+  `CHR_ASSERT(
+      pop_selects_match,
+      pop_i |-> (pop_sel_i == (Depth'(1) << pop_tag_i)) && (!pop_next_valid_i || (pop_next_sel_i == (Depth'(1) << pop_next_i))))
 
   `CHR_COVER(cover_retire_chain, succ_linked && returned_q[pop_next_i])
   `CHR_COVER(

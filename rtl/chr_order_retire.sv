@@ -10,16 +10,16 @@ module chr_order_retire
     input logic [NumContexts-1:0] ctx_halt_i,
 
     // WRITES
-    input logic               alloc_valid_i,
-    input logic [TagBits-1:0] alloc_tag_i,
+    input logic                      alloc_valid_i,
+    input logic        [TagBits-1:0] alloc_tag_i,
     /* verilator lint_off UNUSEDSIGNAL */  // only the retired fields are stored
-    input quad_t              alloc_quad_i,
+    input quad_t                     alloc_quad_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic               alloc_late_i,
-    input logic               ret_valid_i,    // accepted return
-    input logic [TagBits-1:0] ret_tag_i,
+    input logic                      alloc_late_i,
+    input logic                      ret_valid_i,    // accepted return
+    input logic        [TagBits-1:0] ret_tag_i,
     /* verilator lint_off UNUSEDSIGNAL */  // the tag arrives on ret_tag_i
-    input shader_ret_t        ret_i,
+    input shader_ret_t               ret_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // POP
@@ -35,10 +35,10 @@ module chr_order_retire
     output retire_t late_o,
 
     // FREED ENTRY
-    output logic               free_valid_o,
-    output logic [TagBits-1:0] free_tag_o,
-    output ctx_t               free_ctx_o,
-    output slot_t              free_slot_o
+    output logic                free_valid_o,
+    output logic  [TagBits-1:0] free_tag_o,
+    output ctx_t                free_ctx_o,
+    output slot_t               free_slot_o
 );
 
   `include "chr_assert.svh"
@@ -60,9 +60,9 @@ module chr_order_retire
   } meta_t;
 
   typedef struct packed {
-    color_t [15:0]     color;
-    logic [3:0][23:0]  depth;
-    logic [15:0]       discard;
+    color_t [15:0]    color;
+    logic [3:0][23:0] depth;
+    logic [15:0]      discard;
   } result_t;
 
   logic d1_valid_d;

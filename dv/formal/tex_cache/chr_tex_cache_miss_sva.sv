@@ -9,21 +9,21 @@ module chr_tex_cache_miss_sva
     localparam int unsigned BankIdxWidth   = (Banks > 1) ? $clog2(Banks) : 1,
     localparam int unsigned CountWidth     = $clog2(Banks * EntriesPerBank + 1)
 ) (
-    input logic                                             clk_i,
-    input logic                                             rst_ni,
-    input logic       [      Banks-1:0]                     alloc_valid_i,
-    input ctx_t                                             alloc_ctx_i,
-    input line_addr_t [      Banks-1:0]                     alloc_line_i,
-    input logic       [      Banks-1:0]                     bank_free_i,
-    input logic       [      Banks-1:0][    EntryWidth-1:0] alloc_entry_i,
-    input logic       [NumContexts-1:0][    CountWidth-1:0] ctx_count_i,
-    input logic       [      Banks-1:0][EntriesPerBank-1:0] entry_busy_i,
-    input logic                                             req_valid_i,
-    input logic                                             req_ready_i,
-    input mem_rd_req_t                                      req_i,
-    input logic                                             rsp_valid_i,
-    input logic                                             rsp_ready_i,
-    input mem_rd_rsp_t                                      rsp_i
+    input logic                                              clk_i,
+    input logic                                              rst_ni,
+    input logic        [      Banks-1:0]                     alloc_valid_i,
+    input ctx_t                                              alloc_ctx_i,
+    input line_addr_t  [      Banks-1:0]                     alloc_line_i,
+    input logic        [      Banks-1:0]                     bank_free_i,
+    input logic        [      Banks-1:0][    EntryWidth-1:0] alloc_entry_i,
+    input logic        [NumContexts-1:0][    CountWidth-1:0] ctx_count_i,
+    input logic        [      Banks-1:0][EntriesPerBank-1:0] entry_busy_i,
+    input logic                                              req_valid_i,
+    input logic                                              req_ready_i,
+    input mem_rd_req_t                                       req_i,
+    input logic                                              rsp_valid_i,
+    input logic                                              rsp_ready_i,
+    input mem_rd_rsp_t                                       rsp_i
 );
 
   `include "chr_assert.svh"
@@ -114,12 +114,12 @@ module chr_tex_cache_miss_sva
   `CHR_ASSERT(miss_alloc_takes_free_entry, alloc_of_busy == '0)
 
   // Every allocated miss is requested exactly once, for its own line.
-  `CHR_ASSERT(miss_request_of_waiting_entry,
-              req_valid_i |-> (req_i.tag[MemTagWidth-1:IdWidth] == '0) && waiting_q[req_bank][req_entry])
-  `CHR_ASSERT(miss_request_for_own_line,
-              req_valid_i |-> (req_i.addr == {line_q[req_bank][req_entry], 6'd0}) &&
-                  (req_i.ctx == ctx_q[req_bank][req_entry]) &&
-                  (req_i.len == MemLenWidth'(BeatsPerLine - 1)))
+  `CHR_ASSERT(
+      miss_request_of_waiting_entry,
+      req_valid_i |-> (req_i.tag[MemTagWidth-1:IdWidth] == '0) && waiting_q[req_bank][req_entry])
+  `CHR_ASSERT(
+      miss_request_for_own_line,
+      req_valid_i |-> (req_i.addr == {line_q[req_bank][req_entry], 6'd0}) && (req_i.ctx == ctx_q[req_bank][req_entry]) && (req_i.len == MemLenWidth'(BeatsPerLine - 1)))
 
   // The last beat frees exactly its entry, and only a busy one.
   `CHR_ASSERT(miss_response_of_requested, rsp_valid_i |-> requested_q[rsp_bank][rsp_entry])
