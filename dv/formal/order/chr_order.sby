@@ -14,7 +14,7 @@ multiclock off
 
 [engines]
 bmc: abc bmc3
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -D CHR_SMALL -D SYNTHESIS -I . chr_pkg.sv chr_ram_pkg.sv chr_ram_1r1w.sv chr_fifo.sv chr_order_tagq.sv chr_order_list.sv chr_order_issue.sv chr_order_retire.sv chr_order_lane.sv chr_order.sv chr_order_formal.sv --top chr_order_formal -G Depth=4
