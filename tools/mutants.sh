@@ -1,14 +1,17 @@
 #!/usr/bin/env bash
 # Runs the planted-fault mutants of dv/mutants/mutants.tsv, each on its own copy of rtl/.
-# Usage: tools/mutants.sh [--only ID[,ID...]] [TABLE] [OUTDIR]
+# Usage: tools/mutants.sh [--ci] [--only ID[,ID...]] [TABLE] [OUTDIR]
+# --ci runs only the rows whose ci column is yes.
 # RTL_SOURCE names another RTL folder to copy instead of rtl/.
 set -u
 cd "$(dirname "$0")/.."
 
+ci_only=0
 only=""
 args=()
 while [ $# -gt 0 ]; do
   case $1 in
+    --ci) ci_only=1 ;;
     --only) only=$2; shift ;;
     *) args+=("$1") ;;
   esac
@@ -108,8 +111,9 @@ cp -r "${RTL_SOURCE:-rtl}" "$out/snapshot/rtl"
 
 # ROWS TO RUN
 rows="$out/rows.tsv"
-awk -F'\t' -v only=",$only," '
+awk -F'\t' -v ci="$ci_only" -v only=",$only," '
   /^#/ || $1 == "id" || NF < 15 { next }
+  ci == 1 && $7 != "yes" { next }
   only != ",," && index(only, "," $1 ",") == 0 { next }
   { print }' "$table" >"$rows"
 
