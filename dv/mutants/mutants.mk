@@ -5,10 +5,14 @@ MUTANTS_OUT   := $(OUT)/mutants
 MUTANTS_EQUIV := m03
 MUTANTS_JOBS  ?= $(shell nproc)
 
-.PHONY: mutants mutants-equiv
+.PHONY: mutants mutants-ci mutants-equiv
 
 mutants: regs-header
 	tools/mutants.sh $(MUTANTS_TABLE) $(MUTANTS_OUT)
+
+# Rows whose ci column is yes: every row but a survivor that has no test yet
+mutants-ci: regs-header
+	tools/mutants.sh --ci $(MUTANTS_TABLE) $(MUTANTS_OUT)
 
 # Equivalence of the survivors that no test can kill, each on its own copy of the RTL
 mutants-equiv:
