@@ -995,16 +995,25 @@ wr_rsp_*_o/i           mem_wr_rsp_t [NumWrClients]            one response per w
 m_axi_*                as the top                             memory master
 fault_o            out fault_evt_t pulse                      window or response fault
 ctx_busy_o         out [NumContexts]                          requests of the context in flight
+rd_room_o          out [NumRdClients][NumContexts]            read room for the context
 wr_room_o          out [NumWrClients][NumContexts]            write room for the context
 ================== === ====================================== ==============================
 
-While ``wr_room_o[w][c]`` is high, a write request of context c at client w of at most 4 KiB is
-accepted with all its data without waiting for tokens or for any other context. It falls only
-when the port accepts a request of that context. A client that serves several contexts
-presents a context's request only while its room is high and can serve another context
-meanwhile, so a context that waits for tokens never holds the client. The tile buffer keeps
-its store progress per slot and switches slots at request boundaries, after the request's
-data. A save's request goes ahead of a store's.
+Each client has a burst queue per context, and a context that waits for tokens fills only its
+own queue. While ``rd_room_o[k][c]`` is high, a read request of context c at client k is
+accepted within 4 clocks, without waiting for tokens or for any other context. While
+``wr_room_o[w][c]`` is high, a write request of context c at client w of at most 4 KiB is
+accepted in the same way with all its data. Either room falls only when the port accepts a
+request of that context at that client.
+
+A client that serves several contexts keeps a request path per context up to the port. It
+presents a context's request only while that context's room is high, and it keeps the request
+until it is accepted, so a context that waits for tokens never holds the client for the
+others. Within a context, requests are presented in the order the client made them. The
+command rings (``RdCmd``), tile fetch (``RdFetch``) and the tile buffer's loads
+(``RdTileBuf``) work this way. The tile buffer's write client keeps its store progress per
+slot and switches slots at request boundaries, after the request's data. A save's request
+goes ahead of a store's.
 
 A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
 cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``
@@ -1027,6 +1036,7 @@ cfg_i              in  ctx_cfg_t [NumContexts]                ring registers, en
 ctx_halt_i         in  [NumContexts]                          stop fetching
 ctx_reset_i        in  [NumContexts]                          clear ring state
 rd_req_*, rd_rsp_*     RdCmd client                           ring reads
+rd_room_i          in  [NumContexts]                          chr_mem_port's rd_room_o[RdCmd]
 pass_valid_o       out [NumContexts]                          decoded pass ...
 pass_ready_i       in  [NumContexts]
 pass_o             out pass_t [NumContexts]
