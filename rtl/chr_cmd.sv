@@ -18,6 +18,7 @@ module chr_cmd
     output mem_rd_req_t rd_req_o,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
+    input  logic [NumContexts-1:0] rd_room_i,  // the port takes a read of the context
     /* verilator lint_off UNUSEDSIGNAL */  // words 12 to 15 of an entry are reserved
     input  mem_rd_rsp_t rd_rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -80,9 +81,13 @@ module chr_cmd
   addr_t [NumContexts-1:0] ring_addr_d, ring_addr_q;
   index_t [NumContexts-1:0] fetch_next;
 
+  // A context is picked only while the port has room for its read, so that
+  // the request register never holds a read that waits for its context's
+  // tokens while another context could be served. That room falls only when
+  // the port takes a read of the context, so a loaded read keeps it.
   for (genvar c = 0; c < NumContexts; c++) begin : g_want
     assign want[c] = cfg_i[c].enable && (fetch_q[c] != cfg_i[c].ring_head) && !ctx_halt_i[c] &&
-        !ctx_reset_i[c] && !busy_q[c] && !stop_q[c] && !pass_valid_q[c];
+        !ctx_reset_i[c] && !busy_q[c] && !stop_q[c] && !pass_valid_q[c] && rd_room_i[c];
     assign ring_addr_d[c] = cfg_i[c].ring_base + {10'd0, fetch_q[c], 6'd0};
     assign fetch_next[c] = (fetch_q[c] + 1'b1) & ring_mask(cfg_i[c].ring_log2size);
   end
@@ -422,6 +427,7 @@ module chr_cmd
   // ASSERTIONS
   `CHR_ASSERT(request_stable, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                               (rd_req_o))
+  `CHR_ASSERT(request_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
   `CHR_ASSERT(response_expected, rsp_take |-> busy_q[rsp_ctx])
   `CHR_ASSERT(response_beats,
               rsp_take |-> (rd_rsp_i.last == (32'(beat_q[rsp_ctx]) == EntryBeats - 1)))

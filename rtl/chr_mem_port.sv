@@ -73,6 +73,7 @@ module chr_mem_port
     // STATUS
     output fault_evt_t                   fault_o,
     output logic       [NumContexts-1:0] ctx_busy_o,
+    output logic [NumRdClients-1:0][NumContexts-1:0] rd_room_o,
     output logic [NumWrClients-1:0][NumContexts-1:0] wr_room_o
 );
 
@@ -145,6 +146,7 @@ module chr_mem_port
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_ready_i(rd_rsp_ready_i),
       .rd_rsp_o      (rd_rsp_o),
+      .rd_room_o     (rd_room_o),
       .halt_i        (halt_q),
       .bucket_i      (bucket),
       .other_want_i  (wr_want),

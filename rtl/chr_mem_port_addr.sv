@@ -1,27 +1,33 @@
-// Issue register and AXI address queue of one direction of the memory port.
+// Issue register, AXI address queue and per-context route queues of one direction of the memory port.
 module chr_mem_port_addr
   import chr_pkg::*;
   import chr_mem_port_pkg::*;
 #(
     parameter  int unsigned NumClients      = 1,
     parameter  int unsigned RouteDepth      = 64,
+    parameter  int unsigned RouteWidth      = 8,
     parameter  int unsigned AddrDepth       = 3,
     localparam int unsigned ClientWidth     = (NumClients > 1) ? $clog2(NumClients) : 1,
     localparam int unsigned RouteCountWidth = $clog2(RouteDepth + 1)
 ) (
     input  logic                                             clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
     input  logic                                             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                                             issue_i,
     input  logic       [NumContexts-1:0]                     issue_ctx_i,
     input  logic       [ClientWidth-1:0]                     issue_client_i,
     input  mem_burst_t                                       issue_burst_i,
-    input  logic       [NumContexts-1:0][RouteCountWidth-1:0] route_count_i,
     output logic                                             iss_valid_o,
     output logic       [NumContexts-1:0]                     iss_ctx_o,
     output logic       [ClientWidth-1:0]                     iss_client_o,
     output mem_burst_t                                       iss_burst_o,
     output logic                                             axi_ready_o,    // room for a burst
     output logic       [NumContexts-1:0]                     route_ready_o,
+    input  logic       [ RouteWidth-1:0]                     route_data_i,   // of the iss_ burst
+    output logic       [NumContexts-1:0]                     route_valid_o,
+    input  logic       [NumContexts-1:0]                     route_pop_i,
+    output logic       [NumContexts-1:0][ RouteWidth-1:0]    route_head_o,
     output logic                                             a_valid_o,
     input  logic                                             a_ready_i,
     output ctx_t                                             a_id_o,
@@ -29,7 +35,9 @@ module chr_mem_port_addr
     output logic       [                7:0]                 a_len_o
 );
 
-  /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queue are left open
+  `include "chr_assert.svh"
+
+  /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
   // ISSUE REGISTER
   // The chosen burst is registered before it enters the address and route
@@ -67,9 +75,33 @@ module chr_mem_port_addr
   // port, which keeps its internal bit out of the arbitration path.
   assign axi_ready_o = 32'(addr_count) + 32'(iss_valid_q) < AddrDepth;
 
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route_room
-    assign route_ready_o[c] = 32'(route_count_i[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
+  // ROUTE QUEUES
+  // Each issued burst leaves its route in its context's queue, to steer its
+  // beats or response back to the client.
+  logic [NumContexts-1:0][RouteCountWidth-1:0] route_count;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_route
+    assign route_ready_o[c] = 32'(route_count[c]) + 32'(iss_ctx_q[c]) < RouteDepth;
+
+    chr_fifo #(
+        .Width (RouteWidth),
+        .Depth (RouteDepth),
+        .UseRam(1'b1)
+    ) u_route_fifo (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .push_valid_i(iss_ctx_q[c]),
+        .push_ready_o(),
+        .push_data_i (route_data_i),
+        .pop_valid_o (route_valid_o[c]),
+        .pop_ready_i (route_pop_i[c]),
+        .pop_data_o  (route_head_o[c]),
+        .count_o     (route_count[c]),
+        .full_o      ()
+    );
   end
+
+  `CHR_ASSERT(route_push_has_room, iss_valid_q |-> (32'(route_count[iss_burst_q.ctx]) < RouteDepth))
 
   // ADDRESS QUEUE
   axi_addr_t head;

@@ -19,6 +19,7 @@ module chr_mem_port_rd
     output logic          [NumRdClients-1:0] rd_rsp_valid_o,
     input  logic          [NumRdClients-1:0] rd_rsp_ready_i,
     output mem_rd_rsp_t   [NumRdClients-1:0] rd_rsp_o,
+    output logic [NumRdClients-1:0][NumContexts-1:0] rd_room_o,
     input  logic          [ NumContexts-1:0] halt_i,
     input  bucket_state_t [ NumContexts-1:0] bucket_i,
     input  logic          [ NumContexts-1:0] other_want_i,
@@ -74,7 +75,7 @@ module chr_mem_port_rd
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
         .head_urgent_o(head_urgent[k]),
-        .room_o      (),
+        .room_o      (rd_room_o[k]),
         .fault_o     (win_fault_o[k])
     );
   end
@@ -147,40 +148,13 @@ module chr_mem_port_rd
       .charge_o      (charge_o)
   );
 
-  // ISSUE REGISTER AND AR QUEUE
+  // ISSUE REGISTER, AR QUEUE AND ROUTE QUEUES
   logic iss_valid_q;
   logic [NumContexts-1:0] iss_ctx_q;
   logic [RdClientWidth-1:0] iss_client_q;
   /* verilator lint_off UNUSEDSIGNAL */  // exempt only matters at issue
   mem_burst_t iss_burst_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
-
-  chr_mem_port_addr #(
-      .NumClients(NumRdClients),
-      .RouteDepth(RouteDepth)
-  ) u_addr (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .issue_i       (issue),
-      .issue_ctx_i   (issue_ctx),
-      .issue_client_i(issue_client),
-      .issue_burst_i (issue_burst),
-      .route_count_i (route_count),
-      .iss_valid_o   (iss_valid_q),
-      .iss_ctx_o     (iss_ctx_q),
-      .iss_client_o  (iss_client_q),
-      .iss_burst_o   (iss_burst_q),
-      .axi_ready_o   (ar_push_ready),
-      .route_ready_o (route_push_ready),
-      .a_valid_o     (ar_valid_o),
-      .a_ready_i     (ar_ready_i),
-      .a_id_o        (ar_id_o),
-      .a_addr_o      (ar_addr_o),
-      .a_len_o       (ar_len_o)
-  );
-
-  // ROUTE QUEUES
   rd_route_t route_push_data;
   logic [NumContexts-1:0] route_valid;
   logic [NumContexts-1:0] route_pop;
@@ -195,24 +169,33 @@ module chr_mem_port_rd
           addr: iss_burst_q.addr
       };
 
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route
-    chr_fifo #(
-        .Width ($bits(rd_route_t)),
-        .Depth (RouteDepth),
-        .UseRam(1'b1)
-    ) u_route_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(iss_ctx_q[c]),
-        .push_ready_o(),
-        .push_data_i (route_push_data),
-        .pop_valid_o (route_valid[c]),
-        .pop_ready_i (route_pop[c]),
-        .pop_data_o  (route_head[c]),
-        .count_o     (route_count[c]),
-        .full_o      ()
-    );
-  end
+  chr_mem_port_addr #(
+      .NumClients(NumRdClients),
+      .RouteDepth(RouteDepth),
+      .RouteWidth($bits(rd_route_t))
+  ) u_addr (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .issue_i       (issue),
+      .issue_ctx_i   (issue_ctx),
+      .issue_client_i(issue_client),
+      .issue_burst_i (issue_burst),
+      .iss_valid_o   (iss_valid_q),
+      .iss_ctx_o     (iss_ctx_q),
+      .iss_client_o  (iss_client_q),
+      .iss_burst_o   (iss_burst_q),
+      .axi_ready_o   (ar_push_ready),
+      .route_ready_o (route_push_ready),
+      .route_data_i  (route_push_data),
+      .route_valid_o (route_valid),
+      .route_pop_i   (route_pop),
+      .route_head_o  (route_head),
+      .a_valid_o     (ar_valid_o),
+      .a_ready_i     (ar_ready_i),
+      .a_id_o        (ar_id_o),
+      .a_addr_o      (ar_addr_o),
+      .a_len_o       (ar_len_o)
+  );
 
   // READ DATA INPUT
   logic beat_push_ready;
@@ -420,7 +403,6 @@ module chr_mem_port_rd
 
   // ASSERTIONS
   `CHR_ASSERT(beat_has_route, beat_valid |-> route_valid[beat.id])
-  `CHR_ASSERT(route_push_has_room, iss_valid_q |-> (32'(route_count[iss_burst_q.ctx]) < RouteDepth))
   `CHR_ASSERT(issue_ctx_matches, iss_valid_q |-> iss_ctx_q[iss_burst_q.ctx] && $onehot(iss_ctx_q))
   `CHR_ASSERT(beat_count_matches, beat_go |-> (beat.last == (count_q[beat.id] == beat_route.len)))
   `CHR_ASSERT(internal_grant_valid, internal_go |-> internal_req[internal_idx])

@@ -282,14 +282,17 @@ module chr_mem_port_wr
       .charge_o      (charge_o)
   );
 
-  // ISSUE REGISTER AND AW QUEUE
+  // ISSUE REGISTER, AW QUEUE AND ROUTE QUEUES
   // The send queue is asked for room for the registered burst as well.
   logic [$clog2(SendDepth+1)-1:0] send_count;
-  logic [NumContexts-1:0][$clog2(RouteDepth+1)-1:0] route_count;
+  logic [NumContexts-1:0] route_valid;
+  logic [NumContexts-1:0] route_pop;
+  wr_route_t [NumContexts-1:0] route_head;
 
   chr_mem_port_addr #(
       .NumClients(NumWrClients),
-      .RouteDepth(RouteDepth)
+      .RouteDepth(RouteDepth),
+      .RouteWidth($bits(wr_route_t))
   ) u_addr (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -297,13 +300,21 @@ module chr_mem_port_wr
       .issue_ctx_i   (issue_ctx),
       .issue_client_i(issue_client),
       .issue_burst_i (issue_burst),
-      .route_count_i (route_count),
       .iss_valid_o   (iss_valid_q),
       .iss_ctx_o     (iss_ctx_q),
       .iss_client_o  (iss_client_q),
       .iss_burst_o   (iss_burst_q),
       .axi_ready_o   (aw_push_ready),
       .route_ready_o (route_push_ready),
+      .route_data_i  (wr_route_t'{
+          client: iss_client_q,
+          last: iss_burst_q.last,
+          internal: iss_burst_q.internal,
+          addr: iss_burst_q.addr
+      }),
+      .route_valid_o (route_valid),
+      .route_pop_i   (route_pop),
+      .route_head_o  (route_head),
       .a_valid_o     (aw_valid_o),
       .a_ready_i     (aw_ready_i),
       .a_id_o        (aw_id_o),
@@ -398,35 +409,6 @@ module chr_mem_port_wr
   assign w_data_o = w_head.data;
   assign w_strb_o = w_head.strb;
   assign w_last_o = w_head.last;
-
-  // ROUTE QUEUES
-  logic [NumContexts-1:0] route_valid;
-  logic [NumContexts-1:0] route_pop;
-  wr_route_t [NumContexts-1:0] route_head;
-
-  for (genvar c = 0; c < NumContexts; c++) begin : g_route
-    chr_fifo #(
-        .Width ($bits(wr_route_t)),
-        .Depth (RouteDepth),
-        .UseRam(1'b1)
-    ) u_route_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(iss_ctx_q[c]),
-        .push_ready_o(),
-        .push_data_i (wr_route_t'{
-            client: iss_client_q,
-            last: iss_burst_q.last,
-            internal: iss_burst_q.internal,
-            addr: iss_burst_q.addr
-        }),
-        .pop_valid_o (route_valid[c]),
-        .pop_ready_i (route_pop[c]),
-        .pop_data_o  (route_head[c]),
-        .count_o     (route_count[c]),
-        .full_o      ()
-    );
-  end
 
   // WRITE RESPONSE INPUT
   logic bresp_push_ready;
@@ -588,7 +570,6 @@ module chr_mem_port_wr
 
   // ASSERTIONS
   `CHR_ASSERT(bresp_has_route, bresp_valid |-> route_valid[bresp.id])
-  `CHR_ASSERT(route_push_has_room, iss_valid_q |-> (32'(route_count[iss_burst_q.ctx]) < RouteDepth))
   for (genvar k = 0; k < NumWrClients; k++) begin : g_avail_check
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
       `CHR_ASSERT(avail_bounded, 32'(avail_q[k][c]) <= DataDepth)

@@ -152,6 +152,7 @@ module chr_rbe
   resume_t                           store_resume;
   logic        [NumContexts-1:0]     ctx_exempt;
   hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds;
+  logic        [NumRdClients-1:0][NumContexts-1:0] rd_room;
   logic        [NumContexts-1:0]     wr_room;  // at the tile buffer's write client
   logic                              prep_valid;
   logic                              prep_ready;
@@ -327,6 +328,7 @@ module chr_rbe
     .m_axi_rlast_i  (m_axi_rlast_i),
     .fault_o        (fault[FaultMemPort]),
     .ctx_busy_o     (ctx_busy),
+    .rd_room_o      (rd_room),
     .wr_room_o      (wr_room)
   );
 
@@ -343,6 +345,7 @@ module chr_rbe
     .rd_rsp_valid_i(rd_rsp_valid[RdCmd]),
     .rd_rsp_ready_o(rd_rsp_ready[RdCmd]),
     .rd_rsp_i      (rd_rsp[RdCmd]),
+    .rd_room_i     (rd_room[RdCmd]),
     .pass_valid_o  (pass_valid),
     .pass_ready_i  (pass_ready),
     .pass_o        (pass),

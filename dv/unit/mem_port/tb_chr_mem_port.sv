@@ -1,4 +1,4 @@
-// Unit test of chr_mem_port: regulated read rates, write room, and the exempt and halt windows.
+// Unit test of chr_mem_port: regulated read rates, read and write room, and the exempt and halt windows.
 module tb_chr_mem_port
   import chr_pkg::*;
 ;
@@ -11,6 +11,10 @@ module tb_chr_mem_port
   localparam int unsigned RateBurst = 256;  // REG_BURST in bytes for the rate phases
   localparam int unsigned NumRates = 3;
   localparam int unsigned RateQuarters[NumRates] = '{2, 3, 4};  // beats per clock times four
+  localparam int unsigned RoomClient = RdTileBuf;
+  localparam int unsigned RdRequests = 64;
+  localparam int unsigned RdBeats = 4;
+  localparam int unsigned RoomWait = 4;  // clocks a request with room may wait
   localparam int unsigned WrRequests = 48;
   localparam int unsigned WrBeats = 8;
   localparam int unsigned SlowRate = 16;  // 1/16 byte per clock
@@ -53,6 +57,7 @@ module tb_chr_mem_port
   mem_wr_dat_t [NumWrClients-1:0] wr_dat;
   logic [NumWrClients-1:0] wr_rsp_valid;
   mem_wr_rsp_t [NumWrClients-1:0] wr_rsp;
+  logic [NumRdClients-1:0][NumContexts-1:0] rd_room;
   logic [NumWrClients-1:0][NumContexts-1:0] wr_room;
   fault_evt_t fault;
   logic [NumContexts-1:0] ctx_busy;
@@ -90,7 +95,8 @@ module tb_chr_mem_port
       .m_axi_arburst_o(arburst), .m_axi_arcache_o(arcache), .m_axi_arprot_o(arprot),
       .m_axi_rvalid_i(rvalid), .m_axi_rready_o(rready), .m_axi_rid_i(rid),
       .m_axi_rdata_i(rdata), .m_axi_rresp_i(rresp), .m_axi_rlast_i(rlast),
-      .fault_o(fault), .ctx_busy_o(ctx_busy), .wr_room_o(wr_room)
+      .fault_o(fault), .ctx_busy_o(ctx_busy), .rd_room_o(rd_room),
+      .wr_room_o(wr_room)
   );
 
   // MEMORY MODEL
@@ -197,6 +203,15 @@ module tb_chr_mem_port
   longint unsigned ar_bytes[NumContexts];
   longint unsigned aw_bytes[NumContexts];
 
+  // Reads of two contexts on a second client, each presented only while the
+  // room of its context is high
+  int unsigned rd_sent[2] = '{0, 0};
+  int unsigned rd_done[2] = '{0, 0};
+  int unsigned rd_want[2] = '{0, 0};
+  int rd_pick = -1;
+  int unsigned rd_turn = 0;
+  int unsigned rd_waited = 0;
+
   always_comb begin
     rd_req_valid = '0;
     rd_req = '0;
@@ -206,6 +221,59 @@ module tb_chr_mem_port
     rd_req[Client].len = '0;
     rd_req[Client].tag = '0;
     rd_req[Client].exempt = 1'b0;
+    if (rd_pick >= 0) begin
+      rd_req_valid[RoomClient] = 1'b1;
+      rd_req[RoomClient].ctx = ctx_t'(rd_pick);
+      rd_req[RoomClient].addr = Base[rd_pick] + 32'h0200_0000 +
+          addr_t'(rd_sent[rd_pick] * RdBeats * AxiBeatBytes);
+      rd_req[RoomClient].len = MemLenWidth'(RdBeats - 1);
+      rd_req[RoomClient].tag = '0;
+      rd_req[RoomClient].exempt = 1'b0;
+    end
+  end
+
+  always @(posedge clk_i) begin
+    int next_pick;
+    int unsigned next_sent[2];
+    int unsigned next_turn;
+    next_pick = rd_pick;
+    next_sent = rd_sent;
+    next_turn = rd_turn;
+    if (rst_ni) begin
+      int taken;
+      taken = -1;
+      if (next_pick >= 0 && rd_req_ready[RoomClient]) begin
+        next_sent[next_pick]++;
+        taken = next_pick;
+        next_pick = -1;
+      end
+      if (rd_rsp_valid[RoomClient] && rd_rsp[RoomClient].last) rd_done[rd_rsp[RoomClient].ctx]++;
+      // The room seen here is from before the edge, so a context whose read
+      // is taken now is picked again a clock later
+      if (next_pick < 0) begin
+        for (int unsigned i = 0; i < 2; i++) begin
+          int unsigned c;
+          c = (next_turn + i) % 2;
+          if (next_pick < 0 && int'(c) != taken && next_sent[c] < rd_want[c] &&
+              rd_room[RoomClient][c]) begin
+            next_pick = c;
+            next_turn = c + 1;
+          end
+        end
+      end
+      if (rd_req_valid[RoomClient] && !rd_req_ready[RoomClient]) begin
+        if (rd_waited == RoomWait) begin
+          fail($sformatf("a read of context %0d with room waited over %0d clocks", rd_pick,
+                         RoomWait));
+        end
+        rd_waited <= rd_waited + 1;
+      end else begin
+        rd_waited <= 0;
+      end
+    end
+    rd_pick <= next_pick;
+    rd_sent <= next_sent;
+    rd_turn <= next_turn;
   end
 
   always @(posedge clk_i) begin
@@ -291,16 +359,28 @@ module tb_chr_mem_port
   // Room falls only when a request of its context is taken
   logic [NumContexts-1:0] room_q;
   logic [NumContexts-1:0] taken_q;
+  logic [NumRdClients-1:0][NumContexts-1:0] rd_room_q;
+  logic [NumRdClients-1:0][NumContexts-1:0] rd_taken_q;
 
   always @(posedge clk_i) begin
     room_q <= wr_room[0];
+    rd_room_q <= rd_room;
     for (int unsigned c = 0; c < NumContexts; c++) begin
       taken_q[c] <= wr_req_valid[0] && wr_req_ready[0] && (wr_req[0].ctx == ctx_t'(c));
+      for (int unsigned k = 0; k < NumRdClients; k++) begin
+        rd_taken_q[k][c] <= rd_req_valid[k] && rd_req_ready[k] && (rd_req[k].ctx == ctx_t'(c));
+      end
     end
     if (rst_ni) begin
       for (int unsigned c = 0; c < NumContexts; c++) begin
         if (room_q[c] && !wr_room[0][c] && !taken_q[c]) begin
           fail($sformatf("room of context %0d fell without a request taken", c));
+        end
+        for (int unsigned k = 0; k < NumRdClients; k++) begin
+          if (rd_room_q[k][c] && !rd_room[k][c] && !rd_taken_q[k][c]) begin
+            fail($sformatf("read room of context %0d at client %0d fell without a request taken",
+                           c, k));
+          end
         end
       end
     end
@@ -380,6 +460,23 @@ module tb_chr_mem_port
       if (wr_done[1] < WrRequests) fail("context 1 writes held behind the regulated context");
       checks++;
       if (wr_sent[0] >= WrRequests) fail("context 0 was never held by its room");
+    end
+
+    // Read room. The same on a read client: context 1 must finish while
+    // context 0 waits for tokens.
+    rd_want[0] = RdRequests;
+    repeat (50) @(posedge clk_i);
+    rd_want[1] = RdRequests;
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (rd_done[1] < RdRequests && cycle < start + WrLimit) @(posedge clk_i);
+      checks++;
+      $display("read room: context 1 done %0d of %0d in %0d clocks, context 0 done %0d, sent %0d",
+               rd_done[1], RdRequests, cycle - start, rd_done[0], rd_sent[0]);
+      if (rd_done[1] < RdRequests) fail("context 1 reads held behind the regulated context");
+      checks++;
+      if (rd_sent[0] >= RdRequests) fail("context 0 was never held by its read room");
     end
 
     // Exempt window. Context 0's reads queue behind its regulator first.
