@@ -1121,6 +1121,7 @@ job_*_i/o              tile_job_t                             tiles in grant ord
 raster_go_i        in  1
 raster_slot_i      in  slot_t
 rd_req_*, rd_rsp_*     RdFetch client                         table, stream and state reads
+rd_room_i          in  [NumContexts]                          chr_mem_port's rd_room_o[RdFetch]
 prim_*_o/i             prim_t                                 to chr_setup
 preempt_valid_i    in  pulse, with preempt_slot_i             stop or drop the slot's job
 fetch_done_o       out pulse, with fetch_done_slot_o          the job's PRIM_END was sent
@@ -1264,12 +1265,14 @@ chr_tile_buf
 
 ``prep_*`` and ``store_*`` from chr_ctx_sched with ``prep_done_o``, ``store_sent_o`` and
 ``store_acked_o`` back; per lane ``zrd_*``, ``zwr_*``, ``crd_*`` and ``cwr_*``; the
-``RdTileBuf`` and ``WrTileBuf`` clients; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
+``RdTileBuf`` and ``WrTileBuf`` clients with ``rd_room_i`` and ``wr_room_i`` from
+chr_mem_port; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
 ``hiz_bounds_i`` from it; ``prep_drop_*``; and ``store_save_i`` with ``store_resume_i``. A
 store, discarding, saving or not, gets exactly one ``store_acked`` pulse. A save writes both
 planes and the record to ``tile_job_t.save_base`` with ``exempt`` set, whatever the pass's
 store flags. A restore job reads them back instead of clearing or loading. After a drop the
-slot can be prepared again in the next clock. A read of a plane word
+slot can be prepared again in the next clock. A load read that the tile buffer has not yet
+offered to the port when its job is dropped is not offered at all. A read of a plane word
 returns its data ``PlaneRdLatency`` clocks after the request, the clear
 value while the word's clear flag is set. A write clears the flag. A read in the clock of a write to the same word returns the old
 data, so the writers forward their own writes. A lane's plane ports serve
