@@ -32,6 +32,7 @@ rtl/chr_mem_port_addr.sv
 rtl/chr_mem_port_bucket.sv
 rtl/chr_mem_port_issue.sv
 rtl/chr_mem_port_rd.sv
+rtl/chr_mem_port_rd_queue.sv
 rtl/chr_mem_port_req.sv
 rtl/chr_mem_port_rsp.sv
 rtl/chr_mem_port_wr.sv

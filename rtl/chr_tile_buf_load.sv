@@ -46,6 +46,7 @@ module chr_tile_buf_load
     output logic        rd_req_valid_o,
     input  logic        rd_req_ready_i,
     output mem_rd_req_t rd_req_o,
+    input  logic [NumContexts-1:0] rd_room_i,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the tag names the beat, errors fault elsewhere
@@ -281,7 +282,8 @@ module chr_tile_buf_load
       .orphan_o      (req_orphan),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o)
+      .rd_req_o      (rd_req_o),
+      .rd_room_i     (rd_room_i)
   );
 
   // READ DATA AND PLANE WRITES

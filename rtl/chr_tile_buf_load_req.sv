@@ -4,7 +4,9 @@ module chr_tile_buf_load_req
   import chr_tile_buf_load_pkg::*;
 (
     input logic clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
     input logic rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
 
     // Job being prepared
     input  logic                     clear_i,        // the job's clear clock
@@ -26,13 +28,20 @@ module chr_tile_buf_load_req
     output logic                     orphan_o,       // offered before a drop, the last one
 
     // MEMORY READS
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_rd_req_t rd_req_o
+    output logic                   rd_req_valid_o,
+    input  logic                   rd_req_ready_i,
+    output mem_rd_req_t            rd_req_o,
+    input  logic [NumContexts-1:0] rd_room_i
 );
 
+  `include "chr_assert.svh"
+
   // The request is held in registers of its own, so that one already offered
-  // when its job is dropped stays stable until the memory port takes it.
+  // when its job is dropped stays stable until the memory port takes it. It
+  // is offered only while the port has room for its context, which falls
+  // only when the port takes it, so an offered request is taken within a few
+  // clocks. A request not yet offered at a drop is forgotten, and the next
+  // job, which may be of another context, does not wait for it.
   logic                    req_active_d;
   logic                    req_active_q;
   logic                    req_orphan_d;
@@ -52,7 +61,7 @@ module chr_tile_buf_load_req
   slot_t                   req_slot_q;
   logic                    req_take;
 
-  assign rd_req_valid_o = req_active_q;
+  assign rd_req_valid_o = req_active_q && rd_room_i[req_ctx_q];
   assign rd_req_o.ctx = req_ctx_q;
   assign rd_req_o.addr = req_addr_q;
   assign rd_req_o.tag = {req_gen_q, req_slot_q, req_kind_q};
@@ -82,8 +91,8 @@ module chr_tile_buf_load_req
       req_active_d = !req_take;
       req_orphan_d = !req_take;
     end else if (drop_i) begin
-      req_active_d = req_active_q && !req_take;
-      req_orphan_d = req_active_q && !req_take;
+      req_active_d = rd_req_valid_o && !req_take;
+      req_orphan_d = rd_req_valid_o && !req_take;
     end else if (clear_i) begin
       req_active_d = load_color_i || load_depth_i || restore_i;
       req_kind_d = restore_i ? KIND_PLANE : (load_color_i ? KIND_COLOR : KIND_DEPTH);
@@ -140,4 +149,6 @@ module chr_tile_buf_load_req
     end
   end
 
+  // ASSERTIONS
+  `CHR_ASSERT(offer_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
 endmodule

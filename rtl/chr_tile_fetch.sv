@@ -25,6 +25,7 @@ module chr_tile_fetch
     output logic        rd_req_valid_o,
     input  logic        rd_req_ready_i,
     output mem_rd_req_t rd_req_o,
+    input  logic [NumContexts-1:0] rd_room_i,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
     input  mem_rd_rsp_t rd_rsp_i,
@@ -439,7 +440,8 @@ module chr_tile_fetch
       .stream_grant_o(stream_grant),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o)
+      .rd_req_o      (rd_req_o),
+      .rd_room_i     (rd_room_i)
   );
 
   // JOB STATE

@@ -39,9 +39,10 @@ module chr_tile_fetch_req
     output logic        [NumSlots-1:0] stream_grant_o,
 
     // RdFetch client
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_rd_req_t rd_req_o
+    output logic                   rd_req_valid_o,
+    input  logic                   rd_req_ready_i,
+    output mem_rd_req_t            rd_req_o,
+    input  logic [NumContexts-1:0] rd_room_i
 );
 
   `include "chr_assert.svh"
@@ -55,7 +56,10 @@ module chr_tile_fetch_req
   // STREAM REQUESTS
   logic [NumSlots-1:0] stream_want;
   mem_rd_req_t [NumSlots-1:0] stream_req;
-  logic req_push_ready;
+  logic [NumContexts-1:0] req_room;
+  logic [NumSlots-1:0] stream_room;
+  logic state_room;
+  logic table_room;
   logic req_push_valid;
   mem_rd_req_t req_push_data;
 
@@ -87,82 +91,63 @@ module chr_tile_fetch_req
   // Fixed priority: state records, table lines, then the stream of the slot
   // in RASTER ahead of the other. A job waiting for RASTER fills its whole buffer,
   // because a tile's first records last fewer clocks than one memory latency.
-  // Responses return in request order, so a refill issued after those reads
-  // still waits for them.
+  // Responses of one context return in request order, so a refill issued
+  // after those reads still waits for them. A request whose context's queue
+  // is full is passed over, so that it holds no other context's requests.
+  assign state_room = req_room[state_req_i.ctx];
+  assign table_room = req_room[table_req_i.ctx];
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_stream_room
+    assign stream_room[s] = stream_want[s] && req_room[stream_req[s].ctx];
+  end
+
   always_comb begin
     state_grant_o  = 1'b0;
     table_grant_o  = 1'b0;
     stream_grant_o = '0;
     req_push_valid = 1'b0;
     req_push_data  = stream_req[act_i];
-    if (req_push_ready) begin
-      if (state_want_i) begin
-        state_grant_o  = 1'b1;
-        req_push_valid = 1'b1;
-        req_push_data  = state_req_i;
-      end else if (table_want_i) begin
-        table_grant_o  = 1'b1;
-        req_push_valid = 1'b1;
-        req_push_data  = table_req_i;
-      end else if (stream_want[act_i]) begin
-        stream_grant_o[act_i] = 1'b1;
-        req_push_valid = 1'b1;
-        req_push_data = stream_req[act_i];
-      end else begin
-        for (int s = NumSlots - 1; s >= 0; s--) begin
-          if (stream_want[s]) begin
-            stream_grant_o = '0;
-            stream_grant_o[s] = 1'b1;
-            req_push_valid = 1'b1;
-            req_push_data = stream_req[s];
-          end
+    if (state_want_i && state_room) begin
+      state_grant_o  = 1'b1;
+      req_push_valid = 1'b1;
+      req_push_data  = state_req_i;
+    end else if (table_want_i && table_room) begin
+      table_grant_o  = 1'b1;
+      req_push_valid = 1'b1;
+      req_push_data  = table_req_i;
+    end else if (stream_room[act_i]) begin
+      stream_grant_o[act_i] = 1'b1;
+      req_push_valid = 1'b1;
+      req_push_data = stream_req[act_i];
+    end else begin
+      for (int s = NumSlots - 1; s >= 0; s--) begin
+        if (stream_room[s]) begin
+          stream_grant_o = '0;
+          stream_grant_o[s] = 1'b1;
+          req_push_valid = 1'b1;
+          req_push_data = stream_req[s];
         end
       end
     end
   end
 
-  // REQUEST QUEUE
-  // The chosen request is registered before the queue, which keeps the
-  // decode and the request choice out of the queue's write enables. Room is
-  // counted with the registered request.
-  logic req_pipe_valid_q;
-  mem_rd_req_t req_pipe_q;
-  logic [$clog2(ReqDepth+1)-1:0] req_count;
-
-  assign req_push_ready = (32'(req_count) + 32'(req_pipe_valid_q)) < ReqDepth;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      req_pipe_valid_q <= 1'b0;
-    end else begin
-      req_pipe_valid_q <= req_push_valid;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    req_pipe_q <= req_push_data;
-  end
-
-  /* verilator lint_off PINCONNECTEMPTY */  // room is counted above
-  chr_fifo #(
-      .Width($bits(mem_rd_req_t)),
+  // REQUEST QUEUES
+  chr_mem_port_rd_queue #(
       .Depth(ReqDepth)
-  ) u_req (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .push_valid_i(req_pipe_valid_q),
-      .push_ready_o(),
-      .push_data_i (req_pipe_q),
-      .pop_valid_o (rd_req_valid_o),
-      .pop_ready_i (rd_req_ready_i),
-      .pop_data_o  (rd_req_o),
-      .count_o     (req_count),
-      .full_o      ()
+  ) u_queue (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .push_valid_i  (req_push_valid),
+      .push_i        (req_push_data),
+      .room_o        (req_room),
+      .rd_req_valid_o(rd_req_valid_o),
+      .rd_req_ready_i(rd_req_ready_i),
+      .rd_req_o      (rd_req_o),
+      .rd_room_i     (rd_room_i)
   );
-  /* verilator lint_on PINCONNECTEMPTY */
 
   // ASSERTIONS
-  `CHR_ASSERT(req_has_room, req_push_valid |-> req_push_ready)
+  `CHR_ASSERT(req_has_room, req_push_valid |-> req_room[req_push_data.ctx])
   `CHR_ASSERT(one_grant, $onehot0({state_grant_o, table_grant_o, stream_grant_o}))
 
 endmodule

@@ -103,6 +103,7 @@ module tb_chr_tile_buf;
       .rd_req_valid_o   (rd_req_valid),
       .rd_req_ready_i   (rd_req_ready),
       .rd_req_o         (rd_req),
+      .rd_room_i        ('1),
       .rd_rsp_valid_i   (rd_rsp_valid),
       .rd_rsp_ready_o   (rd_rsp_ready),
       .rd_rsp_i         (rd_rsp),
