@@ -100,9 +100,13 @@ Test groups
    * - regulators and isolation
      - bytes per clock of a regulated context over a long window, a burst larger than the
        bucket, rate changes in mid-pass, a regulator turned off, a regulated context faulting
-       or reset with requests queued, a throttled context beside one that renders, a
-       descriptor miss beside another context's hits, and the isolation benchmark
-     - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``
+       or reset with requests queued, a throttled context beside one that renders, reads and
+       writes of a throttled context and a free one on one port client, read room that falls
+       only when a request of its context is taken, a descriptor miss beside another
+       context's hits, and the isolation benchmark, whose loss can be split by cause
+       (``+iso_split``)
+     - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``,
+       ``tb_chr_mem_port``
    * - texture unit isolation
      - texture requests put on unit 0 directly beside a context that floods the request port
        with requests waiting for a slow descriptor, that waits on slow descriptor fills, or
