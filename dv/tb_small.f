@@ -15,4 +15,5 @@ dv/tb/chr_axi_mem.sv
 dv/tb/chr_axil_drv.sv
 dv/tb/chr_shader_model.sv
 dv/formal/tex_cache/chr_tex_cache_miss_sva.sv
+dv/tests/chr_iso_split_mon.sv
 dv/tb/tb_top.sv

@@ -142,7 +142,7 @@ always @(posedge clk) begin
   end
 end
 
-`include "isolation_split.sv"
+chr_iso_split_mon u_iso_split ();
 
 // TEXTURE LATENCY AND DESCRIPTOR READS
 bit              iso_watch;
@@ -556,10 +556,10 @@ task automatic isolation(output bit passed);
     else origin = cycle;
     index++;
     ring_doorbell(0, index % IsolationRingEntries);
-    iso_split_start(k == 0);
+    u_iso_split.iso_split_start(k == 0);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
-    iso_split_stop(1'b1);
+    u_iso_split.iso_split_stop(1'b1);
     if (k == 0) period = 2 * (finish - start);
     solo_sum += finish - start;
     note($sformatf("solo pass %0d: %0d clocks", k, finish - start));
@@ -577,10 +577,10 @@ task automatic isolation(output bit passed);
     while (cycle < origin + period * k) @(posedge clk);
     index++;
     ring_doorbell(0, index % IsolationRingEntries);
-    iso_split_start(1'b0);
+    u_iso_split.iso_split_start(1'b0);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
-    iso_split_stop(1'b0);
+    u_iso_split.iso_split_stop(1'b0);
     shared_sum += finish - start;
     if (finish - start < shared_least) shared_least = finish - start;
     if (finish - start > shared_most) shared_most = finish - start;
