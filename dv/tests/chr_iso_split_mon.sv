@@ -524,15 +524,16 @@ module chr_iso_split_mon
       // TEXTURE
       for (int u = 0; u < NumTexUnits; u++) begin
         int unsigned queued;
-        queued = 0;
-        for (int i = 0; i < tb_top.u_shader.tex_issue_q[u].size(); i++) begin
-          if (tb_top.u_shader.tex_issue_q[u][i].ctx == 0 && !(i == 0 && tb_top.tex_req_valid[u])) queued++;
-        end
+        // The offered request is still the head of its context's queue
+        queued = tb_top.u_shader.tex_issue_q[u][0].size();
+        if (tb_top.tex_req_valid[u] && tb_top.tex_req[u].ctx == 0 && queued != 0) queued--;
         if (split_on) begin
           split_now.stage[SplitShaderQ] += queued;
-          if (tb_top.tex_req_valid[u] && !tb_top.tex_req_ready[u] && tb_top.tex_req[u].ctx == 0) split_now.stage[SplitPort]++;
+          if (tb_top.tex_req_valid[u] && !tb_top.tex_req_take[u] && tb_top.tex_req[u].ctx == 0) begin
+            split_now.stage[SplitPort]++;
+          end
         end
-        if (tb_top.tex_req_valid[u] && tb_top.tex_req_ready[u] && tb_top.tex_req[u].ctx == 0) begin
+        if (tb_top.tex_req_take[u] && tb_top.tex_req[u].ctx == 0) begin
           if (split_on) split_now.tex_req++;
           split_tex_state[u][tb_top.tex_req[u].tag] = SplitAddr;
           split_tex_count[SplitAddr]++;
