@@ -55,8 +55,9 @@ First review
      - Every response reaches its client, with zero data for a faulted context, and lines filled
        that way are not left valid.
      - ``mem_*_window_fault``, ``mem_*_axi_error``, ``fault_mid_tile`` and
-       ``axi_error_mid_tile`` at the top. Error fills with misses outstanding are covered by
-       ``tb_chr_tex_cache`` only, not yet at the top.
+       ``axi_error_mid_tile`` at the top, ``closure_tex_axi_error`` (error responses to texture
+       fills while the context's quads wait for the miss, beside another context's pass) and
+       ``tb_chr_tex_cache``.
    * - R5
      - An RGBA16F quad has two words but one clear flag. Its first write clears the flag and the
        second word then resolves the previous occupant's data.
@@ -73,8 +74,10 @@ First review
      - Per-context queues between tag and data stages. Returns are in order within a context and
        free across contexts.
      - ``texture_multi_context`` (a one-way context with a miss share of one beside a context
-       that hits, with the two contexts texturing at once), ``isolation_tex_desc`` and
-       ``tb_chr_tex_cache``. The isolation run (``isolation``) is written and misses its
+       that hits, with the two contexts texturing at once), ``isolation_tex_desc``,
+       ``isolation_tex_port``, ``isolation_tex_fills``, ``isolation_tex_age`` and
+       ``tb_chr_tex_cache``. The request port's ready is per context and each context has its
+       own descriptor fill. The isolation run (``isolation``) is written and misses its
        target, listed in doc/known_issues.rst.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
@@ -83,9 +86,9 @@ First review
      - Drain and save traffic of a preempted context are not throttled and are charged
        afterwards, with debt allowed.
      - ``save_regulated`` (a victim at 4 bytes per clock with an empty bucket must finish its
-       drain and save within 4,000 clocks, and its later requests wait for the debt; it passes
-       on the large build, and on the small build's 128-bit bus it misses, listed in
-       doc/known_issues.rst) and ``drain_regulated`` (a regulated victim stopped with texture
+       drain and save within its build's preemption cost of doc/interface.rst, Preemption,
+       4,000 clocks on the large build and 6,064 on the small, and its later requests wait for
+       the debt) and ``drain_regulated`` (a regulated victim stopped with texture
        misses outstanding: every drain read and save write is issued within a few clocks of
        its acceptance at the memory port, and no request goes without tokens outside the
        drain and save).
@@ -209,4 +212,65 @@ Second review
        of one context at 400 clocks of latency beside another context's hits). Memory-port
        part: ``isolation_mem_port`` (a tile store of a context regulated to 1/16 byte per clock
        beside another context's stores and beside a slot held in DRAIN) and the memory-port
-       unit test.
+       unit test, whose read-room phase checks that a read client offers a context's request
+       only while the port has room for that context.
+
+Third review
+============
+
+The per-context texture request port, the per-context descriptor fills, the cache's step order
+in an age pause and the per-context read room of the memory port were reviewed from the
+requirements and the specification alone. None of these findings is fixed yet, and each stands
+in doc/known_issues.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 10 28 24
+
+   * - #
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - T1
+     - Context 1 (ways 0xF0, 1 byte per clock, empty bucket) raises 32 texture misses. Its
+       burst queue at the texture line client fills, and the texture unit, which has no read
+       room input, keeps offering context 1's next miss. Context 0's misses wait behind it at
+       context 1's token pace.
+     - isolation breach
+     - The descriptor and line clients keep a request path per context and offer a read only
+       while the port has room for its context.
+     - No test yet.
+   * - T2
+     - Context 1 sends 16x anisotropic trilinear requests whose lines all miss at a low rate.
+       Its step queue fills, the single address stage cannot place the next step and stalls,
+       and context 0's hits wait for context 1's lines.
+     - isolation breach
+     - The address stage starts a request only when its context's step queue has room for all
+       of its steps, and otherwise takes another context's request. The step queue depth is
+       stated.
+     - No test yet.
+   * - T3
+     - A regulated context's tile enters RASTER as soon as it is prepared and no slot is fed,
+       and its stream then arrives at its token rate. Context 0's next tile, already prepared,
+       waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
+     - target missed
+     - A slot enters RASTER only when tile fetch holds enough of its stream, and tile fetch
+       takes jobs of different contexts in the order their slots become ready.
+     - No test yet. The loss split of ``isolation`` (``+iso_split``) measures the slot waits.
+   * - T4
+     - Load reads of a dropped tile wait for tokens at the port. After enough later drops of the
+       same slot its generation wraps, and the late beats are written into the bank of the tile
+       then in the slot.
+     - data corruption, isolation breach
+     - Reads of a dropped job still queued at the port go without tokens and are charged, as
+       for a halted context. The generation width and the bound it gives are stated.
+     - No test yet.
+   * - T5
+     - A restore reads a 16 KiB plane from a save area that is not 4 KiB aligned, so one read
+       splits into five bursts while the port has room for one.
+     - hang or isolation breach
+     - Reads are limited to 4 KiB, and the queue depth and the clock at which room rises are
+       stated.
+     - No test yet.
+

@@ -64,13 +64,16 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   blend equation and factor, color masks, sRGB decode and encode through tables, ordered
   dither, FP16 blending in four stages, and clear, load, 4x resolve and store per format.
   RGBA16F tiles are rendered as two 32x16 halves with a clear flag per plane word.
-- Texture units with per-context descriptor entries and request queues, LOD through the log2
+- Texture units with a request port whose ready is per context, per-context descriptor entries,
+  descriptor fills and request queues, steps served oldest first across contexts, LOD through the log2
   table, anisotropic filtering up to 16 probes (4 in the small build), wrap modes, a 32 KiB
   set-associative cache with per-context way masks and miss shares, and nearest, bilinear and
   trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
 - AXI4 master with per-context IDs, window and permission checks, fault containment,
   per-context token-bucket regulators that can issue every clock, requests queued per client
-  and context, and write room per context at the tile buffer's write client.
+  and context, read room per client and context, so that the command rings, tile fetch and the
+  tile buffer's loads offer a context's read only while the port can take it, and write room per
+  context at the tile buffer's write client.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
@@ -81,15 +84,18 @@ make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
-make mutants     # the 29 planted faults, each against its test (mutants-ci: the CI subset)
-make coverage    # line and branch coverage in Verilator (outside CI)
-make synth       # synthesis of the large build (outside CI)
+make mutants     # the 30 planted faults, each against its test
+make mutants-ci  # the rows marked for CI: all but the one survivor without a test
+make coverage    # line and branch coverage in Verilator, with the test plan's cover points (outside CI)
+make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc (outside CI)
 make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
 make tables      # regenerates the lookup tables
 ```
 
-`.ci/run` runs lint, elab, the proofs, the mutants of the units whose tests pass, and the tests. The tools
+`.ci/run` runs lint, elab, the proofs, the CI subset of the mutants, and the tests. `make test`
+starts the runs listed in `dv/tests/tests.weights` first, heaviest first. The isolation run
+splits its loss into causes with `+iso_split` (`dv/tests/chr_iso_split_mon.sv`). The tools
 and their versions are in `tools/README.rst`.
 
 ## Measured results
