@@ -51,11 +51,13 @@ copy_list() {
   done <"$source"
 }
 
-# One simulation, then its class from the exit code and the log
+# One simulation, then its class from the exit code and the log. A run ends at its 100th
+# error, so that a mutant that fails an assertion every clock does not run on to the
+# wall-clock limit with a log of many gigabytes.
 simulate() {
   local flist=$1 top=$2 test=$3 seed=$4 log=$5 status
-  timeout --kill-after=10 "$limit" "$sim" sim -f "$flist" --top "$top" --seed "$seed" \
-    "+test=$test" >"$log" 2>&1
+  timeout --kill-after=10 "$limit" "$sim" sim --threads 1 --build-threads 1 \
+    --stop-after-errors 100 -f "$flist" --top "$top" --seed "$seed" "+test=$test" >"$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo timeout

@@ -22,8 +22,8 @@ run_one() {
   name="$(basename "$flist" .f)-$test-$seed"
   log="$out/$name.log"
   start=$(date +%s)
-  poppy sim --threads "$threads" --build-threads "$threads" -f "$flist" --top "$top" \
-    --seed "$seed" "+test=$test" >"$log" 2>&1
+  poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 \
+    -f "$flist" --top "$top" --seed "$seed" "+test=$test" >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
     result=PASS
