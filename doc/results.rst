@@ -42,21 +42,50 @@ Performance
      - 0
      - ``make test`` (``handover_no_bubble``)
    * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
-       doorbells, fill scene at 500 clocks of shader latency
-     - 2,273 and 1,527 clocks
-     - 3,338 and 2,283 clocks
+       doorbells, upper half of the fill scene rendered twice as the victim, at 500 clocks of
+       shader latency
+     - 2,167 and 1,213 clocks
+     - 3,444 and 2,268 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
-     - 1,595 clocks
-     - 4,111 clocks
-     - 4,000 clocks (Preemption)
+     - 1,812 clocks
+     - 3,485 clocks
+     - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside
-     - 7,608 and 11,669 clocks
-     - 14,059 and 886,807 clocks
-     - the bound of Preemption, 2,055,608 and 2,062,059 clocks
+     - 3,019 and 18,294 clocks
+     - 5,433 and 368,802 clocks
+     - the bound of Preemption, 515,019 and 781,625 clocks
      - ``make test`` (``preempt_frequent``)
+
+The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,
+alone against the mean of two passes beside context 1; the figures are the same before and
+after the memory port's read room and the texture unit's per-context port):
+
+.. list-table::
+   :header-rows: 1
+
+   * - build
+     - alone
+     - beside
+     - extra
+     - extra before context 0's first tile enters RASTER
+   * - large
+     - 125,568
+     - 146,518
+     - 20,950
+     - 20,578 (12,106 with context 1 in both slots, 8,735 with context 0's first tile in the
+       slot that frees last)
+   * - small
+     - 228,740
+     - 258,760
+     - 30,020
+     - 27,444 (9,654 and 17,790)
+
+Context 0's waits per request at every memory-port client are within one clock alone and
+beside. Its texture path adds about 930 clocks a pass on the large build and 3,200 on the
+small.
 
 Regulators
 ==========
@@ -85,11 +114,35 @@ requests always waiting (``make test``, ``regulator_rates``). The first row incl
      - 1.4973
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
-of context 1 was 179 clocks against 131 alone on the large build and 123 against 121 on the
-small build (``make test``, ``isolation_tex_desc``). A tile store of context 1 took 3,650
-clocks alone, 6,277 beside a slot of context 0 held in DRAIN and 6,260 beside context 0's
-store held by its regulator on the large build (6,086, 9,487 and 9,494 on the small build;
+of context 1 was 131 clocks against 131 alone on the large build and 123 against 121 on the
+small build (``make test``, ``isolation_tex_desc``). A tile store of context 1 took 3,661
+clocks alone, 6,297 beside a slot of context 0 held in DRAIN and 6,280 beside context 0's
+store held by its regulator on the large build (6,090, 9,507 and 9,513 on the small build;
 ``make test``, ``isolation_mem_port``).
+
+The texture isolation tests measure context 1's texture latency, mean and worst, without and
+beside a context that floods unit 0 (``make test``). Each failed on the RTL before the request
+port's per-context ready, the per-context descriptor fills and the cache's minor age count:
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - large build, without and beside
+     - small build, without and beside
+     - before the change (large)
+   * - ``isolation_tex_port`` (16 waiting requests of another context)
+     - 56.0/56 and 56.0/56
+     - 56.0/56 and 56.0/56
+     - 55.0/55 and 2,696.7/2,787
+   * - ``isolation_tex_fills`` (slow descriptor fills of another context)
+     - 176.7/179 and 176.7/179
+     - 183.3/188 and 183.5/188
+     - 174.7/177 and 14,896.6/17,615
+   * - ``isolation_tex_age`` (another context's line reads stalled past the age window)
+     - 285.9/552 and 284.9/551
+     - 272.1/552 and 272.1/552 (the pause is not reached)
+     - 284.9/551 and 360.8/551
 
 A victim regulated to 4 bytes per clock and stopped with 64 texture requests open had 693
 reads at the memory port during its drain and save on the large build, the longest waiting
@@ -117,27 +170,32 @@ Verification
      - ``make model``
    * - proofs
      - texture miss tracker proved (induction depth 8); retirement order per position bounded
-       at 16 steps on 8 entries
-     - ``make formal``
+       at 14 steps on a scoreboard of 4 entries, with covers of a reused tag at step 11 and a
+       retirement after it at step 12; every proved property also runs as a concurrent
+       assertion in the simulations, and each fired on a copy of the RTL with its fault planted
+     - ``make formal`` (about 3 minutes in ``.ci/run`` on 8 cores: 29 s and 107 s for the
+       ordering proof's two tasks, 21 s and 4 s for the miss tracker's)
    * - mutants
-     - The 24 rows with ``ci`` set were run on the merged RTL before its last scheduler
-       change and all were killed (``make mutants-ci``). Of the 29 rows, 1 is proved equivalent by eqy and m16, m29, m33
-       and m39 survived their last run, which for the first three was before the new formats
-       and regulators went in.
+     - 30 rows. In ``.ci/run`` (``make mutants-ci``, 29 rows) 25 were killed, m03 is proved
+       equivalent by eqy, and m16 and m33 survived and are waived with their reasons. m30 ran
+       to the wall-clock limit because its run went on after its first failed assertion; with
+       runs now ended at their 100th error it is killed in under two minutes (``tools/mutants.sh
+       --only m30``). m42 survives its HiZ tests and is left
+       out of the CI subset (``doc/known_issues.rst``).
      - ``make mutants-ci``, ``make mutants``, ``make mutants-equiv``
    * - line and branch coverage
-     - lines 96.0%, branches 77.5% (target 90%), over the test list before the review,
-       texture, mutant and preemption tests were added
+     - not measured on the present test list; the last figure, lines 96.0% and branches 77.5%
+       (target 90%), is from the list before the review, texture, mutant and preemption tests
      - ``make coverage``
 
 Synthesis
 =========
 
 The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). The run was made on the RTL before its last scheduler change, which ends the
-exempt window at the save's last write beat and adds two flops. It misses by 300 ps (362 ps
-in the run before this round's re-pipelining). Worst slack per unit, as read from the endpoint
-report of that run:
+(``make synth``). The last whole-block run was made before the texture unit, the ROP, chr_zs,
+the rasterizer, the scheduler, tile fetch and the tile buffer's loads were re-pipelined or
+split, so its figures are of the earlier RTL. It missed by 300 ps. Worst slack per unit, as
+read from the endpoint report of that run:
 
 .. list-table::
    :header-rows: 1
@@ -169,5 +227,44 @@ buffer of tile fetch, the wider coverage stage of the rasterizer and the texture
 added stages).
 
 Unit synthesis (``make synth-unit UNIT=<module>``, 300 ps at the unit's ports,
-``syn/chr_unit.sdc``) is used while re-pipelining one unit. Its figures are not recorded here
-because the runs were made with an equivalent script before the target existed.
+``syn/chr_unit.sdc``) was used while re-pipelining each unit. The whole block has not been
+synthesized again since these changes. Worst slack at 2.6 ns:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - before (ps)
+     - after (ps)
+     - note
+   * - chr_tex_unit
+     - -243
+     - 0 (met)
+     - registered column weights, products by bytes, FP16 sums in three parts, probe multiple
+       scaled ahead of the multiply; worst endpoint +7.9 ps in the cache tag, filter +120,
+       address +122, LOD +183; area 107,755 um2 (106,140 before)
+   * - chr_rop
+     - -5.8
+     - +1.2
+     - a tenth stage; FP16 equation sum is the worst path; area 38,239 um2 (36,824 before)
+   * - chr_zs
+     - +34
+     - +58
+     - retired quads pass to the ROP through a two-entry queue; paths from the ROP's ready
+       have at least +2,008 ps; the unit's port budget hides the block's -95 ps path
+   * - chr_raster
+     - +101.9
+     - +124.2
+     - lane entries registered ahead of the lane queues; together with chr_hiz the HiZ path
+       has +205 ps and the lane queue +746 ps
+   * - chr_order
+     - +148.5
+     - +148.5
+     - the -591 ps coverage read of an earlier run is gone; the split changed nothing
+   * - chr_ctx_sched
+     - +39
+     - +26
+     - 8,558 registers, 35,735 cells and 5,315 um2 (9,078, 38,554 and 6,060 um2 before)
+
+The synthesis tool spends spare time on area, so every path lands near zero, and the same
+logic was seen to move by up to about 200 ps between runs.
