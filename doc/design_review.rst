@@ -77,8 +77,8 @@ First review
        that hits, with the two contexts texturing at once), ``isolation_tex_desc``,
        ``isolation_tex_port``, ``isolation_tex_fills``, ``isolation_tex_age`` and
        ``tb_chr_tex_cache``. The request port's ready is per context and each context has its
-       own descriptor fill. The isolation run (``isolation``) is written and misses its
-       target, listed in doc/known_issues.rst.
+       own descriptor fill. The isolation run (``isolation``) meets its target on the
+       large build and misses it on the small build, listed in doc/known_issues.rst.
    * - R7
      - A victim regulated to 4 bytes per clock with an empty bucket needs over 8,000 clocks to
        save 32 KiB.
@@ -128,7 +128,8 @@ First review
      - target missed
      - Credit is a time bucket, filled by the weight share each clock and charged per clock in
        RASTER.
-     - ``isolation``, which is written and fails (doc/known_issues.rst).
+     - ``isolation``, which passes on the large build and misses on the small build
+       (doc/known_issues.rst).
    * - R13
      - After a pass's last tile the context has nothing ready for about 1,500 clocks while the
        next pass is fetched, so it loses a turn every 128 grants.

@@ -15,22 +15,21 @@ Missed targets
   again since then, so its figure is not known. Placement and routing
   (``make pnr``), the equivalence check of the routed netlist and the gate-level checks are
   not set up yet.
-- Isolation: 0.857 on the large build and 0.884 on the small build against 0.90 (``make
-  test``, test ``isolation``, a known failure on both builds). Context 0's fill pass takes
-  125,562 clocks alone and 146,512 beside context 1 on the large build (228,734 and 258,754 on
-  the small). The loss split of the run (``+iso_split``) puts 20,578 of the large build's
-  20,950 extra clocks, and 27,444 of the small build's 30,020, before context 0's first tile
-  enters RASTER. First, context 1's tiles hold both slots while the rasterizer works through
-  them at context 1's pace, because their PRIM_END was sent at once and no preemption can stop
-  them. Then context 0's first tile, granted as the next tile of the slot still busy with
-  context 1, holds back its second tile, which took the slot that freed first. Context 0's
-  memory-port waits are the same alone and shared, and the rest is texture latency (about 930
-  clocks a pass on the large build and 3,200 on the small). The per-context read room of the
-  memory port and the per-context texture request port did not change the figure. The
-  scheduler causes have not been attempted yet. They need a priority next tile that moves to
-  the slot that frees first, and a stop of a tile whose PRIM_END has been sent, which for a
-  context without a save area would discard the bank and grant the tile again from its start.
-  Both change Preemption in ``doc/interface.rst``.
+- Isolation on the small build: 0.886 against 0.90 (``make test``, test ``isolation``, a
+  known failure there). Context 0's fill pass takes 229,033 clocks alone and 258,552 beside
+  context 1. The large build now meets the target at 0.935 (125,199 and 133,882 clocks) on the
+  merged RTL, where each change measured alone had left it at 0.857. Which merged change moved
+  it was not traced. The loss split of the run (``+iso_split``), measured before the merge,
+  put 27,444 of the small build's 30,020 extra clocks before context 0's first tile enters
+  RASTER. First, context 1's tiles hold both slots while the rasterizer works through them at
+  context 1's pace, because their PRIM_END was sent at once and no preemption can stop them.
+  Then context 0's first tile, granted as the next tile of the slot still busy with context 1,
+  holds back its second tile, which took the slot that freed first. Context 0's memory-port
+  waits are the same alone and shared, and the rest is texture latency (about 3,200 clocks a
+  pass). The scheduler causes have not been attempted yet. They need a priority next tile that
+  moves to the slot that frees first, and a stop of a tile whose PRIM_END has been sent, which
+  for a context without a save area would discard the bank and grant the tile again from its
+  start. Both change Preemption in ``doc/interface.rst``.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 17,167
   clocks after its doorbell on the large build, against 6,000 (``+iso_split`` of
   ``isolation``), for the same two reasons. ``preempt_latency`` meets the target on both
@@ -56,7 +55,7 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
-- ``isolation`` on both builds (above).
+- ``isolation`` on the small build (above).
 - ``preempt_drop_prepare`` on the small build. One load read of a dropped tile reached the AXI
   port 2 clocks after the drop (clock 519 against 517). Preemption lets a read that was offered
   before the drop be accepted within 4 clocks and completed (Memory port), and the test counts

@@ -32,8 +32,8 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.857 (125,562 and 146,512 clocks)
-     - 0.884 (228,734 and 258,754 clocks)
+     - 0.935 (125,199 and 133,882 clocks)
+     - 0.886 (229,033 and 258,552 clocks)
      - 0.90
      - ``make test`` (``isolation``)
    * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
@@ -60,8 +60,8 @@ Performance
      - ``make test`` (``preempt_frequent``)
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,
-alone against the mean of two passes beside context 1; the figures are the same before and
-after the memory port's read room and the texture unit's per-context port):
+alone against the mean of two passes beside context 1). It was measured on each branch before
+the merge, where the large build stood at 0.857, and not again on the merged RTL:
 
 .. list-table::
    :header-rows: 1
