@@ -62,9 +62,11 @@ does not fail on them.
   every read issued after the drop, so its check is stricter than the specification. Which
   reads the port had accepted is not visible at the ports, and the check has not been
   rewritten yet. It passed before the memory port's per-context read room moved the timing.
-- ``closure_reset_busy`` on the large build. Its scene no longer reaches a clock with quads in
-  flight, texture misses outstanding and a half-sent write burst together, and the test
-  fails its own stimulus check. It passes on the small build.
+- ``closure_reset_busy`` on the small build. Its scene does not always reach a clock with
+  quads in flight, texture misses outstanding and a half-sent write burst together, and the
+  test then fails its own stimulus check. Whether it does depends on the RTL's timing: on the
+  merged RTL it passes on the large build and fails on the small, and before the merge it was
+  the other way round.
 
 Open design review findings
 ===========================
