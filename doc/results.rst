@@ -183,6 +183,11 @@ Verification
        --only m30``). m42 survives its HiZ tests and is left
        out of the CI subset (``doc/known_issues.rst``).
      - ``make mutants-ci``, ``make mutants``, ``make mutants-equiv``
+   * - CI time, 8 cores
+     - ``.ci/run`` on a clean clone: lint, elab, formal and the CI subset of the mutants
+       1,259 s, of which 600 s was m30's wall-clock limit before runs ended at their 100th
+       error; ``make test`` 2,145 s with 8 jobs (294 runs, a synthesis run beside it)
+     - ``.ci/run``, ``make test``
    * - line and branch coverage
      - not measured on the present test list; the last figure, lines 96.0% and branches 77.5%
        (target 90%), is from the list before the review, texture, mutant and preemption tests
