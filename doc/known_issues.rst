@@ -73,7 +73,7 @@ CI time
 
 - ``.ci/run`` took about 56 minutes on 8 cores (``doc/results.rst``), about 46 without m30's
   wall-clock limit, against the half hour we aim for, and it does not yet include coverage.
-  It was not measured on 2 cores, where at the same CPU time it would pass CI's 120-minute
+  It was not measured on 2 cores, where the same CPU time would exceed CI's 120-minute
   limit. The isolation runs (641 and 518 s) and the format runs set the end of ``make test``.
 
 Open design review findings
