@@ -32,11 +32,11 @@ Missed targets
   start. Both change Preemption in ``doc/interface.rst``.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 17,167
   clocks after its doorbell on the large build, against 6,000 (``+iso_split`` of
-  ``isolation``), for the same two reasons. ``preempt_latency`` meets the target on both
+  ``isolation``, measured before the merge), for the same two reasons. ``preempt_latency`` meets the target on both
   builds, because its victim has a save area and its tiles can be stopped.
 - The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
-  Preemption) holds in ``preempt_frequent``, but loosely: 18,247 clocks against 515,016 on the
-  large build and 460,687 against 781,622 on the small. Its victim triangles are followed by
+  Preemption) holds in ``preempt_frequent``, but loosely: 18,294 clocks against 515,019 on the
+  large build and 368,802 against 781,625 on the small. Its victim triangles are followed by
   back faces that setup culls, so that tile fetch still sends the tile when a doorbell comes,
   and the test now stops, saves and restores the victim on both builds.
 - Coverage was not measured on the present test list (``make coverage``). The Verilator build of
