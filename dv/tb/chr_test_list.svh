@@ -16,6 +16,7 @@
 `include "test_tex_isolation.sv"
 `include "test_closure.sv"
 `include "test_preempt_order.sv"
+`include "test_shared_iso.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -86,6 +87,7 @@ initial begin
     if (!review_found) run_handover_test(review_request, review_found, review_passed);
     if (!review_found) run_tex_isolation_test(review_request, review_found, review_passed);
     if (!review_found) run_closure_test(review_request, review_found, review_passed);
+    if (!review_found) run_shared_iso_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -144,6 +146,8 @@ task automatic all_test_names(output string names[$]);
   tex_isolation_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   closure_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  shared_iso_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
