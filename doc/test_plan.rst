@@ -118,6 +118,23 @@ Test groups
        and match the model. The small build has no contexts to flood the unit beside the
        stalled one, so there ``isolation_tex_age`` does not reach the age pause.
      - ``isolation_tex_port``, ``isolation_tex_fills``, ``isolation_tex_age``
+   * - shared client isolation
+     - one context, regulated or with slow reads, fills its own queue at a shared client while
+       another context's waits there are compared with its figures from the same test
+       without it: texture misses of a context whose burst queue at the line client is full,
+       descriptor reads of a context that waits for tokens, anisotropic trilinear misses that
+       fill a context's step queue, tile table and stream reads, and load reads. Waits at a
+       memory-port client run from a read's first offer to its first data beat, with the same
+       bounds as the texture tests. Throughout, no client may offer a read or write of a
+       context whose room is low, and a read offered with its room high must be taken within
+       4 clocks. A priority context must keep 0.90 of its solo throughput beside a regulated
+       context whose tile is fed before its stream is in. Load reads of a dropped tile that
+       wait for tokens while the slot is dropped 16 more times, and a restore from a save area
+       64 bytes short of a 4 KiB boundary, must leave images that match the model. Stores are
+       covered by ``isolation_mem_port``. The small build has no third context to drop a slot
+       again, so ``shared_drop_generation`` runs on the large build alone.
+     - ``shared_tex_*``, ``shared_port_*``, ``shared_slot_stream``, ``shared_drop_generation``,
+       ``shared_restore_unaligned``
    * - preemption
      - priority doorbells at random points of victim tiles, a stop with texture misses
        outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,
