@@ -292,6 +292,7 @@ task automatic shared_tex_desc(input bit cold_lines, output bit passed);
   for (int phase = 1; phase <= 2; phase++) begin
     tex_iso_phase = phase;
     if (phase == 2) begin
+      shr_stats_clear();
       regulator_set(1, ShrSlowRate, 32);
       for (int unsigned d = 0; d < ShrDescs; d++) begin
         tex_iso_send(tex_iso_request(1, d, 8, 2.5, 2.5));
@@ -319,8 +320,9 @@ task automatic shared_tex_desc(input bit cold_lines, output bit passed);
   regulator_set(1, 0, 32);
   tex_iso_wait_answers(100_000);
   tex_iso_finish();
-  note($sformatf("ctx 1's room at the descriptor client was low for %0d clocks",
-                 shr_room_low[desc_client][1]));
+  note($sformatf("ctx 1's room at the descriptor client was low for %0d clocks, and it read %0d descriptors and %0d lines beside ctx 0",
+                 shr_room_low[desc_client][1], shr_stats[desc_client][1].answered,
+                 shr_stats[desc_client + 1][1].answered));
   tex_iso_compare(0, 1, 2, 0, ShrDescMeasured, "beside a regulated context's descriptor reads");
   shr_port_rules(1'b1);
   bucket_report();
@@ -642,13 +644,14 @@ task automatic shared_slot_stream(output bit passed);
 endtask
 
 // DROPPED LOADS
-// Context 0, regulated to 1/16 byte per clock, loads both planes of its one tile, so its load
+// Context 0, regulated to 1/256 byte per clock, loads both planes of its one tile, so its load
 // reads wait for tokens at the port. One-tile priority passes of context 1 drop the tiles held
 // in PREPARE, context 0's among them. Contexts 2 and 3 (weight 15 against context 0's 1) keep
 // loading tiles unregulated, so that the slot of context 0's dropped tile is dropped again
 // while those reads still wait. Every image is then compared with the model. The small build
 // has no third context, so the test runs on the large build alone.
-localparam int unsigned ShrDropBells = 64;
+localparam int unsigned ShrDropBells = 96;
+localparam logic [31:0] ShrCrawlRate = 32'h0001;  // 1/256 byte per clock
 
 function automatic bit shr_droppable();
   bit prepare;
@@ -714,7 +717,7 @@ task automatic shared_drop_generation(output bit passed);
   for (int c = 0; c < NumContexts; c++) begin
     if (c != PrePriority) reg_program(c, contexts[c].ring, 32'h1, 1'b0);
   end
-  regulator_set(0, ShrSlowRate, 64);
+  regulator_set(0, ShrCrawlRate, 64);
   shr_watch_start();
   ring_doorbell(0, contexts[0].ring.ring_head);
   wait_cycles(400);
