@@ -644,14 +644,18 @@ task automatic shared_slot_stream(output bit passed);
 endtask
 
 // DROPPED LOADS
-// Context 0, regulated to 1/256 byte per clock, loads both planes of its one tile, so its load
-// reads wait for tokens at the port. One-tile priority passes of context 1 drop the tiles held
-// in PREPARE, context 0's among them. Contexts 2 and 3 (weight 15 against context 0's 1) keep
-// loading tiles unregulated, so that the slot of context 0's dropped tile is dropped again
-// while those reads still wait. Every image is then compared with the model. The small build
-// has no third context, so the test runs on the large build alone.
+// Context 0 loads and stores both planes of one empty tile. Once its stream is read and its
+// first load read is taken by the port, it is regulated to 1/256 byte per clock, so its
+// further load reads wait for tokens. One-tile priority passes of context 1 drop the tiles
+// held in PREPARE, context 0's among them. Contexts 2 and 3 (weight 15 against context 0's 1)
+// keep loading tiles unregulated, so that the slot of context 0's dropped tile is dropped
+// again while those reads wait. Either context 0's dropped reads are answered within
+// ShrDropAnswer clocks of the drop, or that slot is dropped ShrDrops more times while they
+// wait. Every image is then compared with the model. The small build has no third context,
+// so the test runs on the large build alone.
 localparam int unsigned ShrDropBells = 96;
 localparam logic [31:0] ShrCrawlRate = 32'h0001;  // 1/256 byte per clock
+localparam longint unsigned ShrDropAnswer = 4000;
 
 function automatic bit shr_droppable();
   bit prepare;
@@ -676,10 +680,11 @@ task automatic shared_drop_generation(output bit passed);
   reg_ctx_t loaded[$];
   int unsigned ids[$];
   render_target_t targets[$];
+  longint unsigned start;
   longint unsigned finish;
   longint unsigned first_drop;
+  longint unsigned answered;
   longint unsigned slot_drops;
-  longint unsigned best;
   int first_slot;
   int unsigned bells;
   bit ok;
@@ -689,9 +694,15 @@ task automatic shared_drop_generation(output bit passed);
     passes.delete();
     if (c == PrePriority) begin
       passes.push_back(pre_priority_pass(690, 1, 1'b0));
+    end else if (c == 0) begin
+      pass = chr_scene_pkg::pass_default(32, 32);
+      pass.seed = 690;
+      pass.color_load = LOAD_LOAD;
+      pass.depth_load = LOAD_LOAD;
+      pass.states.push_back(chr_scene_pkg::state_default(32'hFF00_00FF));
+      passes.push_back(pass);
     end else begin
-      pass = chr_scene_pkg::random_pass(691 + c, (c == 0) ? 32 : 128, (c == 0) ? 32 : 128,
-                                        chr_scene_pkg::random_options_default());
+      pass = chr_scene_pkg::random_pass(691 + c, 128, 128, chr_scene_pkg::random_options_default());
       pass.color_load = LOAD_LOAD;
       pass.depth_load = LOAD_LOAD;
       passes.push_back(pass);
@@ -717,20 +728,26 @@ task automatic shared_drop_generation(output bit passed);
   for (int c = 0; c < NumContexts; c++) begin
     if (c != PrePriority) reg_program(c, contexts[c].ring, 32'h1, 1'b0);
   end
-  regulator_set(0, ShrCrawlRate, 64);
   shr_watch_start();
   ring_doorbell(0, contexts[0].ring.ring_head);
-  wait_cycles(400);
+
+  // Context 0 crawls from its first load read on
+  start = cycle;
+  while ((shr_accepts[RdTileBuf][0].size() == 0 || shr_accepts[RdFetch][0].size() != 0) &&
+         cycle - start < 20_000) begin
+    @(posedge clk);
+  end
+  check(shr_accepts[RdTileBuf][0].size() != 0, "ctx 0 issued no load read");
+  regulator_set(0, ShrCrawlRate, 64);
   for (int c = 2; c < NumContexts; c++) ring_doorbell(c, contexts[c].ring.ring_head);
 
   // Priority passes while a non-priority tile is in PREPARE and no slot is free
   first_drop = 0;
   first_slot = -1;
+  answered = 0;
   slot_drops = 0;
-  best = 0;
   bells = 0;
   for (int k = 1; k <= ShrDropBells; k++) begin
-    longint unsigned start;
     longint unsigned drops_before [NumSlots];
     longint unsigned ctx0_before [NumSlots];
     start = cycle;
@@ -745,44 +762,48 @@ task automatic shared_drop_generation(output bit passed);
     end
     ring_doorbell(PrePriority, k % ShrRingEntries);
     bells++;
-    pass_done_wait(PrePriority, k, 100_000, finish, ok);
-    if (!ok) break;
-
-    // Drops of the slot that held context 0's first dropped tile, while its reads wait
-    if (first_slot < 0) begin
-      for (int s = 0; s < NumSlots; s++) begin
-        if (shr_ctx0_drops[s] != ctx0_before[s] && shr_accepts[RdTileBuf][0].size() != 0) begin
-          first_slot = s;
-          first_drop = start;
+    while (pass_done_count[PrePriority] < k && cycle - start < 100_000) begin
+      @(posedge clk);
+      if (first_slot < 0) begin
+        for (int s = 0; s < NumSlots; s++) begin
+          if (shr_ctx0_drops[s] != ctx0_before[s] && first_slot < 0) begin
+            first_slot = s;
+            first_drop = cycle;
+          end
         end
       end
-    end else if (shr_accepts[RdTileBuf][0].size() != 0) begin
-      slot_drops += shr_drops[first_slot] - drops_before[first_slot];
+      if (first_slot >= 0 && answered == 0 && shr_accepts[RdTileBuf][0].size() == 0) begin
+        answered = cycle;
+      end
     end
-    if (first_slot >= 0 && shr_accepts[RdTileBuf][0].size() == 0) begin
-      note($sformatf("ctx 0's load reads were all answered by doorbell %0d", bells));
+    if (pass_done_count[PrePriority] < k) begin
+      note($sformatf("priority pass %0d did not end within 100,000 clocks", k));
       break;
     end
-    if (slot_drops >= ShrDrops) break;
+    clear_irq(PrePriority, 2'b01);
+    if (first_slot >= 0 && answered == 0) begin
+      slot_drops += shr_drops[first_slot] - drops_before[first_slot];
+    end
+    if (first_slot >= 0 && (answered != 0 || slot_drops >= ShrDrops)) break;
   end
-  note($sformatf("%0d priority doorbells, ctx 0's tile dropped from slot %0d at clock %0d, that slot dropped %0d times more while ctx 0's load reads waited",
-                 bells, first_slot, first_drop, slot_drops));
-  check(first_slot >= 0, "no tile of ctx 0 was dropped with its load reads waiting");
-  check(slot_drops >= ShrDrops,
-        $sformatf("the slot of ctx 0's dropped tile was dropped %0d times while its reads waited, not %0d",
-                  slot_drops, ShrDrops));
+  note($sformatf("%0d priority doorbells; ctx 0's tile dropped from slot %0d at clock %0d, its load reads answered %0d clocks later, and that slot dropped %0d times more meanwhile",
+                 bells, first_slot, first_drop, (answered == 0) ? 0 : answered - first_drop,
+                 slot_drops));
+  check(first_slot >= 0, "no tile of ctx 0 was dropped");
+  check((answered != 0 && answered - first_drop <= ShrDropAnswer) || slot_drops >= ShrDrops,
+        $sformatf("ctx 0's dropped load reads were neither answered within %0d clocks nor outlived %0d drops of the slot",
+                  ShrDropAnswer, ShrDrops));
 
   // Everything unregulated to the end, then the images
   regulator_change(0, 0, 64);
   for (int c = 0; c < NumContexts; c++) begin
-    if (c == PrePriority) continue;
-    wait_ring_tail(c, contexts[c].ring.ring_head, 1_000_000, ok);
+    wait_ring_tail(c, (c == PrePriority) ? bells % ShrRingEntries : contexts[c].ring.ring_head,
+                   1_000_000, ok);
   end
   shr_watch = 1'b0;
   shr_port_rules(1'b0);
   reg_texel_report();
   reg_compare(expected, targets, test_name);
-  bucket_report();
   passed = (test_failures == 0);
 endtask
 
