@@ -259,9 +259,9 @@ localparam int unsigned ShrDescs = 16;
 localparam int unsigned ShrDescMeasured = 48;
 localparam int unsigned ShrDescGap = 160;
 
-// With cold_lines set, context 1's lines are cold as well, and its line reads wait for tokens
-// beside its descriptor reads.
-task automatic shared_tex_desc(input bit cold_lines, output bit passed);
+// Context 1's lines are read once before it is regulated. Its later descriptor fills read
+// them again all the same, so its line reads wait for tokens beside its descriptor reads.
+task automatic shared_tex_desc(output bit passed);
   chr_scene_pkg::scene_texture_t textures[NumContexts][$];
   bit active[NumContexts];
   int unsigned desc_client;
@@ -284,7 +284,7 @@ task automatic shared_tex_desc(input bit cold_lines, output bit passed);
   // The lines of both contexts' textures, so that context 1 later reads only descriptors
   for (int unsigned d = 0; d < ShrDescs; d++) begin
     tex_iso_send(tex_iso_request(0, d, 8, 3.5, 3.5));
-    if (!cold_lines) tex_iso_send(tex_iso_request(1, d, 8, 3.5, 3.5));
+    tex_iso_send(tex_iso_request(1, d, 8, 3.5, 3.5));
     wait_cycles(ShrDescGap - 1);
   end
   tex_iso_wait_answers(20_000);
@@ -883,7 +883,6 @@ task automatic shared_iso_test_names(output string names[$]);
   names = '{
     "shared_tex_lines",
     "shared_tex_desc",
-    "shared_tex_desc_cold",
     "shared_tex_steps",
     "shared_port_fetch",
     "shared_port_loads",
@@ -900,8 +899,7 @@ task automatic run_shared_iso_test(input string name, output bit found, output b
   pass_done_reset();
   case (name)
     "shared_tex_lines": shared_tex_lines(passed);
-    "shared_tex_desc": shared_tex_desc(1'b0, passed);
-    "shared_tex_desc_cold": shared_tex_desc(1'b1, passed);
+    "shared_tex_desc": shared_tex_desc(passed);
     "shared_tex_steps": shared_tex_steps(passed);
     "shared_port_fetch": shared_port_fetch(passed);
     "shared_port_loads": shared_port_loads(passed);
