@@ -779,8 +779,9 @@ task automatic shared_drop_generation(output bit passed);
     if (pass_done_count[PrePriority] < k) begin
       note($sformatf("priority pass %0d did not end within 100,000 clocks", k));
       for (int s = 0; s < NumSlots; s++) begin
-        note($sformatf("slot %0d: %s, ctx %0d, tile %0d, restore %0d", s,
-                       slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]),
+        slot_state_e state;
+        state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
+        note($sformatf("slot %0d: %s, ctx %0d, tile %0d, restore %0d", s, state.name(),
                        u_dut.u_ctx_sched.slot_job_o[s].pass.ctx,
                        u_dut.u_ctx_sched.slot_job_o[s].index,
                        u_dut.u_ctx_sched.slot_job_o[s].restore));
