@@ -128,9 +128,11 @@ Test groups
        bounds as the texture tests. Throughout, no client may offer a read or write of a
        context whose room is low, and a read offered with its room high must be taken within
        4 clocks. A priority context must keep 0.90 of its solo throughput beside a regulated
-       context whose tile is fed before its stream is in. Load reads of a dropped tile that
-       wait for tokens while the slot is dropped 16 more times, and a restore from a save area
-       64 bytes short of a 4 KiB boundary, must leave images that match the model. Stores are
+       context whose tile is fed before its stream is in. The load reads of a dropped tile of a
+       context regulated to 1/256 byte per clock must be answered within 4,000 clocks of the
+       drop, or else outlive 16 more drops of its slot, and the images must match the model.
+       A restore from a save area 64 bytes short of a 4 KiB boundary, unregulated and at 1 byte
+       per clock, must end and match the model. Stores are
        covered by ``isolation_mem_port``. The small build has no third context to drop a slot
        again, so ``shared_drop_generation`` runs on the large build alone.
      - ``shared_tex_*``, ``shared_port_*``, ``shared_slot_stream``, ``shared_drop_generation``,
