@@ -252,15 +252,15 @@ task automatic shared_tex_lines(output bit passed);
 endtask
 
 // Context 1, regulated to 1/16 byte per clock with a 32-byte bucket, fills its request queue
-// with requests on 16 descriptors whose lines stay in the cache, more than the entries it
+// with requests on 16 descriptors whose lines it has read once, more than the entries it
 // owns, so that its descriptor reads wait for tokens one after another. Context 0 cycles over 16 descriptors whose lines stay in the cache, more than the
 // entries it owns, so each of its requests waits for a descriptor read of its own.
 localparam int unsigned ShrDescs = 16;
 localparam int unsigned ShrDescMeasured = 48;
 localparam int unsigned ShrDescGap = 160;
 
-// Context 1's lines are read once before it is regulated. Its later descriptor fills read
-// them again all the same, so its line reads wait for tokens beside its descriptor reads.
+// Context 1's lines are read once before it is regulated. Its later descriptor fills may
+// read them again, and those line reads then wait for tokens beside its descriptor reads.
 task automatic shared_tex_desc(output bit passed);
   chr_scene_pkg::scene_texture_t textures[NumContexts][$];
   bit active[NumContexts];
