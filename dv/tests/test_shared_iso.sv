@@ -253,8 +253,9 @@ endtask
 
 // Context 1, regulated to 1/16 byte per clock with a 32-byte bucket, fills its request queue
 // with requests on 16 descriptors whose lines it has read once, more than the entries it
-// owns, so that its descriptor reads wait for tokens one after another. Context 0 cycles over 16 descriptors whose lines stay in the cache, more than the
-// entries it owns, so each of its requests waits for a descriptor read of its own.
+// owns, so that its descriptor reads wait for tokens one after another. Context 0 cycles
+// over 16 descriptors whose lines it has read once, more than the entries it owns, so each
+// of its requests waits for a descriptor read of its own.
 localparam int unsigned ShrDescs = 16;
 localparam int unsigned ShrDescMeasured = 48;
 localparam int unsigned ShrDescGap = 160;
