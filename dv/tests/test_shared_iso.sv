@@ -37,6 +37,9 @@ bit              shr_in_burst [NumRdClients][NumContexts];
 shr_client_t     shr_stats [NumRdClients][NumContexts];
 longint unsigned shr_drops [NumSlots];           // PREPARE drops since the last clear
 longint unsigned shr_ctx0_drops [NumSlots];      // the same, of context 0's tiles
+slot_state_e     shr_slot_q [NumSlots];
+longint unsigned shr_prep_start [NumSlots];
+shr_client_t     shr_prep [NumContexts];         // grant to RASTER of each tile
 
 task automatic shr_watch_start();
   for (int k = 0; k < NumRdClients; k++) begin
@@ -60,7 +63,10 @@ task automatic shr_watch_start();
   for (int s = 0; s < NumSlots; s++) begin
     shr_drops[s] = 0;
     shr_ctx0_drops[s] = 0;
+    shr_slot_q[s] = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
+    shr_prep_start[s] = cycle;
   end
+  for (int c = 0; c < NumContexts; c++) shr_prep[c] = '{0, 0, 0};
   shr_watch = 1'b1;
 endtask
 
@@ -120,6 +126,21 @@ always @(posedge clk) begin
           !u_dut.u_mem_port.wr_room_o[w][u_dut.u_mem_port.wr_req_i[w].ctx]) begin
         shr_wr_low_room[w][u_dut.u_mem_port.wr_req_i[w].ctx]++;
       end
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      slot_state_e state;
+      state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
+      if (state == SLOT_PREPARE && shr_slot_q[s] != SLOT_PREPARE) shr_prep_start[s] = cycle;
+      if (state == SLOT_RASTER && shr_slot_q[s] == SLOT_PREPARE) begin
+        int unsigned ctx;
+        ctx = u_dut.u_ctx_sched.slot_job_o[s].pass.ctx;
+        shr_prep[ctx].answered++;
+        shr_prep[ctx].wait_sum += cycle - shr_prep_start[s];
+        if (cycle - shr_prep_start[s] > shr_prep[ctx].wait_worst) begin
+          shr_prep[ctx].wait_worst = cycle - shr_prep_start[s];
+        end
+      end
+      shr_slot_q[s] = state;
     end
     if (u_dut.u_ctx_sched.prep_drop_o) begin
       shr_drops[u_dut.u_ctx_sched.prep_drop_slot_o]++;
@@ -825,6 +846,107 @@ task automatic shared_drop_generation(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// PREPARATION BESIDE A CRAWLING CONTEXT
+// Context 1 loads and stores both planes of eight empty tiles, alone and then while context
+// 0, regulated to 1/256 byte per clock from its first load read on, holds the other slot in
+// PREPARE with its one tile. Neither has priority. Each tile's time from its grant to RASTER
+// is compared, since context 1's loads have a path of their own up to the port.
+task automatic shared_prepare_loads(output bit passed);
+  chr_ref_pkg::image_t image;
+  chr_ref_pkg::image_t expected;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  reg_ctx_t crawler;
+  reg_ctx_t loader;
+  render_target_t targets[$];
+  shr_client_t solo;
+  shr_client_t shared;
+  longint unsigned start;
+  longint unsigned finish;
+  bit ok;
+
+  set_budget(1_000_000);
+  pass = chr_scene_pkg::pass_default(32, 32);
+  pass.seed = 741;
+  pass.color_load = LOAD_LOAD;
+  pass.depth_load = LOAD_LOAD;
+  pass.states.push_back(chr_scene_pkg::state_default(32'hFF00_00FF));
+  passes.push_back(pass);
+  reg_build(0, passes, RenderHeapOffset, image, expected, crawler);
+  passes.delete();
+  pass = chr_scene_pkg::pass_default(128, 64);
+  pass.seed = 742;
+  pass.color_load = LOAD_LOAD;
+  pass.depth_load = LOAD_LOAD;
+  pass.states.push_back(chr_scene_pkg::state_default(32'hFF00_FF00));
+  passes.push_back(pass);
+  reg_build(1, passes, RenderHeapOffset, image, expected, loader);
+  iso_repeat_ring(image, loader.ring);
+  iso_repeat_ring(expected, loader.ring);
+  crawler.result = chr_ref_pkg::run_context(expected, crawler.ring);
+  loader.result = chr_ref_pkg::run_context(expected, loader.ring);
+  reg_targets(0, crawler, targets);
+  reg_targets(1, loader, targets);
+
+  bucket_reset();
+  models_benchmark_mode(60, 100);
+  reg_load(image, '{crawler, loader}, '{0, 1});
+  reg_program(0, crawler.ring, 32'h1, 1'b0);
+  reg_program(1, loader.ring, 32'h1, 1'b0);
+  shr_watch_start();
+
+  // Alone
+  ring_doorbell(1, 1);
+  pass_done_wait(1, 1, 200_000, finish, ok);
+  solo = shr_prep[1];
+
+  // Beside context 0's tile in PREPARE
+  ring_doorbell(0, crawler.ring.ring_head);
+  start = cycle;
+  while ((shr_accepts[RdTileBuf][0].size() == 0 || shr_accepts[RdFetch][0].size() != 0) &&
+         cycle - start < 20_000) begin
+    @(posedge clk);
+  end
+  check(shr_accepts[RdTileBuf][0].size() != 0, "ctx 0 issued no load read");
+  regulator_set(0, ShrCrawlRate, 64);
+  wait_cycles(200);
+  shr_prep[1] = '{0, 0, 0};
+  ring_doorbell(1, 2);
+  pass_done_wait(1, 2, 100_000, finish, ok);
+  shared = shr_prep[1];
+  for (int s = 0; s < NumSlots; s++) begin
+    slot_state_e state;
+    state = slot_state_e'(u_dut.u_ctx_sched.slot_state_o[s]);
+    note($sformatf("slot %0d: %s, ctx %0d, tile %0d", s, state.name(),
+                   u_dut.u_ctx_sched.slot_job_o[s].pass.ctx, u_dut.u_ctx_sched.slot_job_o[s].index));
+  end
+  note($sformatf("load reads taken by the port and not answered: ctx 0 %0d, ctx 1 %0d; ctx 1 answered %0d",
+                 shr_accepts[RdTileBuf][0].size(), shr_accepts[RdTileBuf][1].size(),
+                 shr_stats[RdTileBuf][1].answered));
+  check(slot_state_e'(u_dut.u_ctx_sched.slot_state_o[0]) == SLOT_PREPARE ||
+        slot_state_e'(u_dut.u_ctx_sched.slot_state_o[1]) == SLOT_PREPARE,
+        "ctx 0's tile left PREPARE while ctx 1 rendered beside it");
+  note($sformatf("ctx 1 grant to RASTER: alone %0d tiles, mean %0.1f, worst %0d; beside %0d tiles, mean %0.1f, worst %0d",
+                 solo.answered, shr_mean(solo), solo.wait_worst, shared.answered,
+                 shr_mean(shared), shared.wait_worst));
+  check(solo.answered != 0 && shared.answered != 0, "ctx 1 prepared no tile in one of the runs");
+  check(shr_mean(shared) <= shr_mean(solo) + ShrMeanSlack,
+        $sformatf("ctx 1's tiles took %0.1f clocks from grant to RASTER beside ctx 0, %0.1f alone",
+                  shr_mean(shared), shr_mean(solo)));
+  check(shared.wait_worst <= solo.wait_worst + ShrWorstSlack,
+        $sformatf("a tile of ctx 1 took %0d clocks from grant to RASTER beside ctx 0, at most %0d alone",
+                  shared.wait_worst, solo.wait_worst));
+
+  regulator_change(0, 0, 64);
+  pass_done_wait(0, 1, 200_000, finish, ok);
+  shr_watch = 1'b0;
+  shr_port_rules(1'b0);
+  reg_check_context(0, crawler.ring, crawler.result);
+  reg_texel_report();
+  reg_compare(expected, targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
 // RESTORE FROM AN UNALIGNED SAVE AREA
 // The victim's save area starts 64 bytes short of a 4 KiB boundary, so each 16 KiB plane of a
 // restore spans five 4 KiB pages. The priority passes load their color, so that their load
@@ -906,6 +1028,7 @@ task automatic shared_iso_test_names(output string names[$]);
     "shared_port_loads",
     "shared_slot_stream",
     "shared_drop_generation",
+    "shared_prepare_loads",
     "shared_restore_unaligned",
     "shared_restore_regulated"
   };
@@ -923,6 +1046,7 @@ task automatic run_shared_iso_test(input string name, output bit found, output b
     "shared_port_loads": shared_port_loads(passed);
     "shared_slot_stream": shared_slot_stream(passed);
     "shared_drop_generation": shared_drop_generation(passed);
+    "shared_prepare_loads": shared_prepare_loads(passed);
     "shared_restore_unaligned": shared_restore_unaligned(1'b0, passed);
     "shared_restore_regulated": shared_restore_unaligned(1'b1, passed);
     default: found = 1'b0;
