@@ -132,11 +132,12 @@ Test groups
        context regulated to 1/256 byte per clock must be answered within 4,000 clocks of the
        drop, or else outlive 16 more drops of its slot, and the images must match the model.
        A restore from a save area 64 bytes short of a 4 KiB boundary, unregulated and at 1 byte
-       per clock, must end and match the model. Stores are
+       per clock, must end and match the model. A context's tiles must take as long from grant
+       to RASTER beside another context's tile held in PREPARE by its tokens as they take alone. Stores are
        covered by ``isolation_mem_port``. The small build has no third context to drop a slot
        again, so ``shared_drop_generation`` runs on the large build alone.
      - ``shared_tex_*``, ``shared_port_*``, ``shared_slot_stream``, ``shared_drop_generation``,
-       ``shared_restore_unaligned``
+       ``shared_prepare_loads``, ``shared_restore_*``
    * - preemption
      - priority doorbells at random points of victim tiles, a stop with texture misses
        outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,
