@@ -685,9 +685,18 @@ endtask
 // single set no longer than the victim's one pass.
 task automatic pre_wait_victim_raster(input longint unsigned timeout, input bit single);
   longint unsigned start;
+  int unsigned scanned;
+  bit entered;
   start = cycle;
-  while (pre_count(pre_rasters, PreVictim, start) == 0 && cycle - start < timeout &&
-         !(single && irq[PreVictim])) begin
+  scanned = 0;
+  entered = 1'b0;
+  forever begin
+    // Only the entries added since the last clock are looked at
+    while (!entered && scanned < pre_rasters.size()) begin
+      entered = int'(pre_rasters[scanned].ctx) == PreVictim && pre_rasters[scanned].cycle >= start;
+      scanned++;
+    end
+    if (entered || cycle - start >= timeout || (single && irq[PreVictim])) break;
     @(posedge clk);
   end
 endtask
@@ -1220,6 +1229,7 @@ task automatic preempt_latency(output bit passed);
   longint unsigned worst;
   longint unsigned sum;
   int unsigned victim_passes;
+  int unsigned scanned;  // RASTER entries already looked at
   bit ok;
   bit done;
 
@@ -1258,11 +1268,13 @@ task automatic preempt_latency(output bit passed);
     pre_ring_priority(k, 32, answered, ok);
     if (!ok) break;
     entered = 0;
+    scanned = 0;
     while (entered == 0 && cycle - answered < 100_000) begin
-      foreach (pre_rasters[i]) begin
-        if (entered == 0 && int'(pre_rasters[i].ctx) == PrePriority && pre_rasters[i].cycle > answered) begin
-          entered = pre_rasters[i].cycle;
+      while (entered == 0 && scanned < pre_rasters.size()) begin
+        if (int'(pre_rasters[scanned].ctx) == PrePriority && pre_rasters[scanned].cycle > answered) begin
+          entered = pre_rasters[scanned].cycle;
         end
+        scanned++;
       end
       if (entered == 0) @(posedge clk);
     end
