@@ -24,39 +24,46 @@ build_name() {
 export -f build_name
 
 # BUILD
-# Filelists of the whole chip go first because they take longest. Only rtl/ is
-# instrumented, so the testbench, the RAM models and the unit benches add no points.
-# The C++ is compiled without optimization because the chip model takes far longer
-# to compile than its tests take to run. Verilator stops on the testbench helpers that take
-# arrays by reference and read the models' state (IMPURE), so that warning is off.
+# One model a build serves all its tests, which pick theirs by +test. Only rtl/ is instrumented,
+# so the testbench, the RAM models and the unit benches add no points. Chip models are built
+# one at a time with COV_BUILD_JOBS compile jobs, because the chip's front end alone takes about
+# 5 GB. Its C++ is about 500 MB, most of it one function per instance of the sRGB encode table,
+# so it is split and compiled in about 40 groups without optimization. By default Verilator
+# joins it into one file per compile job, and two such files took 4 to 5 GB each in the
+# compiler. Verilator stops on the testbench helpers that take arrays by reference and read the
+# models' state (IMPURE), so that warning is off.
 build_one() {
   local flist=$1 top=$2 out=$3 threads=$4 vlt=$5
-  local name log
+  local name log start
   name=$(build_name "$flist" "$top")
   log="$out/log/build-$name.log"
+  start=$(date +%s)
   if verilator --binary --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE --x-assign unique --x-initial unique \
-       -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
+       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
+       --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
+       --output-groups "${COV_OUTPUT_GROUPS:-40}" \
+       -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
        --build-jobs "$threads" -f "$flist" "$vlt" --top-module "$top" \
        -Mdir "$out/obj/$name" >"$log" 2>&1 && [ -x "$out/obj/$name/V$top" ]; then
-    echo "BUILT $name"
+    echo "BUILT $name $(($(date +%s) - start))s"
   else
     echo "FAIL build $name ($log)"
   fi
 }
 export -f build_one
 
-build_jobs=$(( (jobs + 1) / 2 ))
-chip_threads=$(( jobs > 4 ? jobs / 2 : 2 ))
+chip_jobs=${COV_BUILD_JOBS:-2}
 {
-  grep -E '^dv/tb[^/]*\.f ' "$out/builds.txt" | sed "s/\$/ $chip_threads/"
-  grep -Ev '^dv/tb[^/]*\.f ' "$out/builds.txt" | sed 's/$/ 2/'
-} | xargs -P "$build_jobs" -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" "$3" "'"$here/cov.vlt"'"' _ \
-  > "$out/build_results.txt"
+  grep -E '^dv/tb[^/]*\.f ' "$out/builds.txt" |
+    xargs -P 1 -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" "'"$chip_jobs"'" "'"$here/cov.vlt"'"' _
+  grep -Ev '^dv/tb[^/]*\.f ' "$out/builds.txt" |
+    xargs -P "$jobs" -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" 1 "'"$here/cov.vlt"'"' _
+} >"$out/build_results.txt"
 sort "$out/build_results.txt"
 
 # RUN
-# A run passes on exit status 0, a "N passed, 0 failed" line and a coverage file.
+# A run passes on exit status 0, a "N passed, 0 failed" line and a coverage file. A run over
+# COV_TIMEOUT seconds is stopped and fails.
 run_one() {
   local flist=$1 top=$2 test=$3 seed=$4 out=$5
   local name id log dat
@@ -68,7 +75,7 @@ run_one() {
     echo "FAIL $id (no build)"
     return
   fi
-  "$out/obj/$name/V$top" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
+  timeout --kill-after=10 "${COV_TIMEOUT:-3600}" "$out/obj/$name/V$top" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
     "+verilator+coverage+file+$dat" >"$log" 2>&1
   if [ $? -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log" && [ -s "$dat" ]; then
     echo "PASS $id"
