@@ -38,6 +38,11 @@ build_one() {
   name=$(build_name "$flist" "$top")
   log="$out/log/build-$name.log"
   start=$(date +%s)
+  # COV_REUSE=1 keeps a model that was built before, to run more tests on it
+  if [ "${COV_REUSE:-0}" = 1 ] && [ -x "$out/obj/$name/V$top" ]; then
+    echo "BUILT $name (reused)"
+    return
+  fi
   if verilator --binary --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
        --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
