@@ -260,10 +260,10 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_mem_port_wr.write_dropped``
      - a faulted write's data consumed and dropped
      - ``mem_store_window_fault``
-   * - ``chr_order_lane.cover_retire_chain``
+   * - ``chr_order_list.cover_retire_chain``
      - retirement passing down a chain of entries at one position
      - ``tb_chr_order``
-   * - ``chr_order_lane.cover_retire_tail_append``
+   * - ``chr_order_list.cover_retire_tail_append``
      - an entry appended at the tail of a position as another retires
      - ``tb_chr_order``
    * - ``chr_order_lane.cover_late_by_position``
@@ -278,8 +278,8 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_rop.forward_into_read``
      - a bank write forwarded into a read
      - ``render_blend``
-   * - ``chr_rop.forward_eight_ahead``
-     - a bank write forwarded eight stages ahead
+   * - ``chr_rop.forward_nine_ahead``
+     - a bank write forwarded nine stages ahead
      - ``tb_chr_rop``
    * - ``chr_rop.forward_into_merge``
      - a bank write forwarded into a merge
@@ -290,13 +290,13 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_setup.stalled``
      - setup stalled by the rasterizer
      - ``render_random_1``
-   * - ``chr_tile_buf_load.lone_last_row``
+   * - ``chr_tile_buf_load_data.lone_last_row``
      - a load whose last row stands alone
      - ``render_odd_sizes``
-   * - ``chr_tile_buf_load.queue_backpressure``
+   * - ``chr_tile_buf_load_data.queue_backpressure``
      - load beats held back by a full queue
      - ``render_load_store``
-   * - ``chr_tile_buf_load.stale_beat``
+   * - ``chr_tile_buf_load_data.stale_beat``
      - a load beat of a dropped tile discarded
      - ``preempt_drop_prepare``
    * - ``chr_tile_buf_load.orphan_read``
@@ -314,28 +314,28 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_tile_buf_store.save_record_sent``
      - a save record written
      - ``preempt_tex_miss``
-   * - ``chr_tile_fetch.state_miss``
+   * - ``chr_tile_fetch_record.state_miss``
      - a state record missing in the state cache
      - ``render_state_changes``
-   * - ``chr_tile_fetch.state_hit``
+   * - ``chr_tile_fetch_record.state_hit``
      - a state record found in the state cache
      - ``render_state_changes``
-   * - ``chr_tile_fetch.record_fault``
+   * - ``chr_tile_fetch_record.record_fault``
      - a tile table entry or stream record that faults
      - ``render_bad_record``
-   * - ``chr_tile_fetch.job_killed``
+   * - ``chr_tile_fetch_record.job_killed``
      - a tile job ended by its context's fault
      - ``fault_mid_tile``
    * - ``chr_tile_fetch.job_dropped``
      - a PREPARE tile job dropped
      - ``preempt_drop_prepare``
-   * - ``chr_tile_fetch.job_cut``
+   * - ``chr_tile_fetch_record.job_cut``
      - a RASTER tile job cut
      - ``preempt_tex_miss``
-   * - ``chr_tile_fetch.stop_trimmed``
+   * - ``chr_tile_fetch_record.stop_trimmed``
      - queued records of a stopped job dropped
      - ``preempt_random``
-   * - ``chr_tile_fetch.restore_sent``
+   * - ``chr_tile_fetch_record.restore_sent``
      - the resume of a restored tile sent
      - ``preempt_tex_miss``
    * - ``chr_tile_fetch_state.hint_allocated``
