@@ -244,8 +244,8 @@ def main():
     for point in sorted(set(plan) - seen):
         errors.append(f"cover point {point} of the test plan is not in the coverage data")
     live_covers = sum(1 for cover in covers if not cover[4])
-    rows.insert(len(rows) - len(covers), f"cover points: {live_covers - missed_covers} of "
-                f"{live_covers} hit")
+    hit_covers = sum(1 for cover in covers if not cover[4] and cover[3])
+    rows.insert(len(rows) - len(covers), f"cover points: {hit_covers} of {live_covers} hit")
     if args.runs:
         with open(f"{args.out}/covers_by_run.txt", "w", encoding="utf-8") as listing:
             for point in sorted(by_run):

@@ -60,9 +60,9 @@ export -f build_one
 chip_jobs=${COV_BUILD_JOBS:-2}
 {
   grep -E '^dv/tb[^/]*\.f ' "$out/builds.txt" |
-    xargs -P 1 -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" "'"$chip_jobs"'" "'"$here/cov.vlt"'"' _
+    xargs -r -P 1 -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" "'"$chip_jobs"'" "'"$here/cov.vlt"'"' _
   grep -Ev '^dv/tb[^/]*\.f ' "$out/builds.txt" |
-    xargs -P "$jobs" -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" 1 "'"$here/cov.vlt"'"' _
+    xargs -r -P "$jobs" -L 1 bash -c 'build_one "$1" "$2" "'"$out"'" 1 "'"$here/cov.vlt"'"' _
 } >"$out/build_results.txt"
 sort "$out/build_results.txt"
 
