@@ -2,6 +2,7 @@
 rtl/chr_pkg.sv
 rtl/chr_prefix_pkg.sv
 rtl/chr_raster_pkg.sv
+rtl/chr_setup_pkg.sv
 rtl/chr_tex_pkg.sv
 rtl/chr_mem_port_pkg.sv
 rtl/common/chr_ram_pkg.sv
@@ -52,6 +53,8 @@ rtl/chr_rop.sv
 rtl/chr_rop_fp16.sv
 rtl/chr_rop_unorm.sv
 rtl/chr_setup.sv
+rtl/chr_setup_edge.sv
+rtl/chr_setup_face.sv
 rtl/chr_setup_mul.sv
 rtl/chr_setup_plane.sv
 rtl/chr_tex_addr.sv
