@@ -21,3 +21,6 @@ synth_table_cmd = python3 tools/synth_slack.py rtl/chr_rbe.sv $(1)
 
 # Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
 synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
+
+# Tests on a synthesized netlist: $(call gate_cmd,NETLIST,OUTDIR,TESTS)
+gate_cmd = tools/gate_sim.sh $(1) $(2) $(3)
