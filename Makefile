@@ -10,7 +10,7 @@ include dv/cov/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab tables synth synth-unit clean
+.PHONY: all lint test elab tables synth synth-unit gate clean
 
 all: lint elab test
 
@@ -39,6 +39,13 @@ synth:
 synth-unit:
 	test -n "$(UNIT)"
 	$(call synth_unit_cmd,rtl/chr_large.f,$(OUT)/synth/$(UNIT),$(UNIT))
+
+# GATE LEVEL (outside CI)
+# The reset check and a render test with texturing and blending on the large build's netlist
+GATE_NETLIST ?= $(OUT)/synth/large/chr_rbe.v
+GATE_TESTS   ?= gate_reset_known,render_texture_random
+gate:
+	$(call gate_cmd,$(GATE_NETLIST),$(OUT)/gate,$(GATE_TESTS))
 
 # GENERATED TABLES
 tables:

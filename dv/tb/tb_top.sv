@@ -374,7 +374,11 @@ module tb_top;
   /* verilator lint_on BLKSEQ */
 
   `include "chr_tb_tasks.svh"
+`ifdef CHR_GATE_LEVEL
+  `include "chr_gate_test_list.svh"
+`else
   `include "chr_test_list.svh"
+`endif
 
   // Reads +test=NAME[,NAME...], where a name ending in * matches by prefix and "all" runs
   // every test.
