@@ -196,6 +196,20 @@ in simulation.
 
 Each of these assertions was seen to fire on a copy of the RTL with a planted fault.
 
+Gate level
+==========
+
+``make gate`` runs the testbench on the large build's netlist from ``make synth``, with the
+ASAP7 cell models and the RAM macros' models of ``dv/models``, without timing. It is not part
+of CI. The testbench is built with ``CHR_GATE_LEVEL``, which gives it a test list that reaches
+the block through its ports only. Two tests run:
+
+- ``gate_reset_known``: every flop starts unknown, and once the reset is released every
+  valid, ready and interrupt output must be 0 or 1. This is checked on every clock of the run
+  with the reset released, the render test included.
+- ``render_texture_random``: random states with texturing and blending, checked against the
+  reference model as in the RTL runs.
+
 Cover points
 ============
 
