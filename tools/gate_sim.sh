@@ -1,33 +1,67 @@
 #!/usr/bin/env bash
-# Runs tests of the testbench on a synthesized netlist of the block with the ASAP7 cell models
-# and the RAM macros' models, in Poppy without timing.
-# Usage: tools/gate_sim.sh NETLIST OUTDIR TEST[,TEST...] [SEED]
+# Runs tests of the testbench on synthesized netlists with the ASAP7 cell models and the RAM
+# macros' models, in Poppy without timing.
+# Usage: tools/gate_sim.sh "NETLIST..." OUTDIR TEST[,TEST...] [SEED]
+# With GATE_RTL set to a file list of the block (rtl/chr_large.f), the netlists are units from
+# synthesis of one unit, and the rest of the block runs as RTL from that list. A file of the
+# list whose module a netlist defines is left out.
 set -u
 cd "$(dirname "$0")/.."
 
-netlist=${1:-}
+read -r -a netlists <<<"${1:-}"
 out=${2:-build/gate}
 tests=${3:-}
 seed=${4:-3}
+rtl_list=${GATE_RTL:-}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 threads=${SIM_THREADS:-1}
 mkdir -p "$out"
 
 # A missing input fails the run.
 [ -n "$tests" ] || { echo "gate: no tests named"; exit 1; }
-[ -f "$netlist" ] || { echo "gate: no netlist $netlist (written by make synth)"; exit 1; }
+[ ${#netlists[@]} -gt 0 ] || { echo "gate: no netlist named"; exit 1; }
+for netlist in "${netlists[@]}"; do
+  [ -f "$netlist" ] || { echo "gate: no netlist $netlist (written by synthesis)"; exit 1; }
+done
 [ -n "${FLOW_HOME:-}" ] && [ -d "$cells" ] || { echo "gate: no ASAP7 cell models in '$cells'"; exit 1; }
 models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v")
 for model in "${models[@]}"; do
   [ -f "$model" ] || { echo "gate: no cell model $model"; exit 1; }
 done
 
+# RTL OF THE REST
+rest=()
+if [ -n "$rtl_list" ]; then
+  [ -f "$rtl_list" ] || { echo "gate: no file list $rtl_list"; exit 1; }
+  defined=$(grep -ho '^module [A-Za-z0-9_$]*' "${netlists[@]}" | cut -d' ' -f2 | sort -u)
+  rest_list="$out/rest.f"
+  echo "+define+CHR_USE_MACROS" >"$rest_list"
+  while IFS= read -r line; do
+    case $line in
+      +define+*) echo "$line" >>"$rest_list" ;;
+      +*|"") ;;
+      rtl/chr_pkg.sv) ;;  # the testbench's list has it
+      *)
+        module=$(basename "$line" .sv)
+        if grep -qx "$module" <<<"$defined"; then
+          echo "gate: $line left out, its module comes from a netlist"
+        else
+          echo "$line" >>"$rest_list"
+        fi ;;
+    esac
+  done <"$rtl_list"
+  rest=(-f "$rest_list")
+fi
+
 log="$out/gate.log"
-echo "gate: $netlist ($(grep -c '' "$netlist") lines), tests $tests, seed $seed, log $log"
+for netlist in "${netlists[@]}"; do
+  echo "gate: netlist $netlist ($(grep -c '' "$netlist") lines)"
+done
+echo "gate: tests $tests, seed $seed, log $log"
 start=$(date +%s)
 poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 -nospecify \
-  -f dv/gate/tb_gate.f "$netlist" "${models[@]}" --top tb_top --seed "$seed" "+test=$tests" \
-  >"$log" 2>&1
+  -f dv/gate/tb_gate.f "${rest[@]}" "${netlists[@]}" "${models[@]}" --top tb_top --seed "$seed" \
+  "+test=$tests" >"$log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
 
@@ -37,9 +71,9 @@ IFS=, read -r -a names <<<"$tests"
 for name in "${names[@]}"; do
   line=$(grep -E "\] (PASS|FAIL) $name \(" "$log" | tail -1)
   if [[ $line == *" PASS $name "* ]]; then
-    echo "PASS $name: ${line#*PASS $name }"
+    echo "PASS $name ${line#*PASS $name }"
   else
-    echo "FAIL $name: ${line:-no result in the log}"
+    echo "FAIL $name ${line:-(no result in the log)}"
     failed=1
   fi
 done

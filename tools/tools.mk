@@ -22,5 +22,6 @@ synth_table_cmd = python3 tools/synth_slack.py rtl/chr_rbe.sv $(1)
 # Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
 synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
 
-# Tests on a synthesized netlist: $(call gate_cmd,NETLIST,OUTDIR,TESTS)
-gate_cmd = tools/gate_sim.sh $(1) $(2) $(3)
+# Tests on synthesized netlists: $(call gate_cmd,NETLISTS,OUTDIR,TESTS,RTL_FILELIST), where
+# the file list, if given, supplies the rest of the block around unit netlists
+gate_cmd = GATE_RTL="$(4)" tools/gate_sim.sh "$(1)" $(2) $(3)
