@@ -41,11 +41,19 @@ synth-unit:
 	$(call synth_unit_cmd,rtl/chr_large.f,$(OUT)/synth/$(UNIT),$(UNIT))
 
 # GATE LEVEL (outside CI)
-# The reset check and a render test with texturing and blending on the large build's netlist
+# The reset check and a render test with texturing and blending on the large build's netlist.
+# GATE_UNITS="chr_setup chr_rop" runs those units' netlists from make synth-unit inside the
+# RTL of the rest of the block instead.
+GATE_TESTS ?= gate_reset_known,render_texture_random
+ifneq ($(GATE_UNITS),)
+GATE_NETLIST := $(foreach unit,$(GATE_UNITS),$(OUT)/synth/$(unit)/$(unit).v)
+GATE_RTL     := rtl/chr_large.f
+else
 GATE_NETLIST ?= $(OUT)/synth/large/chr_rbe.v
-GATE_TESTS   ?= gate_reset_known,render_texture_random
+GATE_RTL     :=
+endif
 gate:
-	$(call gate_cmd,$(GATE_NETLIST),$(OUT)/gate,$(GATE_TESTS))
+	$(call gate_cmd,$(GATE_NETLIST),$(OUT)/gate,$(GATE_TESTS),$(GATE_RTL))
 
 # GENERATED TABLES
 tables:
