@@ -35,10 +35,13 @@ synth:
 	for build in $(BUILDS); do $(call synth_cmd,rtl/chr_$$build.f,$(OUT)/synth/$$build) || exit 1; done
 	for build in $(BUILDS); do $(call synth_table_cmd,$(OUT)/synth/$$build) || exit 1; done
 
-# One unit of the large build, for example make synth-unit UNIT=chr_rop
+# One unit, for example make synth-unit UNIT=chr_rop, of the large build or with BUILD=small
+# of the small one (into build/synth/<unit>_small)
+BUILD ?= large
 synth-unit:
 	test -n "$(UNIT)"
-	$(call synth_unit_cmd,rtl/chr_large.f,$(OUT)/synth/$(UNIT),$(UNIT))
+	test -f rtl/chr_$(BUILD).f
+	$(call synth_unit_cmd,rtl/chr_$(BUILD).f,$(OUT)/synth/$(UNIT)$(subst _large,,_$(BUILD)),$(UNIT))
 
 # GATE LEVEL (outside CI)
 # The reset check and a render test with texturing and blending on the large build's netlist.
