@@ -210,6 +210,10 @@ the block through its ports only. Two tests run:
 - ``render_texture_random``: random states with texturing and blending, checked against the
   reference model as in the RTL runs.
 
+``make gate GATE_UNITS="chr_setup chr_rop"`` runs the same tests with the named units' netlists
+from ``make synth-unit`` inside the RTL of the rest of the block, for use before a whole-block
+netlist exists.
+
 Cover points
 ============
 
