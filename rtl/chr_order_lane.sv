@@ -76,6 +76,10 @@ module chr_order_lane
   // PENDING LATE QUADS PER (SLOT, POSITION)
   logic [NumSlots-1:0][PosPerLane-1:0][LateBits-1:0] late_count_d;
   logic [NumSlots-1:0][PosPerLane-1:0][LateBits-1:0] late_count_q;
+  // A nonzero flag per counter, so that an allocation reads one bit of its position and
+  // not a whole count. This keeps the allocation off the counters' critical path.
+  logic [NumSlots-1:0][PosPerLane-1:0] late_pending_d;
+  logic [NumSlots-1:0][PosPerLane-1:0] late_pending_q;
 
   // SLOT COUNTS
   logic [NumSlots-1:0][EntryBits-1:0] entries_d;
@@ -141,7 +145,7 @@ module chr_order_lane
   assign alloc_pos = pos_of(alloc_quad_i.qx, alloc_quad_i.qy);
   assign alloc_late = quad_is_late_by_state(
       alloc_quad_i.st
-  ) || (late_count_q[alloc_slot][alloc_pos] != '0);
+  ) || late_pending_q[alloc_slot][alloc_pos];
 
   assign done_pos = pos_of(late_done_qx_i, late_done_qy_i);
 
@@ -276,6 +280,7 @@ module chr_order_lane
           alloc_valid_i && alloc_late && (32'(alloc_slot) == s) && (32'(alloc_pos) == p),
           late_done_valid_i && (32'(late_done_slot_i) == s) && (32'(done_pos) == p)
         );
+        late_pending_d[s][p] = (late_count_d[s][p] != '0);
       end
       late_total_d[s] = step_count(
         late_total_q[s],
@@ -326,6 +331,7 @@ module chr_order_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       late_count_q <= '0;
+      late_pending_q <= '0;
       entries_q <= '0;
       late_total_q <= '0;
       uncommitted_q <= '0;
@@ -334,6 +340,7 @@ module chr_order_lane
       ezs_event_q <= 1'b0;
     end else begin
       late_count_q <= late_count_d;
+      late_pending_q <= late_pending_d;
       entries_q <= entries_d;
       late_total_q <= late_total_d;
       uncommitted_q <= uncommitted_d;
@@ -352,6 +359,17 @@ module chr_order_lane
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // Each flag follows its counter
+  logic [NumSlots-1:0][PosPerLane-1:0] late_count_nonzero;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_nonzero_slot
+    for (genvar p = 0; p < PosPerLane; p++) begin : g_nonzero_pos
+      assign late_count_nonzero[s][p] = (late_count_q[s][p] != '0);
+    end
+  end
+
+  `CHR_ASSERT(late_pending_flag, late_pending_q == late_count_nonzero)
+
   // Retirement order. Each allocation takes the next sequence number of its
   // position, and each freed entry, in the order of the retirement queue, must
   // carry the oldest number not yet retired there.
