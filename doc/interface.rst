@@ -1284,8 +1284,10 @@ Texture units
 chr_tex_addr, chr_tex_cache and chr_tex_filter are instanced once per texture unit. They
 take ``cfg_i``, ``ctx_halt_i``, ``ctx_exempt_i`` and the ``tex_pass_*`` pulse from
 chr_ctx_sched, whose ``ctx_exempt`` sets ``exempt`` on the context's reads, the unit's
-``tex_req_*`` and ``tex_rsp_*`` top ports, the unit's two read clients, a fault source, and
-``texel_cnt_*`` to chr_regs. Their internal interfaces are private to the texture path.
+``tex_req_*`` and ``tex_rsp_*`` top ports, the unit's two read clients with their read room
+(``desc_rd_room_i`` and ``line_rd_room_i``, chr_mem_port's ``rd_room_o`` of the two clients), a
+fault source, and ``texel_cnt_*`` to chr_regs. Their internal interfaces are private to the
+texture path.
 
 Each context has its own queues in a texture unit, so that a context that waits holds back
 only its own requests:
@@ -1294,8 +1296,19 @@ only its own requests:
 - Each context has its own descriptor fill. Fills of different contexts are outstanding at the
   memory port together, and their read requests take the descriptor client in turn. The
   level walk that ends a fill takes a few clocks per level and is shared, in turn.
+- The address unit places the level steps of the contexts' requests in turn, one step at a
+  time, and each context keeps its own place in its request. A context takes a turn only
+  while its step queue at the cache has a free entry. That queue holds 16 level steps per
+  context, and the steps still in the address unit's pipeline are counted against it, so the
+  pipeline never waits for the cache.
 - The cache queues each context's level steps apart, and a step waiting for its line holds
-  only the steps of its own context behind it.
+  only the steps of its own context behind it. Each context has 64 entries for tagged steps
+  ahead of the data stage.
+- Every line fill in flight keeps its context. Both read clients work as chr_mem_port
+  describes for a client that serves several contexts: a fill's read is offered only while
+  the port has room for its context at that client, so a context that waits for tokens never
+  holds a client. The line reads of one context may be offered in any order, because each
+  read's tag names its fill.
 
 The cache serves the level steps whose lines are present oldest first across contexts, by the
 order in which they were tagged, and the steps of one context in their own order. A step's
