@@ -32,6 +32,7 @@ module chr_tex_addr
     input  logic        desc_rd_rsp_valid_i,
     output logic        desc_rd_rsp_ready_o,
     input  mem_rd_rsp_t desc_rd_rsp_i,
+    input  logic [NumContexts-1:0] desc_rd_room_i,  // the port takes a read of the context
 
     output fault_evt_t       fault_o,
     output logic             texel_cnt_valid_o,
@@ -314,6 +315,7 @@ module chr_tex_addr
       .rd_rsp_valid_i  (desc_rd_rsp_valid_i),
       .rd_rsp_ready_o  (desc_rd_rsp_ready_o),
       .rd_rsp_i        (desc_rd_rsp_i),
+      .rd_room_i       (desc_rd_room_i),
       .fault_o         (desc_fault)
   );
 

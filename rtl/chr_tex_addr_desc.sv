@@ -41,6 +41,7 @@ module chr_tex_addr_desc
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
     input  mem_rd_rsp_t rd_rsp_i,
+    input  logic [NumContexts-1:0] rd_room_i,  // the port takes a read of the context
 
     output fault_evt_t fault_o
 );
@@ -157,7 +158,9 @@ module chr_tex_addr_desc
 
   // READ REQUESTS
   // The contexts waiting in ST_REQ take the client in turn. The chosen context's address is
-  // formed as it is chosen, and its request is held until the port takes it.
+  // formed as it is chosen, and its request is held until the port takes it. A context is
+  // chosen only while the port has room for its read, and that room falls only when the port
+  // takes the read, so a fill that waits for tokens never holds the client.
   logic [NumContexts-1:0] req_want;
   /* verilator lint_off UNUSEDSIGNAL */  // the grant's index is enough
   logic [NumContexts-1:0] req_gnt;
@@ -172,7 +175,8 @@ module chr_tex_addr_desc
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      req_want[c] = (state_q[c] == ST_REQ) && !(req_busy_q && (req_ctx_q == ctx_t'(c)));
+      req_want[c] = (state_q[c] == ST_REQ) && !(req_busy_q && (req_ctx_q == ctx_t'(c))) &&
+          rd_room_i[c];
     end
   end
 
@@ -636,6 +640,7 @@ module chr_tex_addr_desc
   `CHR_ASSERT(request_stable, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                               (rd_req_o))
   `CHR_ASSERT(request_of_waiting_context, rd_req_valid_o |-> (state_q[req_ctx_q] == ST_REQ))
+  `CHR_ASSERT(request_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
   `CHR_ASSERT(response_only_when_asked, rsp_valid_q |-> (state_q[rsp_q.ctx] == ST_RSP))
   `CHR_ASSERT_KNOWN(lookup_valid_known, lookup_valid_i)
   `CHR_ASSERT_KNOWN(rsp_valid_known, rd_rsp_valid_i)

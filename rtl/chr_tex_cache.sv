@@ -33,7 +33,8 @@ module chr_tex_cache
     output mem_rd_req_t line_rd_req_o,
     input  logic        line_rd_rsp_valid_i,
     output logic        line_rd_rsp_ready_o,
-    input  mem_rd_rsp_t line_rd_rsp_i
+    input  mem_rd_rsp_t line_rd_rsp_i,
+    input  logic [NumContexts-1:0] line_rd_room_i  // the port takes a read of the context
 );
 
   `include "chr_assert.svh"
@@ -227,6 +228,7 @@ module chr_tex_cache
       .rsp_valid_i  (fill_rsp_valid_q),
       .rsp_ready_o  (fill_rsp_ready),
       .rsp_i        (fill_rsp_q),
+      .rd_room_i    (line_rd_room_i),
       .fill_we_o    (fill_we),
       .fill_bank_o  (fill_bank),
       .fill_beat_o  (fill_beat),

@@ -34,6 +34,7 @@ module chr_tex_cache_miss
     /* verilator lint_off UNUSEDSIGNAL */  // the entry keeps the context
     input  mem_rd_rsp_t rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic [NumContexts-1:0] rd_room_i,  // the port takes a read of the context
 
     // FILL WRITES AND COMPLETIONS
     output logic                    fill_we_o,
@@ -91,7 +92,12 @@ module chr_tex_cache_miss
 
   // ISSUE
   // The request leaves from a register, so a new allocation cannot change a
-  // request that waits for ready.
+  // request that waits for ready. An entry is a candidate only while the port
+  // has room for its context's read, and that room falls only when the port
+  // takes a read, so a context that waits for tokens never holds the client.
+  // The context of the request in the register waits a clock after it is
+  // taken, as its room may fall then.
+  logic [NumContexts-1:0] ctx_open;
   logic [Banks-1:0] cand_valid;
   logic [Banks-1:0][EntryWidth-1:0] cand_idx;
   /* verilator lint_off UNUSEDSIGNAL */  // the index is enough
@@ -105,11 +111,17 @@ module chr_tex_cache_miss
   mem_rd_req_t req_q;
 
   always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      ctx_open[c] = rd_room_i[c] && !(req_valid_q && (req_q.ctx == ctx_t'(c)));
+    end
+  end
+
+  always_comb begin
     for (int b = 0; b < Banks; b++) begin
       cand_valid[b] = 1'b0;
       cand_idx[b]   = '0;
       for (int e = EntriesPerBank - 1; e >= 0; e--) begin
-        if (busy_q[b][e] && !issued_q[b][e]) begin
+        if (busy_q[b][e] && !issued_q[b][e] && ctx_open[ctx_q[b][e]]) begin
           cand_valid[b] = 1'b1;
           cand_idx[b]   = EntryWidth'(e);
         end
@@ -301,6 +313,7 @@ module chr_tex_cache_miss
   `CHR_ASSERT(busy_follows_events, $countones(busy_d) == $countones(busy_q) + $countones(alloc)
               - 32'(rsp_done))
   `CHR_ASSERT(request_stable, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `CHR_ASSERT(request_has_room, req_valid_o |-> rd_room_i[req_o.ctx])
   `CHR_ASSERT_KNOWN(rsp_valid_known, rsp_valid_i)
   `CHR_ASSERT_KNOWN(req_ready_known, req_ready_i)
   `CHR_ASSERT_KNOWN(alloc_valid_known, alloc_valid_i)

@@ -22,20 +22,22 @@ module chr_tex_unit
     output tex_rsp_t rsp_o,
 
     // DESCRIPTOR READ CLIENT
-    output logic        desc_rd_req_valid_o,
-    input  logic        desc_rd_req_ready_i,
-    output mem_rd_req_t desc_rd_req_o,
-    input  logic        desc_rd_rsp_valid_i,
-    output logic        desc_rd_rsp_ready_o,
-    input  mem_rd_rsp_t desc_rd_rsp_i,
+    output logic                   desc_rd_req_valid_o,
+    input  logic                   desc_rd_req_ready_i,
+    output mem_rd_req_t            desc_rd_req_o,
+    input  logic                   desc_rd_rsp_valid_i,
+    output logic                   desc_rd_rsp_ready_o,
+    input  mem_rd_rsp_t            desc_rd_rsp_i,
+    input  logic [NumContexts-1:0] desc_rd_room_i,
 
     // LINE READ CLIENT
-    output logic        line_rd_req_valid_o,
-    input  logic        line_rd_req_ready_i,
-    output mem_rd_req_t line_rd_req_o,
-    input  logic        line_rd_rsp_valid_i,
-    output logic        line_rd_rsp_ready_o,
-    input  mem_rd_rsp_t line_rd_rsp_i,
+    output logic                   line_rd_req_valid_o,
+    input  logic                   line_rd_req_ready_i,
+    output mem_rd_req_t            line_rd_req_o,
+    input  logic                   line_rd_rsp_valid_i,
+    output logic                   line_rd_rsp_ready_o,
+    input  mem_rd_rsp_t            line_rd_rsp_i,
+    input  logic [NumContexts-1:0] line_rd_room_i,
 
     output fault_evt_t       fault_o,
     output logic             texel_cnt_valid_o,
@@ -72,6 +74,7 @@ module chr_tex_unit
       .desc_rd_rsp_valid_i(desc_rd_rsp_valid_i),
       .desc_rd_rsp_ready_o(desc_rd_rsp_ready_o),
       .desc_rd_rsp_i      (desc_rd_rsp_i),
+      .desc_rd_room_i     (desc_rd_room_i),
       .fault_o            (fault_o),
       .texel_cnt_valid_o  (texel_cnt_valid_o),
       .texel_cnt_ctx_o    (texel_cnt_ctx_o),
@@ -98,7 +101,8 @@ module chr_tex_unit
       .line_rd_req_o      (line_rd_req_o),
       .line_rd_rsp_valid_i(line_rd_rsp_valid_i),
       .line_rd_rsp_ready_o(line_rd_rsp_ready_o),
-      .line_rd_rsp_i      (line_rd_rsp_i)
+      .line_rd_rsp_i      (line_rd_rsp_i),
+      .line_rd_room_i     (line_rd_room_i)
   );
 
   chr_tex_filter u_filter (

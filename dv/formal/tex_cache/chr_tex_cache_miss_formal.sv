@@ -16,7 +16,8 @@ module chr_tex_cache_miss_formal
     input logic                               rsp_bank_i,
     input logic                               rsp_entry_i,
     input logic                               rsp_last_i,
-    input logic                               rsp_err_i
+    input logic                               rsp_err_i,
+    input logic       [NumContexts-1:0]       rd_room_i
 );
 
   localparam int unsigned Banks = 2;
@@ -84,6 +85,7 @@ module chr_tex_cache_miss_formal
       .rsp_valid_i  (rsp_valid_i),
       .rsp_ready_o  (rsp_ready),
       .rsp_i        (rsp),
+      .rd_room_i    (rd_room_i),
       .fill_we_o    (fill_we),
       .fill_bank_o  (fill_bank),
       .fill_beat_o  (fill_beat),
@@ -142,9 +144,31 @@ module chr_tex_cache_miss_formal
     end
   end
 
+  // The port's room for a context falls only in the clock after it took a
+  // read of that context.
+  logic [NumContexts-1:0] room_q;
+  logic [NumContexts-1:0] taken_q;
+
+  always_ff @(posedge clk_i) begin
+    room_q <= rd_room_i;
+    for (int c = 0; c < NumContexts; c++) begin
+      taken_q[c] <= issue && (req.ctx == ctx_t'(c));
+    end
+  end
+
   // ASSUMPTIONS
   // The cache allocates only where an entry is free, and memory answers
   // only requests it has taken, each with exactly one last beat.
+  always_comb begin
+    if (started_q) begin
+      for (int c = 0; c < NumContexts; c++) begin
+        if (room_q[c] && !rd_room_i[c]) begin
+          assume (taken_q[c]);
+        end
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
       assume ((alloc_valid_i & ~bank_free) == '0);
@@ -192,6 +216,11 @@ module chr_tex_cache_miss_formal
       end
       assert (entry_busy == expect_busy_q);
       assert (rsp_ready);
+
+      // A request is offered only while the port has room for its context.
+      if (req_valid) begin
+        assert (rd_room_i[req.ctx]);
+      end
 
       // A request waiting for ready is for an entry that waits for it.
       if (req_valid) begin

@@ -57,7 +57,8 @@ module tb_chr_tex_cache;
       .line_rd_req_o      (line_req),
       .line_rd_rsp_valid_i(line_rsp_valid),
       .line_rd_rsp_ready_o(line_rsp_ready),
-      .line_rd_rsp_i      (line_rsp)
+      .line_rd_rsp_i      (line_rsp),
+      .line_rd_room_i     ('1)
   );
 
   // BOOKKEEPING
