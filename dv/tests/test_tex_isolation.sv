@@ -31,6 +31,7 @@ tex_iso_return_t     tex_iso_returns[$];
 int unsigned         tex_iso_tag_next;
 int unsigned         tex_iso_order_errors;
 longint unsigned     tex_iso_hold_clocks;  // clocks with the cache's age count stopped
+longint unsigned     tex_iso_full_clocks;  // clocks with context 1's step queue full
 
 always @(posedge clk) begin
   if (rst_n && tex_iso_watch) begin
@@ -70,6 +71,10 @@ always @(posedge clk) begin
       tex_iso_phase_of.delete(tag);
     end
     if (u_dut.g_tex[TexIsoUnit].u_tex_unit.u_cache.age_hold) tex_iso_hold_clocks++;
+    if (u_dut.g_tex[TexIsoUnit].u_tex_unit.u_addr.u_texel.owed_q[1] ==
+        chr_tex_pkg::TexStepInDepth) begin
+      tex_iso_full_clocks++;
+    end
   end
 end
 
@@ -80,6 +85,7 @@ task automatic tex_iso_watch_start();
   tex_iso_returns.delete();
   tex_iso_order_errors = 0;
   tex_iso_hold_clocks = 0;
+  tex_iso_full_clocks = 0;
   tex_iso_phase = 0;
   tex_iso_watch = 1'b1;
 endtask
@@ -443,12 +449,133 @@ task automatic tex_iso_age(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// LINE READS OF A REGULATED CONTEXT
+// Context 1 reads at one byte per clock from an empty bucket and raises TexIsoLineMisses
+// misses at once, one line each, spread over the four banks. Context 0 then sends requests
+// on cold lines of its own, one every TexIsoLineGap clocks. The two contexts own disjoint
+// ways and half the miss entries each, so only the line client is shared.
+localparam int unsigned TexIsoLineMisses = 32;
+localparam int unsigned TexIsoLineMeasured = 32;
+localparam int unsigned TexIsoLineGap = 32;
+localparam int unsigned TexIsoSlowRate = 32'h100;  // REG_RATE of one byte per clock
+localparam int unsigned TexIsoSlowBurst = 64;
+
+// A request on the one line of block (bx, by) of a 256 by 256 RGBA8 texture
+function automatic tex_req_t tex_iso_line_request(input int unsigned ctx, input int unsigned bx,
+                                                  input int unsigned by);
+  return tex_iso_request(ctx, 0, 256, real'(4 * bx) + 0.5, real'(4 * by) + 0.5);
+endfunction
+
+task automatic tex_iso_lines(output bit passed);
+  chr_scene_pkg::scene_texture_t textures[NumContexts][$];
+  bit active[NumContexts];
+  for (int c = 0; c < NumContexts; c++) begin
+    active[c] = (c < 2);
+    textures[c].push_back(chr_scene_pkg::texture_default(256, 256));
+  end
+  tex_iso_start(textures, active, 551);
+  render_write_list('{ctx_reg(0, TEX_WAYS), ctx_reg(1, TEX_WAYS), ctx_reg(0, MISS_SHARE),
+                      ctx_reg(1, MISS_SHARE)}, '{32'h0F, 32'hF0, 32'd32, 32'd32});
+
+  // Both descriptors, so that later requests wait only for lines
+  tex_iso_send(tex_iso_line_request(0, 63, 63));
+  tex_iso_send(tex_iso_line_request(1, 63, 63));
+  tex_iso_wait_answers(20_000);
+
+  for (int phase = 1; phase <= 2; phase++) begin
+    tex_iso_phase = phase;
+    if (phase == 2) begin
+      render_write_list('{ctx_reg(1, REG_BURST), ctx_reg(1, REG_RATE)},
+                        '{TexIsoSlowBurst, TexIsoSlowRate});
+      for (int unsigned i = 0; i < TexIsoLineMisses; i++) begin
+        tex_iso_send(tex_iso_line_request(1, i % 16, 32 + i / 16));
+      end
+      wait_cycles(200);
+    end
+    for (int unsigned i = 0; i < TexIsoLineMeasured; i++) begin
+      tex_iso_send(tex_iso_line_request(0, i % 16, 4 * phase + i / 16));
+      wait_cycles(TexIsoLineGap - 1);
+    end
+    tex_iso_wait_answers(100 * TexIsoLineMisses * TexIsoSlowBurst);
+  end
+  tex_iso_finish();
+  tex_iso_compare(0, 1, 2, 0, TexIsoLineMeasured, "beside a context that waits for tokens");
+  passed = (test_failures == 0);
+endtask
+
+// ANISOTROPIC MISSES OF A REGULATED CONTEXT
+// Context 1 sends TexIsoAnisoRequests 16x anisotropic trilinear requests over a full mip
+// chain, each on lines not read before, at one byte per clock. Each takes 32 level steps, so
+// its step queue fills. Context 0 samples a texture that stays in the cache.
+localparam int unsigned TexIsoAnisoRequests = 12;
+localparam real TexIsoAnisoMajor = 24.0;  // texels between pixels along s
+localparam real TexIsoAnisoMinor = 1.5;  // texels between pixels along t
+
+// A quad at texel (x, y) of a 256 by 256 texture whose footprint is 16 times longer along s
+function automatic tex_req_t tex_iso_aniso_request(input int unsigned ctx, input real x,
+                                                   input real y);
+  tex_req_t request;
+  request = tex_iso_request(ctx, 0, 256, x, y);
+  request.explicit_lod = 1'b0;
+  for (int p = 0; p < 4; p++) begin
+    request.s[p] = chr_ref_tex_pkg::tex_real_to_fp32((x + TexIsoAnisoMajor * real'(p & 1)) /
+                                                      256.0);
+    request.t[p] = chr_ref_tex_pkg::tex_real_to_fp32((y + TexIsoAnisoMinor * real'(p >> 1)) /
+                                                      256.0);
+  end
+  return request;
+endfunction
+
+task automatic tex_iso_aniso(output bit passed);
+  chr_scene_pkg::scene_texture_t textures[NumContexts][$];
+  chr_scene_pkg::scene_texture_t texture;
+  bit active[NumContexts];
+  longint unsigned full_before;
+  for (int c = 0; c < NumContexts; c++) active[c] = (c < 2);
+  textures[0].push_back(chr_scene_pkg::texture_default(16, 16));
+  texture = chr_scene_pkg::texture_default(256, 256);
+  texture.mip_mode = MIP_LINEAR;
+  texture.levels = 0;
+  texture.max_aniso = 16;
+  textures[1].push_back(texture);
+  tex_iso_start(textures, active, 561);
+  render_write_list('{ctx_reg(0, TEX_WAYS), ctx_reg(1, TEX_WAYS)}, '{32'h0F, 32'hF0});
+
+  // Every line of context 0's texture and context 1's descriptor, then context 0 alone
+  tex_iso_send(tex_iso_aniso_request(1, 0.5, 250.5));
+  tex_iso_hits(0, 16, 256, 1);
+  tex_iso_wait_answers(20_000);
+  tex_iso_phase = 1;
+  tex_iso_hits(0, 16, TexIsoMeasured, 4);
+  tex_iso_wait_answers(20_000);
+
+  // Context 0 beside the slow anisotropic requests
+  tex_iso_phase = 2;
+  render_write_list('{ctx_reg(1, REG_BURST), ctx_reg(1, REG_RATE)},
+                    '{TexIsoSlowBurst, TexIsoSlowRate});
+  for (int unsigned i = 0; i < TexIsoAnisoRequests; i++) begin
+    tex_iso_send(tex_iso_aniso_request(1, real'(16 * (i % 4)) + 0.5, real'(8 * i) + 0.5));
+  end
+  wait_cycles(400);
+  full_before = tex_iso_full_clocks;
+  tex_iso_hits(0, 16, TexIsoMeasured, 4);
+  check(tex_iso_full_clocks - full_before >= 4 * TexIsoMeasured / 2,
+        $sformatf("ctx 1's step queue was full for %0d of the %0d clocks of the measured hits",
+                  tex_iso_full_clocks - full_before, 4 * TexIsoMeasured));
+  tex_iso_wait_answers(TexIsoBudget / 2);
+  tex_iso_finish();
+  tex_iso_compare(0, 1, 2, 0, TexIsoMeasured, "beside slow anisotropic requests");
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic tex_isolation_test_names(output string names[$]);
   names = '{
     "isolation_tex_port",
     "isolation_tex_fills",
-    "isolation_tex_age"
+    "isolation_tex_age",
+    "isolation_tex_lines",
+    "isolation_tex_aniso"
   };
 endtask
 
@@ -459,6 +586,8 @@ task automatic run_tex_isolation_test(input string name, output bit found, outpu
     "isolation_tex_port": tex_iso_port(passed);
     "isolation_tex_fills": tex_iso_desc_fill(passed);
     "isolation_tex_age": tex_iso_age(passed);
+    "isolation_tex_lines": tex_iso_lines(passed);
+    "isolation_tex_aniso": tex_iso_aniso(passed);
     default: found = 1'b0;
   endcase
   tex_iso_watch = 1'b0;
