@@ -98,6 +98,12 @@ module chr_tex_cache_tag
   line_addr_t [TexBanks-1:0][TexWays-1:0] t2_tag_q;
   ctx_t [TexBanks-1:0][TexWays-1:0] t2_owner_d;
   ctx_t [TexBanks-1:0][TexWays-1:0] t2_owner_q;
+  logic [TexBanks-1:0][TexWays-1:0] t2_line_valid_d;
+  logic [TexBanks-1:0][TexWays-1:0] t2_line_valid_q;
+  logic [TexBanks-1:0][TexWays-1:0] t2_pinned_d;
+  logic [TexBanks-1:0][TexWays-1:0] t2_pinned_q;
+  logic [TexBanks-1:0][TexWays-1:0] t2_pin_one_d;  // pinned by exactly one step
+  logic [TexBanks-1:0][TexWays-1:0] t2_pin_one_q;
 
   logic [NumContexts-1:0] in_tag;
   logic [NumContexts-1:0] eligible;
@@ -141,8 +147,11 @@ module chr_tex_cache_tag
     end
     for (int b = 0; b < TexBanks; b++) begin
       for (int w = 0; w < TexWays; w++) begin
-        t2_tag_d[b][w]   = tag_q[b][{t2_set_d[b], WayWidth'(w)}];
-        t2_owner_d[b][w] = owner_q[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_tag_d[b][w]        = tag_q[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_owner_d[b][w]      = owner_q[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_line_valid_d[b][w] = valid_q[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_pinned_d[b][w]     = (pin_q[b][{t2_set_d[b], WayWidth'(w)}] != '0);
+        t2_pin_one_d[b][w]    = (pin_q[b][{t2_set_d[b], WayWidth'(w)}] == PinWidth'(1));
       end
     end
   end
@@ -150,14 +159,26 @@ module chr_tex_cache_tag
   // TAG STAGE
   // The part is still the head of its context's window. The lines written by
   // the previous clock's allocation were not in the read, so they are
-  // patched in.
+  // patched in. The valid and pinned flags of the set are read with its tags
+  // and patched with every update of the previous clock, which keeps the set's
+  // multiplexers off the path to the allocation.
   logic [TexBanks-1:0] last_alloc_q;
+  logic [TexBanks-1:0] last_served_q;
   logic [TexBanks-1:0][LineIdxWidth-1:0] last_slot_q;
   line_addr_t [TexBanks-1:0] last_line_q;
   ctx_t last_ctx_q;
+  logic [NumContexts-1:0] last_invalidate_q;
   logic [TexBanks-1:0] unpin_valid_q;
   logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot_q;
+  logic [TexBanks-1:0] last_unpin_valid_q;
+  logic [TexBanks-1:0][LineIdxWidth-1:0] last_unpin_slot_q;
+  logic last_done_valid_q;
+  logic [BankWidth-1:0] last_done_bank_q;
+  logic [LineIdxWidth-1:0] last_done_slot_q;
+  logic last_done_err_q;
   logic [TexBanks-1:0][TexLinesPerBank-1:0] pinned;
+  logic [TexBanks-1:0][TexWays-1:0] set_valid;
+  logic [TexBanks-1:0][TexWays-1:0] set_pinned;
   logic active;
   ctx_t ctx;
   logic [CtxWidth-1:0] ctx_idx;
@@ -172,6 +193,40 @@ module chr_tex_cache_tag
     for (int b = 0; b < TexBanks; b++) begin
       for (int l = 0; l < TexLinesPerBank; l++) begin
         pinned[b][l] = (pin_q[b][l] != '0);
+      end
+    end
+  end
+
+  // SET FLAGS
+  // The previous clock's allocation, fill error, invalidation, step and
+  // release are applied as the line update applied them.
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      for (int w = 0; w < TexWays; w++) begin
+        logic [LineIdxWidth-1:0] idx;
+        logic alloc_here;
+        logic serve_here;
+        logic unpin_here;
+        logic err_here;
+        idx = {t2_set_q[b], WayWidth'(w)};
+        alloc_here = last_alloc_q[b] && (last_slot_q[b] == idx);
+        serve_here = last_served_q[b] && (last_slot_q[b] == idx);
+        unpin_here = last_unpin_valid_q[b] && (last_unpin_slot_q[b] == idx);
+        err_here = last_done_valid_q && last_done_err_q &&
+            (last_done_bank_q == BankWidth'(b)) && (last_done_slot_q == idx);
+        if (alloc_here) begin
+          set_valid[b][w] = !last_invalidate_q[last_ctx_q];
+        end else begin
+          set_valid[b][w] = t2_line_valid_q[b][w] && !err_here &&
+              !last_invalidate_q[t2_owner_q[b][w]];
+        end
+        if (serve_here && !unpin_here) begin
+          set_pinned[b][w] = 1'b1;
+        end else if (unpin_here && !serve_here) begin
+          set_pinned[b][w] = t2_pinned_q[b][w] && !t2_pin_one_q[b][w];
+        end else begin
+          set_pinned[b][w] = t2_pinned_q[b][w];
+        end
       end
     end
   end
@@ -200,9 +255,9 @@ module chr_tex_cache_tag
         patch = last_alloc_q[b] && (last_slot_q[b] == idx);
         tag = patch ? last_line_q[b] : t2_tag_q[b][w];
         owner = patch ? last_ctx_q : t2_owner_q[b][w];
-        hit_vec[w] = valid_q[b][idx] && (owner == ctx) && (tag == head.lines[b].line);
-        way_free[b][w] = t2_way_mask_q[w] && !pinned[b][idx];
-        empty_vec[w] = way_free[b][w] && !valid_q[b][idx];
+        hit_vec[w] = set_valid[b][w] && (owner == ctx) && (tag == head.lines[b].line);
+        way_free[b][w] = t2_way_mask_q[w] && !set_pinned[b][w];
+        empty_vec[w] = way_free[b][w] && !set_valid[b][w];
       end
 
       hit[b] = (hit_vec != '0);
@@ -433,31 +488,39 @@ module chr_tex_cache_tag
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q       <= '0;
-      present_q     <= '1;
-      pin_q         <= '0;
-      victim_ptr_q  <= '0;
-      served_q      <= '0;
-      blocked_q     <= '0;
-      age_q         <= '0;
-      win_head_q    <= '0;
-      win_count_q   <= '0;
-      t2_valid_q    <= 1'b0;
-      last_alloc_q  <= '0;
-      unpin_valid_q <= '0;
+      valid_q            <= '0;
+      present_q          <= '1;
+      pin_q              <= '0;
+      victim_ptr_q       <= '0;
+      served_q           <= '0;
+      blocked_q          <= '0;
+      age_q              <= '0;
+      win_head_q         <= '0;
+      win_count_q        <= '0;
+      t2_valid_q         <= 1'b0;
+      last_alloc_q       <= '0;
+      last_served_q      <= '0;
+      unpin_valid_q      <= '0;
+      last_unpin_valid_q <= '0;
+      last_done_valid_q  <= 1'b0;
+      last_invalidate_q  <= '0;
     end else begin
-      valid_q       <= valid_d;
-      present_q     <= present_d;
-      pin_q         <= pin_d;
-      victim_ptr_q  <= victim_ptr_d;
-      served_q      <= served_d;
-      blocked_q     <= blocked_d;
-      age_q         <= age_d;
-      win_head_q    <= win_head_d;
-      win_count_q   <= win_count_d;
-      t2_valid_q    <= t2_valid_d;
-      last_alloc_q  <= alloc;
-      unpin_valid_q <= unpin_valid_i;
+      valid_q            <= valid_d;
+      present_q          <= present_d;
+      pin_q              <= pin_d;
+      victim_ptr_q       <= victim_ptr_d;
+      served_q           <= served_d;
+      blocked_q          <= blocked_d;
+      age_q              <= age_d;
+      win_head_q         <= win_head_d;
+      win_count_q        <= win_count_d;
+      t2_valid_q         <= t2_valid_d;
+      last_alloc_q       <= alloc;
+      last_served_q      <= served;
+      unpin_valid_q      <= unpin_valid_i;
+      last_unpin_valid_q <= unpin_valid_q;
+      last_done_valid_q  <= done_valid_i;
+      last_invalidate_q  <= invalidate_i;
     end
   end
 
@@ -469,18 +532,25 @@ module chr_tex_cache_tag
 
   // Payload is not reset
   always_ff @(posedge clk_i) begin
-    win_q         <= win_d;
-    t2_ctx_q      <= t2_ctx_d;
-    t2_set_q      <= t2_set_d;
-    t2_head_q     <= t2_head_d;
-    t2_todo_q     <= t2_todo_d;
-    t2_way_mask_q <= t2_way_mask_d;
-    t2_tag_q      <= t2_tag_d;
-    t2_owner_q    <= t2_owner_d;
-    last_slot_q   <= alloc_slot_o;
-    last_line_q   <= alloc_line_o;
-    last_ctx_q    <= ctx;
-    unpin_slot_q  <= unpin_slot_i;
+    win_q             <= win_d;
+    t2_ctx_q          <= t2_ctx_d;
+    t2_set_q          <= t2_set_d;
+    t2_head_q         <= t2_head_d;
+    t2_todo_q         <= t2_todo_d;
+    t2_way_mask_q     <= t2_way_mask_d;
+    t2_tag_q          <= t2_tag_d;
+    t2_owner_q        <= t2_owner_d;
+    t2_line_valid_q   <= t2_line_valid_d;
+    t2_pinned_q       <= t2_pinned_d;
+    t2_pin_one_q      <= t2_pin_one_d;
+    last_unpin_slot_q <= unpin_slot_q;
+    last_done_bank_q  <= done_bank_i;
+    last_done_slot_q  <= done_slot_i;
+    last_done_err_q   <= done_err_i;
+    last_slot_q       <= alloc_slot_o;
+    last_line_q       <= alloc_line_o;
+    last_ctx_q        <= ctx;
+    unpin_slot_q      <= unpin_slot_i;
   end
 
   assign present_o = present_q;
@@ -511,6 +581,7 @@ module chr_tex_cache_tag
   logic [TexBanks-1:0] served_foreign;
   logic [TexBanks-1:0][SetHiWidth-1:0] part_set;
   logic [TexBanks-1:0] stale_way;
+  logic [TexBanks-1:0] stale_flags;
   logic [TexBanks-1:0] double_alloc;
 
   // The patched read must agree with the lines, and a miss must not have a
@@ -519,6 +590,7 @@ module chr_tex_cache_tag
     for (int b = 0; b < TexBanks; b++) begin
       part_set[b] = win_q[ctx_idx][win_head_q[ctx_idx]].lines[b].set_hi;
       stale_way[b] = 1'b0;
+      stale_flags[b] = 1'b0;
       double_alloc[b] = 1'b0;
       for (int w = 0; w < TexWays; w++) begin
         logic [LineIdxWidth-1:0] idx;
@@ -529,6 +601,10 @@ module chr_tex_cache_tag
             last_ctx_q != owner_q[b][idx]) : (t2_tag_q[b][w] != tag_q[b][idx] ||
             t2_owner_q[b][w] != owner_q[b][idx]))) begin
           stale_way[b] = 1'b1;
+        end
+        if (t2_valid_q && ((set_valid[b][w] != valid_q[b][idx]) ||
+            (set_pinned[b][w] != pinned[b][idx]))) begin
+          stale_flags[b] = 1'b1;
         end
         if (alloc[b] && valid_q[b][idx] && (owner_q[b][idx] == ctx) &&
             (tag_q[b][idx] == head.lines[b].line)) begin
@@ -562,6 +638,7 @@ module chr_tex_cache_tag
       read_matches_part,
       t2_valid_q |-> (t2_set_q == part_set) && (t2_head_q == win_q[ctx_idx][win_head_q[ctx_idx]]))
   `CHR_ASSERT(read_matches_lines, stale_way == '0)
+  `CHR_ASSERT(flags_match_lines, stale_flags == '0)
   `CHR_ASSERT(line_allocated_once, double_alloc == '0)
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
   `CHR_ASSERT_KNOWN(invalidate_known, invalidate_i)
