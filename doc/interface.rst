@@ -1304,11 +1304,14 @@ only its own requests:
 - The cache queues each context's level steps apart, and a step waiting for its line holds
   only the steps of its own context behind it. Each context has 64 entries for tagged steps
   ahead of the data stage.
-- Every line fill in flight keeps its context. Both read clients work as chr_mem_port
-  describes for a client that serves several contexts: a fill's read is offered only while
-  the port has room for its context at that client, so a context that waits for tokens never
-  holds a client. The line reads of one context may be offered in any order, because each
-  read's tag names its fill.
+- Every line fill in flight keeps its context. A context holds at most MISS_SHARE of the
+  unit's 64 miss entries, and at most a quarter of MISS_SHARE, rounded up, of the 16 entries
+  of each cache bank. With shares that are multiples of 4 and add up to 64 or less, no
+  context waits for an entry that another context holds.
+- Both read clients work as chr_mem_port describes for a client that serves several
+  contexts: a fill's read is offered only while the port has room for its context at that
+  client, so a context that waits for tokens never holds a client. The line reads of one
+  context may be offered in any order, because each read's tag names its fill.
 
 The cache serves the level steps whose lines are present oldest first across contexts, by the
 order in which they were tagged, and the steps of one context in their own order. A step's
@@ -1318,6 +1321,11 @@ while the head of a context's queue has waited 2^(AgeWidth-2) tagged steps, wher
 each, so they too leave oldest first. The minor count stops in the same way while a step
 tagged in the pause waits at a head for 2^(AgeWidth-2) minor counts. Only steps tagged while
 both counts stand share an age, and they are served with the contexts in turn.
+
+A context whose oldest step has its lines lets at most 4 steps of other contexts go first.
+It is then served next whatever the ages, and contexts in that state are served in turn. So
+when the lines of many older steps of another context arrive together, the context's step
+waits for 4 of them, not for all of them.
 
 Lookup-table units
 ------------------
