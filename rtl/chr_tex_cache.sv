@@ -187,6 +187,7 @@ module chr_tex_cache
   // MISS TRACKER
   logic [TexBanks-1:0] bank_free;
   logic [NumContexts-1:0][MissCountWidth-1:0] miss_count;
+  logic [NumContexts-1:0][TexBanks-1:0][MissBankCountWidth-1:0] miss_bank_count;
   logic [TexBanks-1:0] alloc_valid;
   ctx_t alloc_ctx;
   line_addr_t [TexBanks-1:0] alloc_line;
@@ -221,6 +222,7 @@ module chr_tex_cache
       .bank_free_o  (bank_free),
       .alloc_entry_o(alloc_entry),
       .ctx_count_o  (miss_count),
+      .bank_count_o (miss_bank_count),
       .entry_busy_o (entry_busy),
       .req_valid_o  (line_rd_req_valid_o),
       .req_ready_i  (line_rd_req_ready_i),
@@ -288,6 +290,7 @@ module chr_tex_cache
       .age_minor_hold_i(age_minor_hold),
       .bank_free_i     (bank_free),
       .miss_count_i    (miss_count),
+      .miss_bank_count_i(miss_bank_count),
       .alloc_valid_o   (alloc_valid),
       .alloc_ctx_o     (alloc_ctx),
       .alloc_line_o    (alloc_line),

@@ -7,7 +7,8 @@ module chr_tex_cache_miss
     parameter  int unsigned EntriesPerBank = MissPerBank,
     localparam int unsigned EntryWidth     = (EntriesPerBank > 1) ? $clog2(EntriesPerBank) : 1,
     localparam int unsigned BankIdxWidth   = (Banks > 1) ? $clog2(Banks) : 1,
-    localparam int unsigned CountWidth     = $clog2(Banks * EntriesPerBank + 1)
+    localparam int unsigned CountWidth     = $clog2(Banks * EntriesPerBank + 1),
+    localparam int unsigned BankCountWidth = $clog2(EntriesPerBank + 1)
 ) (
     input logic clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -22,6 +23,7 @@ module chr_tex_cache_miss
     output logic       [      Banks-1:0]                     bank_free_o,
     output logic       [      Banks-1:0][    EntryWidth-1:0] alloc_entry_o,
     output logic       [NumContexts-1:0][    CountWidth-1:0] ctx_count_o,
+    output logic [NumContexts-1:0][Banks-1:0][BankCountWidth-1:0] bank_count_o,
     output logic       [      Banks-1:0][EntriesPerBank-1:0] entry_busy_o,
     input  logic       [NumContexts-1:0]                     exempt_i,
 
@@ -68,6 +70,8 @@ module chr_tex_cache_miss
   logic [Banks-1:0][EntriesPerBank-1:0][BeatWidth-1:0] beat_q;
   logic [NumContexts-1:0][CountWidth-1:0] count_d;
   logic [NumContexts-1:0][CountWidth-1:0] count_q;
+  logic [NumContexts-1:0][Banks-1:0][BankCountWidth-1:0] bank_count_d;
+  logic [NumContexts-1:0][Banks-1:0][BankCountWidth-1:0] bank_count_q;
 
   // FREE ENTRY PER BANK
   logic [Banks-1:0] alloc;
@@ -199,6 +203,7 @@ module chr_tex_cache_miss
     slot_d = slot_q;
     beat_d = beat_q;
     count_d = count_q;
+    bank_count_d = bank_count_q;
 
     for (int b = 0; b < Banks; b++) begin
       if (alloc[b]) begin
@@ -223,6 +228,15 @@ module chr_tex_cache_miss
         delta = delta - 1'b1;
       end
       count_d[c] = count_q[c] + delta;
+      for (int b = 0; b < Banks; b++) begin
+        if ((alloc_ctx_i == ctx_t'(c)) && alloc[b]) begin
+          bank_count_d[c][b] = bank_count_d[c][b] + 1'b1;
+        end
+        if (rsp_done && (rsp_bank == BankIdxWidth'(b)) &&
+            (ctx_q[rsp_bank][rsp_entry] == ctx_t'(c))) begin
+          bank_count_d[c][b] = bank_count_d[c][b] - 1'b1;
+        end
+      end
     end
 
     if (load) begin
@@ -242,15 +256,17 @@ module chr_tex_cache_miss
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      busy_q      <= '0;
-      issued_q    <= '0;
-      count_q     <= '0;
-      req_valid_q <= 1'b0;
+      busy_q       <= '0;
+      issued_q     <= '0;
+      count_q      <= '0;
+      bank_count_q <= '0;
+      req_valid_q  <= 1'b0;
     end else begin
-      busy_q      <= busy_d;
-      issued_q    <= issued_d;
-      count_q     <= count_d;
-      req_valid_q <= req_valid_d;
+      busy_q       <= busy_d;
+      issued_q     <= issued_d;
+      count_q      <= count_d;
+      bank_count_q <= bank_count_d;
+      req_valid_q  <= req_valid_d;
     end
   end
 
@@ -264,7 +280,8 @@ module chr_tex_cache_miss
     req_q  <= req_d;
   end
 
-  assign ctx_count_o = count_q;
+  assign ctx_count_o  = count_q;
+  assign bank_count_o = bank_count_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -295,6 +312,18 @@ module chr_tex_cache_miss
     for (int c = 0; c < NumContexts; c++) begin
       if (32'(count_q[c]) != busy_of(ctx_t'(c))) begin
         count_ok = 1'b0;
+      end
+      for (int b = 0; b < Banks; b++) begin
+        int unsigned n;
+        n = 0;
+        for (int e = 0; e < EntriesPerBank; e++) begin
+          if (busy_q[b][e] && (ctx_q[b][e] == ctx_t'(c))) begin
+            n++;
+          end
+        end
+        if (32'(bank_count_q[c][b]) != n) begin
+          count_ok = 1'b0;
+        end
       end
     end
   end

@@ -29,6 +29,7 @@ module chr_tex_cache_tag
     // MISS TRACKER
     input  logic       [    TexBanks-1:0]                     bank_free_i,
     input  logic       [ NumContexts-1:0][MissCountWidth-1:0] miss_count_i,
+    input  logic [NumContexts-1:0][TexBanks-1:0][MissBankCountWidth-1:0] miss_bank_count_i,
     output logic       [    TexBanks-1:0]                     alloc_valid_o,
     output ctx_t                                              alloc_ctx_o,
     output line_addr_t [    TexBanks-1:0]                     alloc_line_o,
@@ -315,12 +316,30 @@ module chr_tex_cache_tag
 
   assign room_above = room_above_all[ctx_idx];
 
+  // A context holds at most a quarter of its share, rounded up, of each bank's
+  // entries, so misses that fall in one bank never take another context's
+  // entries there.
+  logic [NumContexts-1:0][TexBanks-1:0] bank_room_all;
+  logic [TexBanks-1:0] bank_room;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      logic [MissBankCountWidth-1:0] limit;
+      limit = MissBankCountWidth'((8'(miss_share_i[c]) + 8'd3) >> 2);
+      for (int b = 0; b < TexBanks; b++) begin
+        bank_room_all[c][b] = (miss_bank_count_i[c][b] < limit);
+      end
+    end
+  end
+
+  assign bank_room = bank_room_all[ctx_idx];
+
   always_comb begin
     logic [BankWidth-1:0] taken;
     taken = '0;
     for (int b = 0; b < TexBanks; b++) begin
       alloc[b] = active && todo[b] && !hit[b] && victim_ok[b] && bank_free_i[b] &&
-          room_above[taken];
+          bank_room[b] && room_above[taken];
       taken = taken + BankWidth'(alloc[b]);
       served[b] = active && todo[b] && (hit[b] || alloc[b]);
       way[b] = hit[b] ? hit_way[b] : victim_way[b];

@@ -31,6 +31,7 @@ package chr_tex_pkg;
   // MISS TRACKER
   localparam int unsigned MissPerBank = TexMissEntries / TexBanks;
   localparam int unsigned MissCountWidth = $clog2(TexMissEntries + 1);
+  localparam int unsigned MissBankCountWidth = $clog2(MissPerBank + 1);
 
   // DESCRIPTORS
   localparam int unsigned DescPerContext = 4;  // entries that only the context fills

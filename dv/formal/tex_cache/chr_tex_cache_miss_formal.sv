@@ -45,6 +45,7 @@ module chr_tex_cache_miss_formal
   logic rsp_ready;
   mem_rd_rsp_t rsp;
   /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumContexts-1:0][Banks-1:0][1:0] bank_count;
   logic fill_we;
   logic fill_bank;
   logic [BeatWidth-1:0] fill_beat;
@@ -77,6 +78,7 @@ module chr_tex_cache_miss_formal
       .bank_free_o  (bank_free),
       .alloc_entry_o(alloc_entry),
       .ctx_count_o  (ctx_count),
+      .bank_count_o (bank_count),
       .entry_busy_o (entry_busy),
       .exempt_i     (exempt_i),
       .req_valid_o  (req_valid),
