@@ -37,6 +37,8 @@ module chr_tex_cache_data
   `include "chr_assert.svh"
 
   localparam int unsigned OutCountWidth = $clog2(TexOutDepth + 1);
+  localparam int unsigned PassLimit = 4;  // steps of other contexts a ready head lets by
+  localparam int unsigned PassWidth = $clog2(PassLimit + 1);
 
   // READY STEPS
   logic [NumContexts-1:0] ready;
@@ -81,19 +83,31 @@ module chr_tex_cache_data
         ((first.major == second.major) && count_before(first.minor, second.minor));
   endfunction
 
+  // A ready head that has let PassLimit steps of other contexts go first goes
+  // next, whatever its age, so a burst of another context's older steps whose
+  // lines arrive together holds it for a few steps only. Such heads go in turn.
   logic found;
   logic [NumContexts-1:0] win;
   logic [CtxWidth-1:0] pick;
   logic [CtxWidth-1:0] tie_first_q;  // context that wins a tie
+  logic [NumContexts-1:0][PassWidth-1:0] passed_q;
+  logic [NumContexts-1:0] due;
 
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
-      win[c] = ready[c];
+      due[c] = ready[c] && (passed_q[c] == PassWidth'(PassLimit));
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      win[c] = ready[c] && (due[c] || (due == '0));
       for (int d = 0; d < NumContexts; d++) begin
         logic d_first;
         d_first = (CtxWidth'(d) - tie_first_q) < (CtxWidth'(c) - tie_first_q);
-        if (d != c && ready[d] && (age_before(head_i[d].age, head_i[c].age) ||
-            (d_first && (head_i[d].age == head_i[c].age)))) begin
+        if (d != c && ready[d] && (due[d] == due[c]) &&
+            (due[c] ? d_first : (age_before(head_i[d].age, head_i[c].age) ||
+            (d_first && (head_i[d].age == head_i[c].age))))) begin
           win[c] = 1'b0;
         end
       end
@@ -278,6 +292,7 @@ module chr_tex_cache_data
       age_hold_q       <= 1'b0;
       age_minor_hold_q <= 1'b0;
       tie_first_q      <= '0;
+      passed_q         <= '0;
     end else begin
       d1_valid_q       <= d1_valid_d;
       d2_valid_q       <= d2_valid_d;
@@ -285,6 +300,13 @@ module chr_tex_cache_data
       age_minor_hold_q <= age_minor_hold_d;
       if (issue) begin
         tie_first_q <= pick + 1'b1;
+        for (int c = 0; c < NumContexts; c++) begin
+          if (CtxWidth'(c) == pick) begin
+            passed_q[c] <= '0;
+          end else if (ready[c] && (passed_q[c] != PassWidth'(PassLimit))) begin
+            passed_q[c] <= passed_q[c] + 1'b1;
+          end
+        end
       end
     end
   end
