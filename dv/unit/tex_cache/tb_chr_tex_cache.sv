@@ -285,22 +285,44 @@ module tb_chr_tex_cache;
   // AGE ORDER
   // The parts that the tag stage queues are numbered in tag order. Every read
   // of the data stage must take the oldest of the ready heads, unless the two
-  // carry the same age, which happens only while both age counts stand.
+  // carry the same age, which happens only while both age counts stand, or
+  // unless it takes a ready head that has let PassLimit reads of other
+  // contexts go first. While such a head waits, no other head may be read.
+  localparam int PassLimit = 4;
+
   longint tag_seq = 0;
   longint tag_order[NumContexts][$];
   int contested = 0;  // reads with another context's head ready too
   int contested_paused = 0;  // of them, while the major count stood
   int age_ties = 0;
+  int passed[NumContexts];  // reads of other contexts while the head was ready
+  int due_reads = 0;  // reads of a head that had let PassLimit reads go first
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (u_dut.u_data.issue) begin
         int pick;
         longint seq;
+        bit any_due;
         pick = int'(u_dut.u_data.pick);
         seq = (tag_order[pick].size() != 0) ? tag_order[pick].pop_front() : -1;
         check(seq >= 0, $sformatf("data stage read context %0d with nothing tagged", pick));
+        any_due = 1'b0;
         for (int c = 0; c < NumContexts; c++) begin
+          if (u_dut.u_data.ready[c] && passed[c] >= PassLimit) any_due = 1'b1;
+        end
+        if (any_due) begin
+          check(passed[pick] >= PassLimit,
+                $sformatf("data stage read context %0d while another head had let %0d reads pass",
+                          pick, PassLimit));
+          due_reads++;
+        end
+        for (int c = 0; c < NumContexts; c++) begin
+          if (c == pick) passed[c] = 0;
+          else if (u_dut.u_data.ready[c]) passed[c]++;
+        end
+        for (int c = 0; c < NumContexts; c++) begin
+          if (any_due) continue;
           if (c == pick || !u_dut.u_data.ready[c] || tag_order[c].size() == 0) continue;
           contested++;
           if (u_dut.age_hold) contested_paused++;
@@ -758,8 +780,8 @@ module tb_chr_tex_cache;
     end
     $display("tb_chr_tex_cache: %0d steps (%0d relaxed), %0d pass starts, %0d error beats, ways %b",
              completed, relaxed, passes, err_beats, cfg[0].way_mask);
-    $display("tb_chr_tex_cache: %0d reads between ready heads, %0d in an age pause, %0d by turn",
-             contested, contested_paused, age_ties);
+    $display("tb_chr_tex_cache: %0d reads between ready heads, %0d in an age pause, %0d by turn, %0d of a head passed %0d times",
+             contested, contested_paused, age_ties, due_reads, PassLimit);
     // Only one line read is held at a time here, so the minor count never stands and no two
     // ready heads share an age.
     check(age_ties == 0, $sformatf("%0d reads chose between heads of one age by turn", age_ties));
