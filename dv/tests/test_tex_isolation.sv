@@ -451,9 +451,10 @@ endtask
 
 // LINE READS OF A REGULATED CONTEXT
 // Context 1 reads at one byte per clock from an empty bucket and raises TexIsoLineMisses
-// misses at once, one line each, spread over the four banks. Context 0 then sends requests
-// on cold lines of its own, one every TexIsoLineGap clocks. The two contexts own disjoint
-// ways and half the miss entries each, so only the line client is shared.
+// misses at once, one line each. Context 0 then sends requests on cold lines of its own, one
+// every TexIsoLineGap clocks. Every line of both is in block row and column of even number,
+// so in cache bank 0. The two contexts own disjoint ways and half the miss entries each, so
+// they share only the line client and the entries of bank 0.
 localparam int unsigned TexIsoLineMisses = 32;
 localparam int unsigned TexIsoLineMeasured = 32;
 localparam int unsigned TexIsoLineGap = 32;
@@ -488,12 +489,12 @@ task automatic tex_iso_lines(output bit passed);
       render_write_list('{ctx_reg(1, REG_BURST), ctx_reg(1, REG_RATE)},
                         '{TexIsoSlowBurst, TexIsoSlowRate});
       for (int unsigned i = 0; i < TexIsoLineMisses; i++) begin
-        tex_iso_send(tex_iso_line_request(1, i % 16, 32 + i / 16));
+        tex_iso_send(tex_iso_line_request(1, 2 * (i % 16), 2 * (16 + i / 16)));
       end
       wait_cycles(200);
     end
     for (int unsigned i = 0; i < TexIsoLineMeasured; i++) begin
-      tex_iso_send(tex_iso_line_request(0, i % 16, 4 * phase + i / 16));
+      tex_iso_send(tex_iso_line_request(0, 2 * (i % 16), 2 * (2 * phase + i / 16)));
       wait_cycles(TexIsoLineGap - 1);
     end
     tex_iso_wait_answers(100 * TexIsoLineMisses * TexIsoSlowBurst);
