@@ -504,11 +504,14 @@ task automatic tex_iso_lines(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// ANISOTROPIC MISSES OF A REGULATED CONTEXT
+// ANISOTROPIC MISSES OF A SLOW CONTEXT
 // Context 1 sends TexIsoAnisoRequests 16x anisotropic trilinear requests over a full mip
-// chain, each on lines not read before, at one byte per clock. Each takes 32 level steps, so
-// its step queue fills. Context 0 samples a texture that stays in the cache.
+// chain, each on lines not read before, whose reads take TexIsoAnisoRead clocks. Each takes
+// 32 level steps, so its step queue fills, and its lines come back in bursts that make many
+// of its older steps ready at once. Context 0 samples a texture that stays in the cache.
 localparam int unsigned TexIsoAnisoRequests = 12;
+localparam int unsigned TexIsoAnisoRead = 1500;
+localparam int unsigned TexIsoAnisoHitGap = 16;  // clocks between context 0's requests
 localparam real TexIsoAnisoMajor = 24.0;  // texels between pixels along s
 localparam real TexIsoAnisoMinor = 1.5;  // texels between pixels along t
 
@@ -547,22 +550,21 @@ task automatic tex_iso_aniso(output bit passed);
   tex_iso_hits(0, 16, 256, 1);
   tex_iso_wait_answers(20_000);
   tex_iso_phase = 1;
-  tex_iso_hits(0, 16, TexIsoMeasured, 4);
+  tex_iso_hits(0, 16, TexIsoMeasured, TexIsoAnisoHitGap);
   tex_iso_wait_answers(20_000);
 
   // Context 0 beside the slow anisotropic requests
   tex_iso_phase = 2;
-  render_write_list('{ctx_reg(1, REG_BURST), ctx_reg(1, REG_RATE)},
-                    '{TexIsoSlowBurst, TexIsoSlowRate});
+  u_mem.set_id_latency(1, TexIsoAnisoRead, TexIsoAnisoRead);
   for (int unsigned i = 0; i < TexIsoAnisoRequests; i++) begin
     tex_iso_send(tex_iso_aniso_request(1, real'(16 * (i % 4)) + 0.5, real'(8 * i) + 0.5));
   end
   wait_cycles(400);
   full_before = tex_iso_full_clocks;
-  tex_iso_hits(0, 16, TexIsoMeasured, 4);
-  check(tex_iso_full_clocks - full_before >= 4 * TexIsoMeasured / 2,
+  tex_iso_hits(0, 16, TexIsoMeasured, TexIsoAnisoHitGap);
+  check(tex_iso_full_clocks - full_before >= TexIsoAnisoHitGap * TexIsoMeasured / 2,
         $sformatf("ctx 1's step queue was full for %0d of the %0d clocks of the measured hits",
-                  tex_iso_full_clocks - full_before, 4 * TexIsoMeasured));
+                  tex_iso_full_clocks - full_before, TexIsoAnisoHitGap * TexIsoMeasured));
   tex_iso_wait_answers(TexIsoBudget / 2);
   tex_iso_finish();
   tex_iso_compare(0, 1, 2, 0, TexIsoMeasured, "beside slow anisotropic requests");
