@@ -111,18 +111,20 @@ Test groups
      - texture requests put on unit 0 directly beside a context that floods the request port
        with requests waiting for a slow descriptor, that waits on slow descriptor fills, whose
        line reads stall for longer than the cache's age window while two other contexts flood
-       the unit with hits, or that reads at one byte per clock from an empty bucket. That last
-       context either raises 32 line misses at once beside the misses of the measured context,
-       or sends 16x anisotropic trilinear requests (4x on the small build) on cold lines beside
-       its hits, and its step queue must then be full for at least half of the measured clocks.
-       The two contexts own disjoint ways there. The measured context's latency, from the
+       the unit with hits, that reads at one byte per clock from an empty bucket and raises 32
+       line misses at once in the cache bank of the measured context's misses, or that sends
+       16x anisotropic trilinear requests (4x on the small build) on cold lines read in 1,500
+       clocks, with its step queue full for at least half of the measured clocks. The contexts
+       own disjoint ways in these last two, and half the miss entries each in the line test.
+       The cache unit test checks that a ready step lets at most four reads of other contexts
+       go first, and otherwise goes in age order. The measured context's latency, from the
        queueing of a request in the shader-core model to its texels, is compared with its
        figure from the same test without the flooding context. Its mean may exceed that figure
        by at most 8 clocks and its worst by at most 40. Returns must keep request order within
        a context and match the model. The small build has no contexts to flood the unit beside
        the stalled one, so there ``isolation_tex_age`` does not reach the age pause.
      - ``isolation_tex_port``, ``isolation_tex_fills``, ``isolation_tex_age``,
-       ``isolation_tex_lines``, ``isolation_tex_aniso``
+       ``isolation_tex_lines``, ``isolation_tex_aniso``, ``tb_chr_tex_cache``
    * - shared client isolation
      - one context, regulated or with slow reads, fills its own queue at a shared client while
        another context's waits there are compared with its figures from the same test
