@@ -1322,10 +1322,10 @@ each, so they too leave oldest first. The minor count stops in the same way whil
 tagged in the pause waits at a head for 2^(AgeWidth-2) minor counts. Only steps tagged while
 both counts stand share an age, and they are served with the contexts in turn.
 
-A context whose oldest step has its lines lets at most 4 steps of other contexts go first.
-It is then served next whatever the ages, and contexts in that state are served in turn. So
-when the lines of many older steps of another context arrive together, the context's step
-waits for 4 of them, not for all of them.
+The step at the head of a context's queue, once its lines are present, lets at most 4 steps
+of other contexts go first. It is then served next whatever the ages, and heads in that state
+are served with the contexts in turn. When the lines of many older steps of another context
+arrive together, the step therefore waits for 4 of them rather than for all.
 
 Lookup-table units
 ------------------
