@@ -26,13 +26,13 @@ module chr_tex_addr
     input  logic [NumContexts-1:0] step_free_i,  // the cache took a step out of its queue
 
     // DESCRIPTOR READ CLIENT
-    output logic        desc_rd_req_valid_o,
-    input  logic        desc_rd_req_ready_i,
-    output mem_rd_req_t desc_rd_req_o,
-    input  logic        desc_rd_rsp_valid_i,
-    output logic        desc_rd_rsp_ready_o,
-    input  mem_rd_rsp_t desc_rd_rsp_i,
-    input  logic [NumContexts-1:0] desc_rd_room_i,  // the port takes a read of the context
+    output logic                          desc_rd_req_valid_o,
+    input  logic                          desc_rd_req_ready_i,
+    output mem_rd_req_t                   desc_rd_req_o,
+    input  logic                          desc_rd_rsp_valid_i,
+    output logic                          desc_rd_rsp_ready_o,
+    input  mem_rd_rsp_t                   desc_rd_rsp_i,
+    input  logic        [NumContexts-1:0] desc_rd_room_i,  // the port takes a read of the context
 
     output fault_evt_t       fault_o,
     output logic             texel_cnt_valid_o,

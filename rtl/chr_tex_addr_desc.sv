@@ -35,13 +35,13 @@ module chr_tex_addr_desc
     output logic [          LevelOffWidth-1:0] level_wdata_o,
 
     // DESCRIPTOR READ CLIENT
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_rd_req_t rd_req_o,
-    input  logic        rd_rsp_valid_i,
-    output logic        rd_rsp_ready_o,
-    input  mem_rd_rsp_t rd_rsp_i,
-    input  logic [NumContexts-1:0] rd_room_i,  // the port takes a read of the context
+    output logic                          rd_req_valid_o,
+    input  logic                          rd_req_ready_i,
+    output mem_rd_req_t                   rd_req_o,
+    input  logic                          rd_rsp_valid_i,
+    output logic                          rd_rsp_ready_o,
+    input  mem_rd_rsp_t                   rd_rsp_i,
+    input  logic        [NumContexts-1:0] rd_room_i,       // the port takes a read of the context
 
     output fault_evt_t fault_o
 );

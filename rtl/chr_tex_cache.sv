@@ -28,13 +28,13 @@ module chr_tex_cache
     output tex_data_t out_o,
 
     // LINE READ CLIENT
-    output logic        line_rd_req_valid_o,
-    input  logic        line_rd_req_ready_i,
-    output mem_rd_req_t line_rd_req_o,
-    input  logic        line_rd_rsp_valid_i,
-    output logic        line_rd_rsp_ready_o,
-    input  mem_rd_rsp_t line_rd_rsp_i,
-    input  logic [NumContexts-1:0] line_rd_room_i  // the port takes a read of the context
+    output logic                          line_rd_req_valid_o,
+    input  logic                          line_rd_req_ready_i,
+    output mem_rd_req_t                   line_rd_req_o,
+    input  logic                          line_rd_rsp_valid_i,
+    output logic                          line_rd_rsp_ready_o,
+    input  mem_rd_rsp_t                   line_rd_rsp_i,
+    input  logic        [NumContexts-1:0] line_rd_room_i  // the port takes a read of the context
 );
 
   `include "chr_assert.svh"
@@ -187,7 +187,7 @@ module chr_tex_cache
   // MISS TRACKER
   logic [TexBanks-1:0] bank_free;
   logic [NumContexts-1:0][MissCountWidth-1:0] miss_count;
-  logic [NumContexts-1:0][TexBanks-1:0][MissBankCountWidth-1:0] miss_bank_count;
+  bank_count_t [NumContexts-1:0] miss_bank_count;
   logic [TexBanks-1:0] alloc_valid;
   ctx_t alloc_ctx;
   line_addr_t [TexBanks-1:0] alloc_line;

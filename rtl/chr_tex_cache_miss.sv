@@ -16,27 +16,27 @@ module chr_tex_cache_miss
     /* verilator lint_on SYNCASYNCNET */
 
     // ALLOCATION, ONE CONTEXT PER CLOCK
-    input  logic       [      Banks-1:0]                     alloc_valid_i,
-    input  ctx_t                                             alloc_ctx_i,
-    input  line_addr_t [      Banks-1:0]                     alloc_line_i,
-    input  logic       [      Banks-1:0][  LineIdxWidth-1:0] alloc_slot_i,
-    output logic       [      Banks-1:0]                     bank_free_o,
-    output logic       [      Banks-1:0][    EntryWidth-1:0] alloc_entry_o,
-    output logic       [NumContexts-1:0][    CountWidth-1:0] ctx_count_o,
-    output logic [NumContexts-1:0][Banks-1:0][BankCountWidth-1:0] bank_count_o,
-    output logic       [      Banks-1:0][EntriesPerBank-1:0] entry_busy_o,
-    input  logic       [NumContexts-1:0]                     exempt_i,
+    input  logic       [      Banks-1:0]                                         alloc_valid_i,
+    input  ctx_t                                                                 alloc_ctx_i,
+    input  line_addr_t [      Banks-1:0]                                         alloc_line_i,
+    input  logic       [      Banks-1:0][  LineIdxWidth-1:0]                     alloc_slot_i,
+    output logic       [      Banks-1:0]                                         bank_free_o,
+    output logic       [      Banks-1:0][    EntryWidth-1:0]                     alloc_entry_o,
+    output logic       [NumContexts-1:0][    CountWidth-1:0]                     ctx_count_o,
+    output logic       [NumContexts-1:0][         Banks-1:0][BankCountWidth-1:0] bank_count_o,
+    output logic       [      Banks-1:0][EntriesPerBank-1:0]                     entry_busy_o,
+    input  logic       [NumContexts-1:0]                                         exempt_i,
 
     // LINE READ CLIENT
-    output logic        req_valid_o,
-    input  logic        req_ready_i,
-    output mem_rd_req_t req_o,
-    input  logic        rsp_valid_i,
-    output logic        rsp_ready_o,
+    output logic                          req_valid_o,
+    input  logic                          req_ready_i,
+    output mem_rd_req_t                   req_o,
+    input  logic                          rsp_valid_i,
+    output logic                          rsp_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the entry keeps the context
-    input  mem_rd_rsp_t rsp_i,
+    input  mem_rd_rsp_t                   rsp_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic [NumContexts-1:0] rd_room_i,  // the port takes a read of the context
+    input  logic        [NumContexts-1:0] rd_room_i,    // the port takes a read of the context
 
     // FILL WRITES AND COMPLETIONS
     output logic                    fill_we_o,

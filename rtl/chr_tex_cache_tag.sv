@@ -27,17 +27,17 @@ module chr_tex_cache_tag
     input  logic                       age_minor_hold_i,  // stop the minor count too
 
     // MISS TRACKER
-    input  logic       [    TexBanks-1:0]                     bank_free_i,
-    input  logic       [ NumContexts-1:0][MissCountWidth-1:0] miss_count_i,
-    input  logic [NumContexts-1:0][TexBanks-1:0][MissBankCountWidth-1:0] miss_bank_count_i,
-    output logic       [    TexBanks-1:0]                     alloc_valid_o,
-    output ctx_t                                              alloc_ctx_o,
-    output line_addr_t [    TexBanks-1:0]                     alloc_line_o,
-    output logic       [    TexBanks-1:0][  LineIdxWidth-1:0] alloc_slot_o,
-    input  logic                                              done_valid_i,
-    input  logic       [   BankWidth-1:0]                     done_bank_i,
-    input  logic       [LineIdxWidth-1:0]                     done_slot_i,
-    input  logic                                              done_err_i,
+    input  logic        [    TexBanks-1:0]                     bank_free_i,
+    input  logic        [ NumContexts-1:0][MissCountWidth-1:0] miss_count_i,
+    input  bank_count_t [ NumContexts-1:0]                     miss_bank_count_i,
+    output logic        [    TexBanks-1:0]                     alloc_valid_o,
+    output ctx_t                                               alloc_ctx_o,
+    output line_addr_t  [    TexBanks-1:0]                     alloc_line_o,
+    output logic        [    TexBanks-1:0][  LineIdxWidth-1:0] alloc_slot_o,
+    input  logic                                               done_valid_i,
+    input  logic        [   BankWidth-1:0]                     done_bank_i,
+    input  logic        [LineIdxWidth-1:0]                     done_slot_i,
+    input  logic                                               done_err_i,
 
     // DATA STAGE
     input  logic [TexBanks-1:0]                      unpin_valid_i,

@@ -50,6 +50,7 @@ package chr_tex_pkg;
   localparam int unsigned DiffWidth = 33;  // quad difference of a 16.16 coordinate
 
   typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [TexBanks-1:0][MissBankCountWidth-1:0] bank_count_t;  // miss entries per bank
 
   // DESCRIPTOR
   typedef struct packed {
