@@ -509,7 +509,7 @@ endtask
 // chain, each on lines not read before, whose reads take TexIsoAnisoRead clocks. Each takes
 // 32 level steps, so its step queue fills, and its lines come back in bursts that make many
 // of its older steps ready at once. Context 0 samples a texture that stays in the cache.
-localparam int unsigned TexIsoAnisoRequests = 12;
+localparam int unsigned TexIsoAnisoRequests = 192 / MaxAniso;  // 384 level steps
 localparam int unsigned TexIsoAnisoRead = 1500;
 localparam int unsigned TexIsoAnisoHitGap = 16;  // clocks between context 0's requests
 localparam real TexIsoAnisoMajor = 24.0;  // texels between pixels along s
