@@ -1,7 +1,7 @@
 #!/usr/bin/env bash
 # Runs the planted-fault mutants of dv/mutants/mutants.tsv, each on its own copy of rtl/.
 # Usage: tools/mutants.sh [--ci] [--only ID[,ID...]] [TABLE] [OUTDIR]
-# --ci runs only the rows whose ci column is yes.
+# --ci runs only the rows whose ci column is yes. JOBS sets the runs at once (default nproc).
 # RTL_SOURCE names another RTL folder to copy instead of rtl/.
 set -u
 cd "$(dirname "$0")/.."
@@ -72,7 +72,7 @@ simulate() {
 
 run_mutant() {
   local id=$1 file=$2 line=$3 flist=$4 top=$5 test=$6 seed=$7 old=$8 new=$9
-  local dir="$out/$id" result actual
+  local dir="$out/$id" result actual start=$SECONDS
   rm -rf "$dir"
   mkdir -p "$dir"
   cp -r "$out/snapshot/rtl" "$dir/rtl"
@@ -93,7 +93,7 @@ run_mutant() {
     esac
   fi
   rm -rf "$dir/rtl"
-  printf '%s %s %s:%s %s\n' "$result" "$id" "$file" "$line" "$test"
+  printf '%s %s %s:%s %s %ss\n' "$result" "$id" "$file" "$line" "$test" $((SECONDS - start))
 }
 
 baseline() {
