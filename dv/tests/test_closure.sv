@@ -126,29 +126,6 @@ function automatic int unsigned closure_texture_reads(input int unsigned ctx,
   return count;
 endfunction
 
-// SCENES
-// Random triangles with two textures, larger than the render area so that most quads miss.
-function automatic chr_scene_pkg::scene_pass_t closure_textured_pass(input int unsigned seed,
-                                                                     input int unsigned width,
-                                                                     input int unsigned height);
-  /* verilator no_inline_task */
-  chr_scene_pkg::random_options_t options;
-  options = chr_scene_pkg::random_options_default();
-  options.triangles = 30;
-  options.use_textures = 1'b1;
-  return chr_scene_pkg::random_pass(seed, width, height, options);
-endfunction
-
-function automatic chr_scene_pkg::scene_pass_t closure_plain_pass(input int unsigned seed,
-                                                                  input int unsigned width,
-                                                                  input int unsigned height);
-  /* verilator no_inline_task */
-  chr_scene_pkg::random_options_t options;
-  options = chr_scene_pkg::random_options_default();
-  options.triangles = 30;
-  return chr_scene_pkg::random_pass(seed, width, height, options);
-endfunction
-
 // One textured rect whose only descriptor is valid or has a wrap mode of 3, in a format that
 // lacks some channels.
 function automatic chr_scene_pkg::scene_pass_t closure_format_pass(input logic [3:0] format,
@@ -244,33 +221,12 @@ task automatic closure_forget(ref chr_ref_pkg::image_t expected, input reg_ctx_t
   foreach (built.scene.passes[p]) review_remove_target(expected, built.scene.passes[p]);
 endtask
 
-// A context that ends its ring is checked against the model.
-task automatic closure_finish(input int unsigned c, input reg_ctx_t built,
-                              input longint unsigned timeout);
-  bit ok;
-  wait_ring_tail(c, built.ring.ring_head, timeout, ok);
-  if (ok) render_check_context(c, built.ring, built.result, 1'b0);
-endtask
-
 // One pass of a fresh scene in the context's own heap, checked against the model.
 task automatic closure_recover(input int unsigned c, input int unsigned seed,
                                ref chr_ref_pkg::image_t expected, input string what);
-  chr_scene_pkg::scene_pass_t passes[$];
-  chr_ref_pkg::image_t image;
-  reg_ctx_t recovery;
   render_target_t targets[$];
-  passes.push_back(closure_plain_pass(seed, 40, 32));
-  reg_build(c, passes, ClosureRecoveryOffset, image, expected, recovery);
-  foreach (image[addr]) u_mem.write_byte(addr, image[addr]);
-  recovery.result = chr_ref_pkg::run_context(expected, recovery.ring);
-  u_shader.clear_stats();
-  u_mem.clear_log();
-  ctx_window(c, 0, region(c), region(c) + RegionSize - 1, 1'b1, 1'b1);
-  ctx_window(c, 1, '0, '0, 1'b0, 1'b0);
-  reg_program(c, recovery.ring, 32'h1, 1'b1);
-  closure_finish(c, recovery, 300_000);
-  reg_targets(c, recovery, targets);
-  reg_compare(expected, targets, what);
+  fresh_pass_run(c, random_scene_pass(seed, 40, 32, 30, 1'b0), ClosureRecoveryOffset, expected,
+                 300_000, what, targets);
 endtask
 
 // Registers of a context after its reset: ring state, status, fault and counters cleared.
@@ -360,7 +316,7 @@ task automatic closure_zero_texels(output bit passed);
 
     for (int c = 0; c < NumContexts; c++) begin
       if (c == bystander) begin
-        closure_finish(c, built[c], 200_000);
+        ring_finish(c, built[c], 200_000);
       end else begin
         wait_reg(ctx_reg(c, IRQ_STATUS), 32'h2, 32'h2, 200_000, ok);
         if (!ok) fail($sformatf("ctx %0d: no fault reported", c));
@@ -412,7 +368,7 @@ task automatic closure_halt_texels(output bit passed);
       if (c == 0) begin
         passes[c].push_back(closure_hit_pass(1200 + 10 * round));
       end else begin
-        passes[c].push_back(closure_textured_pass(1202 + 10 * round + c, 32, 32));
+        passes[c].push_back(random_scene_pass(1202 + 10 * round + c, 32, 32, 30, 1'b1));
       end
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
@@ -450,7 +406,7 @@ task automatic closure_halt_texels(output bit passed);
     zero_after += closure_late_zero;
     closure_watch_from = Never;
 
-    for (int c = 1; c < NumContexts; c++) closure_finish(c, built[c], 400_000);
+    for (int c = 1; c < NumContexts; c++) ring_finish(c, built[c], 400_000);
     reg_texel_report();
     reg_compare(expected, targets, $sformatf("%s round %0d", test_name, round));
     u_shader.set_random_mode();
@@ -550,8 +506,7 @@ task automatic closure_reset_busy(output bit passed);
     if (round < 2) begin
       for (int c = 0; c < NumContexts; c++) begin
         passes[c].delete();
-        if (c % 2 == 0) passes[c].push_back(closure_textured_pass(800 + 10 * round + c, 64, 32));
-        else passes[c].push_back(closure_plain_pass(800 + 10 * round + c, 64, 32));
+        passes[c].push_back(random_scene_pass(800 + 10 * round + c, 64, 32, 30, c % 2 == 0));
       end
       closure_build(passes, RenderHeapOffset, image, expected, built, targets);
       u_mem.set_latency(100, 400, 20, 200);
@@ -574,7 +529,7 @@ task automatic closure_reset_busy(output bit passed);
       bit ok;
       preempt_timing(3_000_000, 10, 200, 10, 100, 600);
       victim_passes.push_back(preempt_victim_pass(830 + test_seed % 1000, 64, 64, 12, 1'b0));
-      priority_passes.push_back(preempt_priority_pass(831, 64, 32));
+      priority_passes.push_back(random_scene_pass(831, 64, 32, 20, 1'b0));
       preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
       preempt_ring(setup.preemptor.ring.ring_head, 400, 50, ok);
       start = cycle;
@@ -606,15 +561,14 @@ task automatic closure_reset_busy(output bit passed);
     // A fresh scene on every context
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
-      passes[c].push_back((c % 2 == 1) ? closure_textured_pass(850 + 10 * round + c, 32, 32)
-                                       : closure_plain_pass(850 + 10 * round + c, 32, 32));
+      passes[c].push_back(random_scene_pass(850 + 10 * round + c, 32, 32, 30, c % 2 == 1));
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
     u_mem.set_latency(1, 200, 1, 200);
     u_shader.set_latency(0, 300);
     closure_load(image, built);
     for (int c = 0; c < NumContexts; c++) reg_program(c, built[c].ring, 32'h1, 1'b1);
-    for (int c = 0; c < NumContexts; c++) closure_finish(c, built[c], 400_000);
+    for (int c = 0; c < NumContexts; c++) ring_finish(c, built[c], 400_000);
     reg_texel_report();
     reg_compare(expected, targets, $sformatf("%s round %0d after the reset", test_name, round));
     hw_reset(tb_random(3, 20));
@@ -643,8 +597,8 @@ task automatic closure_reset_ctx_busy(output bit passed);
     if (victim > 0) hw_reset(tb_random(3, 20));
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
-      passes[c].push_back(closure_textured_pass(900 + 10 * victim + c, 64, 32));
-      if (c == victim) passes[c].push_back(closure_textured_pass(905 + 10 * victim, 32, 32));
+      passes[c].push_back(random_scene_pass(900 + 10 * victim + c, 64, 32, 30, 1'b1));
+      if (c == victim) passes[c].push_back(random_scene_pass(905 + 10 * victim, 32, 32, 30, 1'b1));
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
     closure_forget(expected, built[victim]);
@@ -674,7 +628,7 @@ task automatic closure_reset_ctx_busy(output bit passed);
     write_reg(ctx_reg(victim, RING_HEAD), 32'h0);
 
     for (int c = 0; c < NumContexts; c++) begin
-      if (c != victim) closure_finish(c, built[c], 600_000);
+      if (c != victim) ring_finish(c, built[c], 600_000);
     end
     reg_texel_report();
     reg_compare(expected, targets, $sformatf("%s ctx %0d reset", test_name, victim));
@@ -698,7 +652,7 @@ task automatic closure_reset_ctx_save(output bit passed);
 
   preempt_timing(1_500_000, 10, 200, 10, 100, 600);
   victim_passes.push_back(preempt_victim_pass(961 + test_seed % 1000, 64, 64, 12, 1'b0));
-  priority_passes.push_back(preempt_priority_pass(962, 64, 64));
+  priority_passes.push_back(random_scene_pass(962, 64, 64, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
   preempt_ring(setup.preemptor.ring.ring_head, 400, 50, ok);
   saving = 1'b0;
@@ -715,7 +669,7 @@ task automatic closure_reset_ctx_save(output bit passed);
   check(refused > 0, "no write was refused during the victim's reset");
   write_reg(ctx_reg(PreemptVictim, RING_HEAD), 32'h0);
 
-  preempt_finish(setup.preemptor, PreemptPriority, 300_000);
+  ring_finish(PreemptPriority, setup.preemptor, 300_000);
   closure_forget(setup.expected, setup.victim);
   reg_compare(setup.expected, setup.targets, $sformatf("%s before the victim's next pass",
                                                        test_name));
@@ -747,7 +701,7 @@ task automatic closure_tex_axi_error(output bit passed);
   set_budget(1_500_000);
   for (int c = 0; c < NumContexts; c++) begin
     passes[c].delete();
-    passes[c].push_back(closure_textured_pass(1000 + c, 64, 32));
+    passes[c].push_back(random_scene_pass(1000 + c, 64, 32, 30, 1'b1));
   end
   closure_build(passes, RenderHeapOffset, image, expected, built, targets);
   closure_forget(expected, built[1]);
@@ -779,20 +733,12 @@ task automatic closure_tex_axi_error(output bit passed);
   wait_reg(ctx_reg(1, IRQ_STATUS), 32'h2, 32'h2, 200_000, ok);
   if (!ok) fail("ctx 1: no fault reported");
 
-  for (int c = 0; c < NumContexts; c++) if (c != 1) closure_finish(c, built[c], 600_000);
+  for (int c = 0; c < NumContexts; c++) if (c != 1) ring_finish(c, built[c], 600_000);
   expect_reg(ctx_reg(1, FAULT_CAUSE), 32'(FAULT_AXI_READ), 32'hF);
   expect_reg(ctx_reg(1, IRQ_STATUS), 32'h2, 32'h2);
   check(irq[1] === 1'b1, "ctx 1: irq_o low after its fault");
   read_reg(ctx_reg(1, FAULT_ADDR), fault_addr);
-  found = 1'b0;
-  foreach (u_mem.log_q[i]) begin
-    if (!found && !u_mem.log_q[i].write && u_mem.log_q[i].id == 1 &&
-        u_mem.log_q[i].resp != 2'(RespOkay)) begin
-      found = 1'b1;
-      error_first = u_mem.log_q[i].addr;
-      error_last = error_first + addr_t'((u_mem.log_q[i].len + 1) * AxiBeatBytes - 1);
-    end
-  end
+  found = first_error_read(1, error_first, error_last);
   check(found, "no read of ctx 1 got the error response");
   if (found) begin
     check(fault_addr >= error_first && fault_addr <= error_last,
@@ -869,7 +815,7 @@ task automatic closure_prio_window_fault(output bit passed);
   check(fault_addr > limit - 4096 && fault_addr <= limit + 1 && fault_addr % AxiBeatBytes == 0,
         $sformatf("FAULT_ADDR 0x%08h, window 0 ends at 0x%08h", fault_addr, limit));
   closure_forget(setup.expected, setup.preemptor);
-  preempt_finish(setup.victim, PreemptVictim, 400_000);
+  ring_finish(PreemptVictim, setup.victim, 400_000);
   preempt_check_restored(setup, 1'b1, 1'b1);
 
   ctx_reset(PreemptPriority, 100_000, ok);

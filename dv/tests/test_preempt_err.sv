@@ -601,17 +601,6 @@ function automatic chr_scene_pkg::scene_pass_t preempt_victim_pass(input int uns
   return pass;
 endfunction
 
-// One or two tiles of random triangles.
-function automatic chr_scene_pkg::scene_pass_t preempt_priority_pass(input int unsigned seed,
-                                                                     input int unsigned width,
-                                                                     input int unsigned height);
-  /* verilator no_inline_task */
-  chr_scene_pkg::random_options_t options;
-  options = chr_scene_pkg::random_options_default();
-  options.triangles = 20;
-  return chr_scene_pkg::random_pass(seed, width, height, options);
-endfunction
-
 // A tile whose second triangle has a negative INV_W.
 function automatic chr_scene_pkg::scene_pass_t preempt_bad_pass();
   /* verilator no_inline_task */
@@ -680,14 +669,6 @@ task automatic preempt_start(inout preempt_setup_t setup,
   reg_program(PreemptVictim, setup.victim.ring, 32'h1, victim_doorbell);
 endtask
 
-// A context that ends its ring: tail, counters and interrupt against the model.
-task automatic preempt_finish(input reg_ctx_t built, input int unsigned ctx,
-                              input longint unsigned timeout);
-  bit ok;
-  wait_ring_tail(ctx, built.ring.ring_head, timeout, ok);
-  if (ok) render_check_context(ctx, built.ring, built.result, 1'b0);
-endtask
-
 // A context that faulted: cause, address and interrupt, with its targets out of the compare.
 task automatic preempt_expect_fault(inout preempt_setup_t setup, input int unsigned ctx,
                                     input reg_ctx_t built, input fault_cause_e cause);
@@ -701,9 +682,6 @@ endtask
 // compared with the model.
 task automatic preempt_recover(inout preempt_setup_t setup, input int unsigned ctx,
                                input int unsigned seed, input bit reset);
-  chr_scene_pkg::scene_pass_t passes[$];
-  reg_ctx_t recovery;
-  chr_ref_pkg::image_t image;
   render_target_t targets[$];
   bit ok;
   if (reset) ctx_reset(ctx, 100_000, ok);
@@ -716,19 +694,9 @@ task automatic preempt_recover(inout preempt_setup_t setup, input int unsigned c
   check(irq[ctx] === 1'b0, $sformatf("ctx %0d: irq_o high after its reset", ctx));
   check(u_mem.outstanding_reads(ctx) == 0 && u_mem.outstanding_writes(ctx) == 0,
         $sformatf("ctx %0d has bursts outstanding after its reset", ctx));
-  u_mem.clear_log();
-
-  passes.push_back(preempt_priority_pass(seed, 64, 64));
-  reg_build(ctx, passes, PreemptRecoveryOffset, image, setup.expected, recovery);
-  foreach (image[addr]) u_mem.write_byte(addr, image[addr]);
-  recovery.result = chr_ref_pkg::run_context(setup.expected, recovery.ring);
-  u_shader.clear_stats();
-  ctx_window(ctx, 0, region(ctx), region(ctx) + RegionSize - 1, 1'b1, 1'b1);
-  ctx_window(ctx, 1, '0, '0, 1'b0, 1'b0);
-  reg_program(ctx, recovery.ring, 32'h1, 1'b1);
-  preempt_finish(recovery, ctx, 200_000);
-  reg_targets(ctx, recovery, targets);
-  reg_compare(setup.expected, targets, $sformatf("%s ctx %0d after its reset", test_name, ctx));
+  fresh_pass_run(ctx, random_scene_pass(seed, 64, 64, 20, 1'b0), PreemptRecoveryOffset,
+                 setup.expected, 200_000, $sformatf("%s ctx %0d after its reset", test_name, ctx),
+                 targets);
   setup.targets = {setup.targets, targets};
 endtask
 
@@ -779,7 +747,7 @@ task automatic preempt_victim_fault(output bit passed);
 
   preempt_timing(600_000, 10, 200, 10, 100, 600);
   victim_passes.push_back(preempt_victim_pass(501 + test_seed % 1000, 64, 64, 16, 1'b0));
-  priority_passes.push_back(preempt_priority_pass(502, 64, 32));
+  priority_passes.push_back(random_scene_pass(502, 64, 32, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b0);
   writable_end = setup.save_base + addr_t'(4096 * tb_random(2, 7));
   note($sformatf("save area 0x%08h, writable up to 0x%08h", setup.save_base, writable_end));
@@ -791,7 +759,7 @@ task automatic preempt_victim_fault(output bit passed);
   wait_reg(ctx_reg(PreemptVictim, IRQ_STATUS), 32'h2, 32'h2, 100_000, ok);
   if (!ok) fail("victim: no fault reported");
   preempt_wait_released(PreemptVictim, 20_000, ok);
-  preempt_finish(setup.preemptor, PreemptPriority, 200_000);
+  ring_finish(PreemptPriority, setup.preemptor, 200_000);
 
   // The fault and the save up to it
   preempt_expect_fault(setup, PreemptVictim, setup.victim, FAULT_WIN_WRITE);
@@ -834,7 +802,7 @@ task automatic preempt_victim_reset(output bit passed);
 
   preempt_timing(600_000, 10, 200, 10, 100, 600);
   victim_passes.push_back(preempt_victim_pass(511 + test_seed % 1000, 64, 64, 16, 1'b0));
-  priority_passes.push_back(preempt_priority_pass(512, 64, 64));
+  priority_passes.push_back(random_scene_pass(512, 64, 64, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   reset_done = 1'b0;
@@ -854,7 +822,7 @@ task automatic preempt_victim_reset(output bit passed);
     note($sformatf("context reset took %0d clocks", cycle - reset_start));
   end
   u_mem.set_id_latency(PreemptVictim, 0, 0);
-  preempt_finish(setup.preemptor, PreemptPriority, 200_000);
+  ring_finish(PreemptPriority, setup.preemptor, 200_000);
   preempt_report(test_name, 1'b1);
   preempt_save_span(0, save_bytes, aw_first, beat_last);
   check(save_bytes == SaveAreaBytes, $sformatf("%0d save bytes, one save of %0d expected",
@@ -917,7 +885,7 @@ task automatic preempt_prio_fault(output bit passed);
   render_expect_list('{ctx_reg(PreemptPriority, FAULT_ADDR)},
                      '{setup.preemptor.result.fault_addr}, '{32'hFFFF_FFFF});
   preempt_expect_fault(setup, PreemptPriority, setup.preemptor, FAULT_BAD_RECORD);
-  preempt_finish(setup.victim, PreemptVictim, 300_000);
+  ring_finish(PreemptVictim, setup.victim, 300_000);
   preempt_check_restored(setup, 1'b1, 1'b1);
   passed = (test_failures == 0);
 endtask
@@ -931,15 +899,15 @@ task automatic preempt_late_z(output bit passed);
 
   preempt_timing(800_000, 10, 200, 10, 50, 500);
   victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 14, 1'b1));
-  priority_passes.push_back(preempt_priority_pass(532, 64, 32));
-  priority_passes.push_back(preempt_priority_pass(533, 32, 32));
+  priority_passes.push_back(random_scene_pass(532, 64, 32, 20, 1'b0));
+  priority_passes.push_back(random_scene_pass(533, 32, 32, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   for (int round = 0; round < 2; round++) begin
     preempt_ring(round + 1, 800, 50, ok);
     wait_ring_tail(PreemptPriority, round + 1, 200_000, ok);
   end
-  preempt_finish(setup.victim, PreemptVictim, 400_000);
+  ring_finish(PreemptVictim, setup.victim, 400_000);
   render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
   preempt_check_restored(setup, 1'b0, 1'b0);
   passed = (test_failures == 0);
@@ -970,7 +938,7 @@ task automatic preempt_save_regulated(output bit passed);
   preempt_timing(600_000, 20, 200, 0, 50, 300);
   victim_passes.push_back(preempt_victim_pass(541 + test_seed % 1000, 64, 64, 12, 1'b0));
   victim_passes[0].depth_store = 1'b0;
-  priority_passes.push_back(preempt_priority_pass(542, 32, 32));
+  priority_passes.push_back(random_scene_pass(542, 32, 32, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1, PreemptRateQuarter,
                 PreemptSmallBucket);
 
@@ -1003,8 +971,8 @@ task automatic preempt_save_regulated(output bit passed);
   end
 
   // Later requests wait for the debt
-  preempt_finish(setup.victim, PreemptVictim, 300_000);
-  preempt_finish(setup.preemptor, PreemptPriority, 100_000);
+  ring_finish(PreemptVictim, setup.victim, 300_000);
+  ring_finish(PreemptPriority, setup.preemptor, 100_000);
   next_burst = 0;
   foreach (u_mem.log_q[i]) begin
     if (int'(u_mem.log_q[i].id) == PreemptVictim && u_mem.log_q[i].cycle > beat_last) begin

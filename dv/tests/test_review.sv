@@ -549,15 +549,7 @@ task automatic review_fault_test(input bit axi_error, input int unsigned seed, o
   check(irq[1] === 1'b1, "ctx 1: irq_o low after its fault");
   read_reg(ctx_reg(1, FAULT_ADDR), fault_addr);
   if (axi_error) begin
-    found_error = 1'b0;
-    foreach (u_mem.log_q[i]) begin
-      if (!found_error && !u_mem.log_q[i].write && u_mem.log_q[i].id == 1 &&
-          u_mem.log_q[i].resp != 2'(RespOkay)) begin
-        found_error = 1'b1;
-        error_first = u_mem.log_q[i].addr;
-        error_last = error_first + addr_t'((u_mem.log_q[i].len + 1) * AxiBeatBytes - 1);
-      end
-    end
+    found_error = first_error_read(1, error_first, error_last);
     check(found_error, "no read of ctx 1 got the error response");
     if (found_error) begin
       check(fault_addr >= error_first && fault_addr <= error_last,
