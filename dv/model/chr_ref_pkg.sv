@@ -1684,14 +1684,29 @@ package chr_ref_pkg;
     end
   endfunction
 
-  // Renders and stores one tile job, tile rows row_first to row_last (an RGBA16F half or the
-  // whole tile). Returns 0 on a fault.
-  function automatic bit render_tile(ref image_t image, input pass_t pass, input int tx,
-                                     input int ty, input int row_first, input int row_last,
-                                     inout ref_result_t result);
+  // Widens the depth span of each 8x8 block of the tile, numbered 4 * (y / 8) + x / 8 in
+  // pixels, to every depth the tile holds now.
+  function automatic void depth_span_add(const ref logic [31:0] ds[4096],
+                                         ref logic [23:0] span_lo[16],
+                                         ref logic [23:0] span_hi[16]);
+    for (int i = 0; i < 4096; i++) begin
+      int block;
+      block = 4 * ((i / 128) / 8) + ((i / 4) % 32) / 8;
+      if (ds[i][23:0] < span_lo[block]) span_lo[block] = ds[i][23:0];
+      if (ds[i][23:0] > span_hi[block]) span_hi[block] = ds[i][23:0];
+    end
+  endfunction
+
+  // Prepares a tile and draws its stream up to record last_record (all of it when negative).
+  // With span set, the depth span of each block takes in the prepared depths and every depth
+  // written after each triangle.
+  function automatic bit tile_draw(ref image_t image, ref stored_t color[4096],
+                                   ref logic [31:0] ds[4096], input pass_t pass, input int tx,
+                                   input int ty, input int row_first, input int row_last,
+                                   input int last_record, input bit span,
+                                   ref logic [23:0] span_lo[16], ref logic [23:0] span_hi[16],
+                                   inout ref_result_t result);
     /* verilator no_inline_task */
-    stored_t color[4096];
-    logic [31:0] ds[4096];
     bit late_seen[256];
     int tile;
     addr_t entry;
@@ -1735,10 +1750,18 @@ package chr_ref_pkg;
       raise_fault(result, FAULT_BAD_RECORD, entry);
       return 1'b0;
     end
+    if (span) begin
+      for (int b = 0; b < 16; b++) begin
+        span_lo[b] = 24'hFF_FFFF;
+        span_hi[b] = 24'h0;
+      end
+      depth_span_add(ds, span_lo, span_hi);
+    end
     for (int j = 0; j < count; j++) begin
       addr_t record_addr;
       logic [31:0] rec[16];
       bit last;
+      if (last_record >= 0 && j > last_record) break;
       record_addr = stream + addr_t'(64 * j);
       image_read_record(image, record_addr, rec);
       last = (j == count - 1);
@@ -1753,6 +1776,7 @@ package chr_ref_pkg;
                              row_last, result)) begin
             return 1'b0;
           end
+          if (span) depth_span_add(ds, span_lo, span_hi);
         end
         4'd2: begin
           addr_t state_addr;
@@ -1779,6 +1803,26 @@ package chr_ref_pkg;
           return 1'b0;
         end
       endcase
+    end
+    return 1'b1;
+  endfunction
+
+  // Renders and stores one tile job, tile rows row_first to row_last (an RGBA16F half or the
+  // whole tile). Returns 0 on a fault.
+  function automatic bit render_tile(ref image_t image, input pass_t pass, input int tx,
+                                     input int ty, input int row_first, input int row_last,
+                                     inout ref_result_t result);
+    /* verilator no_inline_task */
+    stored_t color[4096];
+    logic [31:0] ds[4096];
+    logic [23:0] span_lo[16];
+    logic [23:0] span_hi[16];
+    int tile;
+
+    tile = ty * int'(pass.tiles_x) + tx;
+    if (!tile_draw(image, color, ds, pass, tx, ty, row_first, row_last, -1, 1'b0, span_lo,
+                   span_hi, result)) begin
+      return 1'b0;
     end
 
     // Store
@@ -1821,6 +1865,22 @@ package chr_ref_pkg;
       end
     end
     return 1'b1;
+  endfunction
+
+  // HIZ BOUNDS
+  // The depth span of each block of a tile of the pass from its clear or load through record
+  // last_record of its stream, that record drawn whole. Bounds that the block's HiZ holds
+  // at a cut in that record lie inside it.
+  function automatic bit tile_depth_span(ref image_t image, input pass_t pass, input int tile,
+                                         input int last_record, output logic [23:0] span_lo[16],
+                                         output logic [23:0] span_hi[16]);
+    /* verilator no_inline_task */
+    stored_t color[4096];
+    logic [31:0] ds[4096];
+    ref_result_t result;
+    result = result_init();
+    return tile_draw(image, color, ds, pass, tile % int'(pass.tiles_x), tile / int'(pass.tiles_x),
+                     0, 31, last_record, 1'b1, span_lo, span_hi, result);
   endfunction
 
   function automatic ref_result_t result_init();
