@@ -1187,7 +1187,11 @@ or lower depth (``hiz_qry_raise``, ``hiz_qry_lower``, 0 to 16). chr_hiz answers 
 ``hiz_reject`` in the same clock. In the clock of ``hiz_qry_valid`` the rasterizer commits to
 the answer, and chr_hiz adds both counts to the block's pending counters unless it rejects.
 Bounds start at the full range after reset, so nothing is rejected before a clear or load.
-``bounds_o`` shows every block's bounds (``hiz_bound_t``) for the save record.
+After a clear, every block's bounds are the clear depth, and a restore sets them from the save
+record. A depth write widens the bounds of its block to take in the written depth and no
+further. The bounds therefore always contain every depth stored in the block and never reach
+beyond the depths the block has held since its clear. ``bounds_o`` shows every block's bounds
+(``hiz_bound_t``) for the save record.
 
 chr_order
 ---------

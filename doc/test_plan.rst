@@ -141,6 +141,10 @@ Test groups
    * - preemption
      - priority doorbells at random points of victim tiles, a stop with texture misses
        outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,
+       after which the tile buffer may offer no load read of the dropped tile and a read it
+       offered before must be accepted within 4 clocks, the HiZ bounds of each save record
+       against the depths its blocks held since their clear (as the model draws the tile up
+       to the cut, compared sorted because the record numbers its blocks by ``quad_block``),
        a restore while the save's write responses are held back, doorbells every 1,000
        clocks, the delay from doorbell to the priority tile's RASTER, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop

@@ -82,6 +82,7 @@ int unsigned         preempt_restores;       // restores begun
 int unsigned         preempt_overlaps;       // saves begun before the previous was restored
 slot_state_e         preempt_state_q [NumSlots];
 longint unsigned     preempt_enter [NumSlots];   // clock the slot last entered RASTER
+int unsigned         preempt_blocks [NumSlots];  // 8x8 blocks rasterized since then
 int unsigned         preempt_client_saves;   // save requests at the write client
 int unsigned         preempt_client_plain;   // of them without the exempt bit
 int unsigned         preempt_client_quiet;   // of them while ctx_exempt_o was low
@@ -125,6 +126,7 @@ task automatic preempt_watch_start(input int unsigned victim, input addr_t save_
   for (int slot = 0; slot < NumSlots; slot++) begin
     preempt_state_q[slot] = SLOT_FREE;
     preempt_enter[slot] = 0;
+    preempt_blocks[slot] = 0;
   end
   preempt_client_saves = 0;
   preempt_client_plain = 0;
@@ -144,9 +146,11 @@ always @(posedge clk) begin
       if (u_dut.u_ctx_sched.slot_state_o[slot] == SLOT_RASTER &&
           preempt_state_q[slot] != SLOT_RASTER) begin
         preempt_enter[slot] = cycle;
+        preempt_blocks[slot] = 0;
       end
       preempt_state_q[slot] = u_dut.u_ctx_sched.slot_state_o[slot];
     end
+    if (u_dut.u_ctx_sched.raster_block_i) preempt_blocks[u_dut.u_ctx_sched.raster_block_slot_i]++;
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       int unsigned slot;
       slot = u_dut.u_ctx_sched.preempt_slot_o;
@@ -374,12 +378,17 @@ endtask
 // waits for a stop and its cut.
 task automatic preempt_ring(input int unsigned head, input int unsigned delay_max,
                             input longint unsigned fresh, output bit ok);
-  int unsigned stops;
-  int unsigned cuts;
-  longint unsigned start;
   preempt_wait_fed(preempt_victim, fresh, 200_000, ok);
   if (!ok) return;
   wait_cycles(tb_random(0, delay_max));
+  preempt_ring_now(head, ok);
+endtask
+
+// Rings the priority doorbell at once and waits for a stop and its cut.
+task automatic preempt_ring_now(input int unsigned head, output bit ok);
+  int unsigned stops;
+  int unsigned cuts;
+  longint unsigned start;
   stops = preempt_stops.size();
   cuts = preempt_cuts.size();
   ring_doorbell(PreemptPriority, head);
@@ -996,6 +1005,174 @@ task automatic preempt_save_regulated(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// HIZ BOUNDS OF THE SAVE RECORD
+// Each 8x8 block of the victim's 64x64 target is drawn only by its own rectangles, at depths
+// from a band of its own, with depth functions that raise and lower the stored depth on the
+// early and the late path. The clear depth is 0. The bounds of every block in a save record
+// must lie inside the depths the block has held since its clear, which the model gives by
+// drawing the tile up to the record's cut, the cut triangle whole. The record numbers its
+// blocks by quad_block, so the two sides are compared sorted: the k-th highest maximum of
+// the record may not exceed the k-th highest of the model, and the k-th lowest minimum may
+// not fall below the k-th lowest of the model.
+localparam int unsigned HizBand = 32'h4_0000;  // depths of one block
+localparam int unsigned HizInset = 16;         // 1/16 pixel, inside every sample
+
+function automatic chr_scene_pkg::scene_pass_t hiz_victim_pass(input int unsigned seed,
+                                                               input int unsigned layers);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  rstate_t state;
+  rng_t rng;
+  rng = rng_seed(seed, 32'h4112);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = seed;
+  pass.clear_depth = 24'h0;
+
+  // Depth states: always, raise only, lower only, late with discards
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF40_2010, CMP_ALWAYS, 1'b1));
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF10_4020, CMP_GREATER, 1'b1));
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF20_1040, CMP_LESS, 1'b1));
+  state = chr_scene_pkg::state_depth(32'h5A30_5070, CMP_GEQUAL, 1'b1);
+  state.shader.program_id = ProgDiscard;
+  state.shader.discards = 1'b1;
+  pass.states.push_back(state);
+  state = chr_scene_pkg::state_depth(32'hFF70_3050, CMP_ALWAYS, 1'b1);
+  state.shader.early_z_off = 1'b1;
+  pass.states.push_back(state);
+
+  for (int unsigned layer = 0; layer < layers; layer++) begin
+    for (int ty = 0; ty < 2; ty++) begin
+      for (int tx = 0; tx < 2; tx++) begin
+        for (int block = 0; block < 16; block++) begin
+          int x;
+          int y;
+          int unsigned band;
+          int unsigned z;
+          x = 32 * tx + 8 * (block % 4);
+          y = 32 * ty + 8 * (block / 4);
+          band = 16 * (2 * ty + tx) + block;
+          z = band * HizBand + rng_range(rng, 32'h1000, HizBand - 32'h1000);
+          chr_scene_pkg::add_triangle(pass, render_tri(256 * x + HizInset, 256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * (y + 8) - HizInset, z,
+                                                       layer % 5));
+          chr_scene_pkg::add_triangle(pass, render_tri(256 * x + HizInset, 256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * (y + 8) - HizInset,
+                                                       256 * x + HizInset,
+                                                       256 * (y + 8) - HizInset, z,
+                                                       layer % 5));
+        end
+      end
+    end
+  end
+  return pass;
+endfunction
+
+// Sorts 16 depths, highest first or lowest first.
+function automatic void hiz_sort(inout logic [23:0] values[16], input bit descending);
+  for (int i = 1; i < 16; i++) begin
+    for (int j = i; j > 0; j--) begin
+      if (descending ? values[j] > values[j-1] : values[j] < values[j-1]) begin
+        logic [23:0] swap;
+        swap = values[j];
+        values[j] = values[j-1];
+        values[j-1] = swap;
+      end
+    end
+  end
+endfunction
+
+// The bounds of one record against the model's spans of its tile at its cut.
+task automatic hiz_check_record(const ref preempt_setup_t setup, input preempt_record_t record,
+                                input pass_t pass, output int unsigned widened);
+  chr_ref_pkg::image_t image;
+  logic [23:0] span_lo[16];
+  logic [23:0] span_hi[16];
+  logic [23:0] saved_lo[16];
+  logic [23:0] saved_hi[16];
+  image = setup.image;
+  widened = 0;
+  if (!chr_ref_pkg::tile_depth_span(image, pass, record.cut.tile, record.cut.resume.rec, span_lo,
+                                    span_hi)) begin
+    fail($sformatf("the model faults on tile %0d up to record %0d", record.cut.tile,
+                   record.cut.resume.rec));
+    return;
+  end
+  for (int b = 0; b < 16; b++) begin
+    saved_lo[b] = record.words[24+2*b][23:0];
+    saved_hi[b] = record.words[25+2*b][23:0];
+  end
+  hiz_sort(span_hi, 1'b1);
+  hiz_sort(saved_hi, 1'b1);
+  hiz_sort(span_lo, 1'b0);
+  hiz_sort(saved_lo, 1'b0);
+  for (int k = 0; k < 16; k++) begin
+    if (saved_hi[k] > span_hi[k] || saved_lo[k] < span_lo[k]) begin
+      widened++;
+      if (widened <= 4) begin
+        $display("[%0t] %s: tile %0d cut at record %0d: rank %0d saved bounds 0x%06h to 0x%06h, the model's block spans reach 0x%06h and 0x%06h",
+                 $time, test_name, record.cut.tile, record.cut.resume.rec, k, saved_lo[k],
+                 saved_hi[k], span_lo[k], span_hi[k]);
+      end
+    end
+  end
+endtask
+
+task automatic preempt_hiz_record(output bit passed);
+  preempt_setup_t setup;
+  chr_scene_pkg::scene_pass_t victim_passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  logic [31:0] words[16];
+  pass_t pass;
+  int unsigned widened;
+  int unsigned total;
+  bit ok;
+
+  preempt_timing(800_000, 10, 200, 10, 50, 500);
+  victim_passes.push_back(hiz_victim_pass(551 + test_seed % 1000, 16));
+  priority_passes.push_back(random_scene_pass(552, 64, 32, 20, 1'b0));
+  priority_passes.push_back(random_scene_pass(553, 32, 32, 20, 1'b0));
+  preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
+
+  // Each doorbell once the fed victim tile has rasterized some of its blocks
+  for (int round = 0; round < 2; round++) begin
+    longint unsigned start;
+    int unsigned slot;
+    int unsigned blocks;
+    preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
+    if (!ok) break;
+    slot = u_dut.u_ctx_sched.raster_slot_o;
+    blocks = tb_random(24, 300);
+    start = cycle;
+    while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
+    note($sformatf("round %0d: doorbell after %0d blocks of slot %0d", round, preempt_blocks[slot],
+                   slot));
+    preempt_ring_now(round + 1, ok);
+    wait_ring_tail(PreemptPriority, round + 1, 200_000, ok);
+  end
+  ring_finish(PreemptVictim, setup.victim, 400_000);
+  render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
+  preempt_check_restored(setup, 1'b0, 1'b0);
+
+  chr_ref_pkg::image_read_record(setup.image, setup.victim.ring.ring_base +
+                                 addr_t'(64 * setup.victim.ring.ring_tail), words);
+  check(chr_ref_pkg::pass_decode(words, PreemptVictim, pass), "the victim's pass does not decode");
+  total = 0;
+  foreach (preempt_records[i]) begin
+    hiz_check_record(setup, preempt_records[i], pass, widened);
+    total += widened;
+  end
+  note($sformatf("%0d save records read back, %0d block bounds outside the model's spans",
+                 preempt_records.size(), total));
+  check(preempt_records.size() != 0, "no save record was read back");
+  check(total == 0, $sformatf("%0d HiZ bounds in the save records lie outside the depths their blocks held",
+                              total));
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic preempt_err_test_names(output string names[$]);
   names = '{
@@ -1003,6 +1180,7 @@ task automatic preempt_err_test_names(output string names[$]);
     "preempt_victim_reset",
     "preempt_prio_fault",
     "preempt_late_z",
+    "preempt_hiz_record",
     "save_regulated"
   };
 endtask
@@ -1015,6 +1193,7 @@ task automatic run_preempt_err_test(input string name, output bit found, output 
     "preempt_victim_reset": preempt_victim_reset(passed);
     "preempt_prio_fault": preempt_prio_fault(passed);
     "preempt_late_z": preempt_late_z(passed);
+    "preempt_hiz_record": preempt_hiz_record(passed);
     "save_regulated": preempt_save_regulated(passed);
     default: found = 1'b0;
   endcase
