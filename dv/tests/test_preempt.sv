@@ -48,6 +48,14 @@ typedef struct {
   longint unsigned issued;
 } pre_read_t;
 
+// A load request of the victim at the tile buffer's read client of the memory port.
+typedef struct {
+  addr_t           addr;
+  int unsigned     len;
+  longint unsigned offered;   // first clock it was presented
+  longint unsigned accepted;
+} pre_load_req_t;
+
 // SLOT AND BUS MONITOR
 bit              pre_watch;
 bit              pre_trace;         // +preempt_trace prints every slot event
@@ -58,6 +66,9 @@ slot_state_e     pre_state_q [NumSlots];
 tile_job_t       pre_job_q [NumSlots];
 pre_event_t      pre_grants[$];     // entries into PREPARE
 pre_event_t      pre_drops[$];      // PREPARE to FREE
+pre_load_req_t   pre_load_reqs[$];
+bit              pre_load_offered;
+longint unsigned pre_load_offer_from;
 pre_event_t      pre_rasters[$];    // entries into RASTER
 pre_event_t      pre_preempts[$];   // preempt pulses of chr_ctx_sched
 pre_write_t      pre_save_writes[$];
@@ -71,7 +82,6 @@ int unsigned     pre_double_saves;    // a save started while another was not re
 int unsigned     pre_late_beats;      // victim load beats returned after a drop of its tile
 int unsigned     pre_tex_open [NumContexts];
 int unsigned     pre_tex_owner [NumTexUnits][logic [TexTagWidth-1:0]];
-pre_read_t       pre_victim_reads[$];  // every read burst of the victim
 logic [11:0]     pre_axil_aw[$];
 longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
 bit              pre_ar_stalled_q;
@@ -112,9 +122,10 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
     pre_tex_open[c] = 0;
   end
   for (int unit = 0; unit < NumTexUnits; unit++) pre_tex_owner[unit].delete();
-  pre_victim_reads.delete();
   pre_grants.delete();
   pre_drops.delete();
+  pre_load_reqs.delete();
+  pre_load_offered = 1'b0;
   pre_rasters.delete();
   pre_preempts.delete();
   pre_save_writes.delete();
@@ -337,6 +348,24 @@ always @(posedge clk) begin
       pre_preempts.push_back(item);
     end
 
+    // Victim load requests at the tile buffer's read client, from their first offer. The
+    // client keeps a request until it is accepted, and an offer of another context in between
+    // leaves the victim's pending.
+    if (u_dut.u_mem_port.rd_req_valid_i[RdTileBuf] &&
+        int'(u_dut.u_mem_port.rd_req_i[RdTileBuf].ctx) == PreVictim) begin
+      if (!pre_load_offered) pre_load_offer_from = cycle;
+      pre_load_offered = 1'b1;
+      if (u_dut.u_mem_port.rd_req_ready_o[RdTileBuf]) begin
+        pre_load_req_t request;
+        request.addr = u_dut.u_mem_port.rd_req_i[RdTileBuf].addr;
+        request.len = u_dut.u_mem_port.rd_req_i[RdTileBuf].len;
+        request.offered = pre_load_offer_from;
+        request.accepted = cycle;
+        pre_load_reqs.push_back(request);
+        pre_load_offered = 1'b0;
+      end
+    end
+
     // Texture requests in flight per context, at the top ports
     for (int unit = 0; unit < NumTexUnits; unit++) begin
       if (tex_rsp_valid[unit] && tex_rsp_ready[unit] && pre_tex_owner[unit].exists(tex_rsp[unit].tag)) begin
@@ -410,7 +439,6 @@ always @(posedge clk) begin
       read.beat = 0;
       read.issued = cycle;
       pre_ar_open[m_axi_arid].push_back(read);
-      if (int'(m_axi_arid) == PreVictim) pre_victim_reads.push_back(read);
       if (int'(m_axi_arid) == PreVictim && pre_in_save(m_axi_araddr, m_axi_arlen)) begin
         pre_restore_reads++;
       end
@@ -863,7 +891,9 @@ endtask
 // A victim that loads color and depth with 256 to 400 clocks of read latency, and priority
 // doorbells rung while its tiles are in PREPARE with load reads in flight. The priority
 // context's reads take 30 clocks, so its tile takes the dropped slot while the late beats
-// still arrive. No read of a dropped tile may follow the drop until the tile is granted again.
+// still arrive. The tile buffer offers no load read of a dropped tile after its drop, and a
+// read it offered before is accepted within 4 clocks (Memory port), until the tile is granted
+// again.
 task automatic preempt_drop_prepare(output bit passed);
   pre_setup_t setup;
   chr_scene_pkg::scene_pass_t passes[$];
@@ -873,7 +903,8 @@ task automatic preempt_drop_prepare(output bit passed);
   chr_scene_pkg::random_options_t options;
   addr_t load_first;
   addr_t load_last;
-  int unsigned reads_after_drop;
+  int unsigned offered_after;
+  int unsigned accepted_late;
   bit ok;
 
   set_budget(2_000_000);
@@ -915,18 +946,24 @@ task automatic preempt_drop_prepare(output bit passed);
   end
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
-  // Reads of a dropped tile's target between its drop and its next grant
-  reads_after_drop = 0;
+  // Load requests for a dropped tile's target between its drop and its next grant. Only a
+  // request already offered in the clock of the drop may still be accepted, within 4 clocks.
+  // The drop is the clock before the slot shows FREE.
+  offered_after = 0;
+  accepted_late = 0;
   foreach (pre_drops[d]) begin
+    longint unsigned drop;
     longint unsigned regrant;
     addr_t color_first;
     addr_t color_last;
+    addr_t depth_first;
     int unsigned tx;
     int unsigned ty;
     if (int'(pre_drops[d].ctx) != PreVictim) continue;
+    drop = pre_drops[d].cycle - 1;
     regrant = 64'hFFFF_FFFF_FFFF_FFFF;
     foreach (pre_grants[g]) begin
-      if (pre_grants[g].cycle > pre_drops[d].cycle && int'(pre_grants[g].ctx) == PreVictim &&
+      if (pre_grants[g].cycle > drop && int'(pre_grants[g].ctx) == PreVictim &&
           pre_grants[g].index == pre_drops[d].index && pre_grants[g].cycle < regrant) begin
         regrant = pre_grants[g].cycle;
       end
@@ -935,21 +972,25 @@ task automatic preempt_drop_prepare(output bit passed);
     ty = pre_drops[d].index / 4;
     color_first = built.color_base + built.color_pitch * 32 * ty;
     color_last = color_first + built.color_pitch * 32 - 1;
-    foreach (pre_victim_reads[i]) begin
-      addr_t depth_first;
+    depth_first = built.depth_base + 16384 * pre_drops[d].index;
+    foreach (pre_load_reqs[i]) begin
       addr_t addr;
-      addr = pre_victim_reads[i].addr;
-      if (pre_victim_reads[i].issued <= pre_drops[d].cycle || pre_victim_reads[i].issued >= regrant) continue;
-      depth_first = built.depth_base + 16384 * pre_drops[d].index;
-      if (pre_touches(addr, pre_victim_reads[i].len, depth_first, depth_first + 16383) ||
-          (pre_touches(addr, pre_victim_reads[i].len, color_first, color_last) &&
-           (addr - color_first) % built.color_pitch / 128 == tx)) begin
-        reads_after_drop++;
-        if (reads_after_drop <= 4) begin
-          $display("[%0t] %s: read at %08h for tile %0d in clock %0d, after its drop in clock %0d, next grant in clock %0d",
-                   $time, test_name, addr, pre_drops[d].index, pre_victim_reads[i].issued,
-                   pre_drops[d].cycle, regrant);
-        end
+      bit after;
+      addr = pre_load_reqs[i].addr;
+      if (pre_load_reqs[i].accepted <= drop || pre_load_reqs[i].offered >= regrant) continue;
+      if (!(pre_touches(addr, pre_load_reqs[i].len, depth_first, depth_first + 16383) ||
+            (pre_touches(addr, pre_load_reqs[i].len, color_first, color_last) &&
+             (addr - color_first) % built.color_pitch / 128 == tx))) begin
+        continue;
+      end
+      after = pre_load_reqs[i].offered > drop;
+      if (after) offered_after++;
+      else if (pre_load_reqs[i].accepted > drop + 4) accepted_late++;
+      else continue;
+      if (offered_after + accepted_late <= 4) begin
+        $display("[%0t] %s: load request at %08h for tile %0d offered in clock %0d and accepted in clock %0d, drop in clock %0d, next grant in clock %0d",
+                 $time, test_name, addr, pre_drops[d].index, pre_load_reqs[i].offered,
+                 pre_load_reqs[i].accepted, drop, regrant);
       end
     end
   end
@@ -960,8 +1001,13 @@ task automatic preempt_drop_prepare(output bit passed);
   check(pre_count(pre_drops, PreVictim, 0) >= 2,
         $sformatf("only %0d victim tiles were dropped in PREPARE", pre_count(pre_drops, PreVictim, 0)));
   check(pre_late_beats != 0, "no load beat of the victim returned after a drop");
-  check(reads_after_drop == 0, $sformatf("%0d load reads of dropped tiles issued before their next grant",
-                                        reads_after_drop));
+  check(pre_load_reqs.size() != 0, "no load request of the victim was seen at the tile buffer's read client");
+  check(offered_after == 0,
+        $sformatf("%0d load requests of dropped tiles first offered after the drop, before their next grant",
+                  offered_after));
+  check(accepted_late == 0,
+        $sformatf("%0d load requests of dropped tiles accepted more than 4 clocks after the drop",
+                  accepted_late));
   pre_check_both(setup);
   passed = (test_failures == 0);
 endtask
