@@ -112,6 +112,7 @@ module chr_axi_mem
   int unsigned aw_stall_percent = 20;   // cycles with awready low
   int unsigned w_stall_percent = 20;
   int unsigned ar_stall_percent = 20;
+  bit          w_hold_mid = 1'b0;       // wready low once a burst has a beat and no last
   int unsigned r_gap_percent = 20;      // cycles without a read beat offered
   int unsigned b_gap_percent = 20;
   int unsigned max_reads = 0;           // bursts outstanding before arready drops, 0 unlimited
@@ -181,6 +182,7 @@ module chr_axi_mem
     ar_stall_percent = 20;
     r_gap_percent = 20;
     b_gap_percent = 20;
+    w_hold_mid = 1'b0;
     max_reads = 0;
     max_writes = 0;
     reorder = 1'b1;
@@ -221,6 +223,11 @@ module chr_axi_mem
     ar_stall_percent = ar_percent;
     r_gap_percent = r_percent;
     b_gap_percent = b_percent;
+  endtask
+
+  // Holds the write burst in progress half sent, from its first beat on, until released.
+  task automatic hold_write_data(input bit hold);
+    w_hold_mid = hold;
   endtask
 
   task automatic set_ordering(input bit reorder_ids, input bit interleave_reads);
@@ -835,7 +842,7 @@ module chr_axi_mem
       // Address and data readiness
       awready_o <= !rng_percent(rng_q, aw_stall_percent) &&
                    (max_writes == 0 || writes_in_flight() < max_writes);
-      wready_o <= !rng_percent(rng_q, w_stall_percent);
+      wready_o <= !rng_percent(rng_q, w_stall_percent) && !(w_hold_mid && w_beats_current != 0);
       arready_o <= !rng_percent(rng_q, ar_stall_percent) &&
                    (max_reads == 0 || reads_in_flight() < max_reads);
     end

@@ -478,6 +478,41 @@ task automatic closure_fault_pairs(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// Waits, at most timeout clocks, for a clock with quads in flight, texture line reads of
+// context 0 outstanding and a write burst half sent. A burst is held half sent at the memory
+// model from its first beat for up to ClosureHoldClocks while the other slot renders, and then
+// let go, so that the three meet whatever the block's own timing.
+localparam longint unsigned ClosureHoldClocks = 3_000;
+
+task automatic closure_busy_wait(input chr_scene_pkg::scene_t scene, input longint unsigned timeout,
+                                 output bit quads, output bit misses, output bit half_sent);
+  longint unsigned start;
+  longint unsigned held_from;
+  bit holding;
+  start = cycle;
+  holding = 1'b0;
+  held_from = 0;
+  u_mem.hold_write_data(1'b1);
+  while (cycle - start < timeout) begin
+    @(posedge clk);
+    quads = u_shader.in_flight() != 0;
+    misses = closure_texture_reads(0, scene) != 0;
+    half_sent = u_mem.w_beats_current != 0;
+    if (quads && misses && half_sent) break;
+
+    // One hold per burst, then the next burst
+    if (half_sent && !holding && u_mem.w_hold_mid) begin
+      holding = 1'b1;
+      held_from = cycle;
+    end else if (holding && cycle - held_from >= ClosureHoldClocks) begin
+      u_mem.hold_write_data(1'b0);
+    end else if (!half_sent) begin
+      holding = 1'b0;
+      u_mem.hold_write_data(1'b1);
+    end
+  end
+endtask
+
 // Hardware reset with quads in flight, texture misses outstanding and a write burst half
 // sent (rounds 0 and 1), and with a preemption save in progress (round 2). An access is
 // offered in the first clock after the release, every register reads its reset value, and
@@ -514,14 +549,7 @@ task automatic closure_reset_busy(output bit passed);
       u_shader.set_latency(50, 400);
       closure_load(image, built);
       for (int c = 0; c < NumContexts; c++) reg_program(c, built[c].ring, 32'h1, 1'b1);
-      start = cycle;
-      while (cycle - start < 300_000) begin
-        @(posedge clk);
-        quads = u_shader.in_flight() != 0;
-        misses = closure_texture_reads(0, built[0].scene) != 0;
-        half_sent = u_mem.w_beats_current != 0;
-        if (quads && misses && half_sent) break;
-      end
+      closure_busy_wait(built[0].scene, 300_000, quads, misses, half_sent);
     end else begin
       preempt_setup_t setup;
       chr_scene_pkg::scene_pass_t victim_passes[$];
@@ -547,6 +575,7 @@ task automatic closure_reset_busy(output bit passed);
     if (round < 2 && quads && misses && half_sent) reached++;
 
     hw_reset_assert();
+    u_mem.hold_write_data(1'b0);
     wait_cycles(tb_random(2, 12));
     closure_release_with_access($sformatf("round %0d", round));
     check_ports_in_reset = 1'b0;
