@@ -905,6 +905,7 @@ task automatic preempt_drop_prepare(output bit passed);
   addr_t load_last;
   int unsigned offered_after;
   int unsigned accepted_late;
+  int unsigned accepted_in_time;  // offered before the drop, accepted after it
   bit ok;
 
   set_budget(2_000_000);
@@ -951,6 +952,7 @@ task automatic preempt_drop_prepare(output bit passed);
   // The drop is the clock before the slot shows FREE.
   offered_after = 0;
   accepted_late = 0;
+  accepted_in_time = 0;
   foreach (pre_drops[d]) begin
     longint unsigned drop;
     longint unsigned regrant;
@@ -986,7 +988,10 @@ task automatic preempt_drop_prepare(output bit passed);
       after = pre_load_reqs[i].offered > drop;
       if (after) offered_after++;
       else if (pre_load_reqs[i].accepted > drop + 4) accepted_late++;
-      else continue;
+      else begin
+        accepted_in_time++;
+        continue;
+      end
       if (offered_after + accepted_late <= 4) begin
         $display("[%0t] %s: load request at %08h for tile %0d offered in clock %0d and accepted in clock %0d, drop in clock %0d, next grant in clock %0d",
                  $time, test_name, addr, pre_drops[d].index, pre_load_reqs[i].offered,
@@ -996,8 +1001,8 @@ task automatic preempt_drop_prepare(output bit passed);
   end
 
   pre_summary(test_name);
-  note($sformatf("%0d load beats of the victim returned after a drop of its tile",
-                 pre_late_beats));
+  note($sformatf("%0d load beats of the victim returned after a drop of its tile; %0d load requests of %0d at the read client were offered before a drop and accepted after it",
+                 pre_late_beats, accepted_in_time, pre_load_reqs.size()));
   check(pre_count(pre_drops, PreVictim, 0) >= 2,
         $sformatf("only %0d victim tiles were dropped in PREPARE", pre_count(pre_drops, PreVictim, 0)));
   check(pre_late_beats != 0, "no load beat of the victim returned after a drop");
