@@ -378,7 +378,7 @@ module tb_top;
   `include "chr_gate_test_list.svh"
 `else
   `include "chr_test_list.svh"
-  `include "chr_tb_setup.svh"
+  `include "chr_tb_setup.svh"  // after the tests, whose types it uses
 `endif
 
   // Reads +test=NAME[,NAME...], where a name ending in * matches by prefix and "all" runs
