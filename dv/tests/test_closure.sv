@@ -184,6 +184,24 @@ function automatic chr_scene_pkg::scene_pass_t closure_hit_pass(input int unsign
   return pass;
 endfunction
 
+// Two layers over the top half of a 64x32 target that sample a 128x128 texture at four texels
+// per pixel, so that nearly every quad misses in the cache.
+function automatic chr_scene_pkg::scene_pass_t closure_miss_pass(input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_texture_t texture;
+  pass = chr_scene_pkg::pass_default(64, 32);
+  pass.seed = seed;
+  texture = chr_scene_pkg::texture_default(128, 128);
+  texture.seed = seed + 1;
+  pass.textures.push_back(texture);
+  pass.states.push_back(texture_state(texture_constant(0, 5, 5, 0, 1'b0, 1'b0, 1'b0)));
+  pass.states.push_back(texture_state(texture_constant(0, 5, 4, 0, 1'b0, 1'b1, 1'b0)));
+  chr_scene_pkg::add_rect(pass, 0, 0, 64, 16, 1, 0);
+  chr_scene_pkg::add_rect(pass, 0, 0, 64, 16, 1, 1);
+  return pass;
+endfunction
+
 // RUN HELPERS
 // Builds one scene per context into a fresh image and models it.
 task automatic closure_build(input chr_scene_pkg::scene_pass_t passes[NumContexts][$],
@@ -479,37 +497,22 @@ task automatic closure_fault_pairs(output bit passed);
 endtask
 
 // Waits, at most timeout clocks, for a clock with quads in flight, texture line reads of
-// context 0 outstanding and a write burst half sent. A burst is held half sent at the memory
-// model from its first beat for up to ClosureHoldClocks while the other slot renders, and then
-// let go, so that the three meet whatever the block's own timing.
-localparam longint unsigned ClosureHoldClocks = 3_000;
+// context 0 outstanding and a write burst half sent. While the first two hold, the memory
+// model stops a write burst at its first beat, so that a store that starts then stays half
+// sent until the clock is seen, whatever the block's own timing.
+localparam int unsigned ClosureSlowRead = 1_000;  // clocks
 
 task automatic closure_busy_wait(input chr_scene_pkg::scene_t scene, input longint unsigned timeout,
                                  output bit quads, output bit misses, output bit half_sent);
   longint unsigned start;
-  longint unsigned held_from;
-  bit holding;
   start = cycle;
-  holding = 1'b0;
-  held_from = 0;
-  u_mem.hold_write_data(1'b1);
   while (cycle - start < timeout) begin
     @(posedge clk);
     quads = u_shader.in_flight() != 0;
     misses = closure_texture_reads(0, scene) != 0;
     half_sent = u_mem.w_beats_current != 0;
     if (quads && misses && half_sent) break;
-
-    // One hold per burst, then the next burst
-    if (half_sent && !holding && u_mem.w_hold_mid) begin
-      holding = 1'b1;
-      held_from = cycle;
-    end else if (holding && cycle - held_from >= ClosureHoldClocks) begin
-      u_mem.hold_write_data(1'b0);
-    end else if (!half_sent) begin
-      holding = 1'b0;
-      u_mem.hold_write_data(1'b1);
-    end
+    u_mem.hold_write_data(quads && misses);
   end
 endtask
 
@@ -541,12 +544,17 @@ task automatic closure_reset_busy(output bit passed);
     if (round < 2) begin
       for (int c = 0; c < NumContexts; c++) begin
         passes[c].delete();
-        passes[c].push_back(random_scene_pass(800 + 10 * round + c, 64, 32, 30, c % 2 == 0));
+        if (c == 0) passes[c].push_back(closure_miss_pass(800 + 10 * round));
+        else passes[c].push_back(random_scene_pass(800 + 10 * round + c, 64, 32, 30, c % 2 == 0));
       end
       closure_build(passes, RenderHeapOffset, image, expected, built, targets);
       u_mem.set_latency(100, 400, 20, 200);
       u_mem.set_backpressure(0, 30, 0, 20, 20);
       u_shader.set_latency(50, 400);
+
+      // Context 0 misses in the texture cache on nearly every quad and its reads are slow, so
+      // that its misses stay outstanding while the other contexts' tiles drain and store
+      u_mem.set_id_latency(0, ClosureSlowRead, 0);
       closure_load(image, built);
       for (int c = 0; c < NumContexts; c++) reg_program(c, built[c].ring, 32'h1, 1'b1);
       closure_busy_wait(built[0].scene, 300_000, quads, misses, half_sent);
