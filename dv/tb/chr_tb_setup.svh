@@ -13,6 +13,22 @@ function automatic chr_scene_pkg::scene_pass_t random_scene_pass(input int unsig
   return chr_scene_pkg::random_pass(seed, width, height, options);
 endfunction
 
+// A 64x32 pass with a 128x128 texture (64 KiB) and two states that sample it at four texels
+// per pixel, so that nearly every quad misses in a cold cache. The caller adds the triangles.
+function automatic chr_scene_pkg::scene_pass_t miss_texture_pass(input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_texture_t texture;
+  pass = chr_scene_pkg::pass_default(64, 32);
+  pass.seed = seed;
+  texture = chr_scene_pkg::texture_default(128, 128);
+  texture.seed = seed + 1;
+  pass.textures.push_back(texture);
+  pass.states.push_back(texture_state(texture_constant(0, 5, 5, 0, 1'b0, 1'b0, 1'b0)));
+  pass.states.push_back(texture_state(texture_constant(0, 5, 4, 0, 1'b0, 1'b1, 1'b0)));
+  return pass;
+endfunction
+
 // MEMORY LOG
 // The first read burst of a context in the log that got an error response.
 function automatic bit first_error_read(input int unsigned ctx, output addr_t first,

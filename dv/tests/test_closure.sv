@@ -184,24 +184,6 @@ function automatic chr_scene_pkg::scene_pass_t closure_hit_pass(input int unsign
   return pass;
 endfunction
 
-// Two layers over the top half of a 64x32 target that sample a 128x128 texture at four texels
-// per pixel, so that nearly every quad misses in the cache.
-function automatic chr_scene_pkg::scene_pass_t closure_miss_pass(input int unsigned seed);
-  /* verilator no_inline_task */
-  chr_scene_pkg::scene_pass_t pass;
-  chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 32);
-  pass.seed = seed;
-  texture = chr_scene_pkg::texture_default(128, 128);
-  texture.seed = seed + 1;
-  pass.textures.push_back(texture);
-  pass.states.push_back(texture_state(texture_constant(0, 5, 5, 0, 1'b0, 1'b0, 1'b0)));
-  pass.states.push_back(texture_state(texture_constant(0, 5, 4, 0, 1'b0, 1'b1, 1'b0)));
-  chr_scene_pkg::add_rect(pass, 0, 0, 64, 16, 1, 0);
-  chr_scene_pkg::add_rect(pass, 0, 0, 64, 16, 1, 1);
-  return pass;
-endfunction
-
 // RUN HELPERS
 // Builds one scene per context into a fresh image and models it.
 task automatic closure_build(input chr_scene_pkg::scene_pass_t passes[NumContexts][$],
@@ -544,16 +526,24 @@ task automatic closure_reset_busy(output bit passed);
     if (round < 2) begin
       for (int c = 0; c < NumContexts; c++) begin
         passes[c].delete();
-        if (c == 0) passes[c].push_back(closure_miss_pass(800 + 10 * round));
-        else passes[c].push_back(random_scene_pass(800 + 10 * round + c, 64, 32, 30, c % 2 == 0));
+        if (c == 0) begin
+          chr_scene_pkg::scene_pass_t miss;
+          miss = miss_texture_pass(800 + 10 * round);
+          chr_scene_pkg::add_rect(miss, 0, 0, 64, 16, 1, 0);
+          chr_scene_pkg::add_rect(miss, 0, 0, 64, 16, 1, 1);
+          passes[c].push_back(miss);
+        end else begin
+          passes[c].push_back(random_scene_pass(800 + 10 * round + c, 64, 32, 30, c % 2 == 0));
+        end
       end
       closure_build(passes, RenderHeapOffset, image, expected, built, targets);
       u_mem.set_latency(100, 400, 20, 200);
       u_mem.set_backpressure(0, 30, 0, 20, 20);
       u_shader.set_latency(50, 400);
 
-      // Context 0 misses in the texture cache on nearly every quad and its reads are slow, so
-      // that its misses stay outstanding while the other contexts' tiles drain and store
+      // Context 0 draws two layers over the top half of its target that miss in the texture
+      // cache on nearly every quad, and its reads are slow, so that its misses stay
+      // outstanding while the other contexts' tiles drain and store
       u_mem.set_id_latency(0, ClosureSlowRead, 0);
       closure_load(image, built);
       for (int c = 0; c < NumContexts; c++) reg_program(c, built[c].ring, 32'h1, 1'b1);
