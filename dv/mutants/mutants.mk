@@ -10,7 +10,7 @@ MUTANTS_JOBS  ?= $(shell nproc)
 mutants: regs-header
 	tools/mutants.sh $(MUTANTS_TABLE) $(MUTANTS_OUT)
 
-# Rows whose ci column is yes: every row but a survivor that has no test yet
+# Rows whose ci column is yes
 mutants-ci: regs-header
 	tools/mutants.sh --ci $(MUTANTS_TABLE) $(MUTANTS_OUT)
 
