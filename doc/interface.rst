@@ -774,10 +774,10 @@ protected and tiles whose primitives have all been sent to setup:
 
 - A tile in PREPARE is dropped and its slot goes to the priority context at once. The tile
   buffer hands no further load reads of it to the memory port. Reads the port has already
-  accepted are completed. The tile buffer keeps a generation per slot, which a drop
-  advances, and discards returning load beats of an older generation without writing the
-  bank or its clear flags. The dropped tile is granted again later, before any other tile of
-  its context.
+  accepted are completed without waiting for tokens (Regulators). The tile buffer keeps a
+  generation per slot, which a drop advances, and discards returning load beats of an older
+  generation without writing the bank or its clear flags. The dropped tile is granted again
+  later, before any other tile of its context.
 - A tile in RASTER stops. Tile fetch sends no further records of it and ends its job with a
   PRIM_END marked ``cut``. The rasterizer finishes the 8x8 block it is working on, drops the
   tile's triangles not yet started, and reports the resume point with ``raster_done``. The
@@ -862,6 +862,7 @@ wait, nothing is charged and the bucket stays at REG_BURST. Otherwise the bucket
   queued or new, are issued the same way, and so is a request queued at a client ahead of an
   exempt request of its context. An exempt request therefore never waits behind a regulated
   one of its own context.
+- Reads that their client has dropped (``rd_drop_i``, chr_mem_port) are issued the same way.
 - A write of REG_RATE or REG_BURST applies no later than 4 clocks after its response. A
   bucket above a lowered REG_BURST is cut to it then, and a bucket whose rate changes from
   zero starts full. The hardware reset and a context reset fill the bucket.
@@ -988,6 +989,7 @@ ctx_reset_i        in  [NumContexts]                          context reset, fil
 ctx_halt_i         in  [NumContexts]                          context faulted or in reset
 ctx_exempt_i       in  [NumContexts]                          context drains and saves
 rd_req_*_i/o           mem_rd_req_t [NumRdClients]            read requests (valid, ready)
+rd_drop_i          in  [NumRdClients][NumContexts] pulse      the client dropped its reads
 rd_rsp_*_o/i           mem_rd_rsp_t [NumRdClients]            read data (valid, ready)
 wr_req_*_i/o           mem_wr_req_t [NumWrClients]            write addresses
 wr_dat_*_i/o           mem_wr_dat_t [NumWrClients]            write data
@@ -999,12 +1001,15 @@ rd_room_o          out [NumRdClients][NumContexts]            read room for the 
 wr_room_o          out [NumWrClients][NumContexts]            write room for the context
 ================== === ====================================== ==============================
 
-Each client has a burst queue per context, and a context that waits for tokens fills only its
-own queue. While ``rd_room_o[k][c]`` is high, a read request of context c at client k is
-accepted within 4 clocks, without waiting for tokens or for any other context. While
-``wr_room_o[w][c]`` is high, a write request of context c at client w of at most 4 KiB is
-accepted in the same way with all its data. Either room falls only when the port accepts a
-request of that context at that client.
+Each client has a queue of six bursts per context, and a context that waits for tokens fills
+only its own queue. A request's bursts take their places in the queue in the clock in which
+the request is accepted, and free them when they are issued. ``rd_room_o[k][c]`` is high
+while the queue of context c at client k has two places free, enough for the longest read.
+It rises in the clock after the issue of the burst that frees the second place. While it is
+high, a read request of context c at client k is accepted within 4 clocks, without waiting
+for tokens or for any other context. While ``wr_room_o[w][c]`` is high, a write request of
+context c at client w of at most 4 KiB is accepted in the same way with all its data. Either
+room falls only when the port accepts a request of that context at that client.
 
 A client that serves several contexts keeps a request path per context up to the port. It
 presents a context's request only while that context's room is high, and it keeps the request
@@ -1015,8 +1020,9 @@ command rings (``RdCmd``), tile fetch (``RdFetch``) and the tile buffer's loads
 slot and switches slots at request boundaries, after the request's data. A save's request
 goes ahead of a store's.
 
-A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``; it may
-cross 4 KiB boundaries, and the port splits it. Its beats return with the request's ``tag``
+A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``, at
+most 4 KiB (128 beats on the large build and 256 on the small). It may cross a 4 KiB
+boundary, and the port then splits it into two bursts. Its beats return with the request's ``tag``
 and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read faulted or
 got an error response. Responses to one client return in request order within a context, and
 in any order across contexts. Write requests may cross 4 KiB boundaries too. A write request is followed by ``len + 1`` data beats of that
@@ -1025,6 +1031,12 @@ bursts got an error response. A request's ``exempt`` bit is set only for the dra
 of a preempted context (Regulators). Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
 descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
 sustains one beat per clock in each direction.
+
+A client that no longer needs the reads it has made pulses ``rd_drop_i[k][c]``. Every read of
+context c that the port has accepted at client k up to and including that clock is then
+issued without waiting for tokens and still charged, as for a halted context, and its beats
+return as usual. Reads accepted later wait for tokens again. The tile buffer's loads
+(``RdTileBuf``) use it when a job is dropped, and the other clients tie it low.
 
 chr_cmd
 -------
@@ -1266,17 +1278,32 @@ chr_tile_buf
 ``prep_*`` and ``store_*`` from chr_ctx_sched with ``prep_done_o``, ``store_sent_o`` and
 ``store_acked_o`` back; per lane ``zrd_*``, ``zwr_*``, ``crd_*`` and ``cwr_*``; the
 ``RdTileBuf`` and ``WrTileBuf`` clients with ``rd_room_i`` and ``wr_room_i`` from
-chr_mem_port; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
+chr_mem_port and ``rd_drop_o`` to it; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
 ``hiz_bounds_i`` from it; ``prep_drop_*``; and ``store_save_i`` with ``store_resume_i``. A
 store, discarding, saving or not, gets exactly one ``store_acked`` pulse. A save writes both
 planes and the record to ``tile_job_t.save_base`` with ``exempt`` set, whatever the pass's
-store flags. A restore job reads them back instead of clearing or loading. After a drop the
-slot can be prepared again in the next clock. A load read that the tile buffer has not yet
-offered to the port when its job is dropped is not offered at all. A read of a plane word
-returns its data ``PlaneRdLatency`` clocks after the request, the clear
-value while the word's clear flag is set. A write clears the flag. A read in the clock of a write to the same word returns the old
-data, so the writers forward their own writes. A lane's plane ports serve
-both slots, one read and one write per clock in all.
+store flags. A restore job reads them back instead of clearing or loading. Load and restore
+reads are at most 4 KiB each: a row of the color plane, the depth plane and the two saved
+planes in 4 KiB pieces, and the 256-byte record.
+
+A read of a plane word returns its data ``PlaneRdLatency`` clocks after the request, the
+clear value while the word's clear flag is set. A write clears the flag. A read in the clock
+of a write to the same word returns the old data, so the writers forward their own writes. A
+lane's plane ports serve both slots, one read and one write per clock in all.
+
+After a drop the slot can be prepared again in the next clock. A load read that the tile
+buffer has not yet offered to the port when its job is dropped is not offered at all. One
+that it has offered is kept until the port takes it. In the clock after the drop, or after
+that last read is taken, the tile buffer pulses ``rd_drop_o`` for the job's context
+(``[NumContexts]``, chr_mem_port's ``rd_drop_i[RdTileBuf]``), and it offers no read in that
+clock.
+
+Every load read carries the slot's generation, which is 5 bits wide. A drop advances it, so
+up to 31 dropped jobs of a slot can have reads outstanding while a new job uses the slot. A
+preparation of a slot whose generation has advanced 32 times or more since the slot last had
+no load read outstanding waits before its clear until every such read has returned. Those
+reads go without tokens, so the wait is bounded by the memory latency and the port's queues,
+and a returning beat is never taken for the running job.
 
 Texture units
 -------------
