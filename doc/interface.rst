@@ -1025,7 +1025,8 @@ most 4 KiB (128 beats on the large build and 256 on the small). It may cross a 4
 boundary, and the port then splits it into two bursts. Its beats return with the request's ``tag``
 and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read faulted or
 got an error response. Responses to one client return in request order within a context, and
-in any order across contexts. Write requests may cross 4 KiB boundaries too. A write request is followed by ``len + 1`` data beats of that
+in any order across contexts. Write requests are at most 4 KiB too and are split in the same
+way. A write request is followed by ``len + 1`` data beats of that
 client in request order, and gets one response, with ``err`` when it faulted or any of its
 bursts got an error response. A request's ``exempt`` bit is set only for the drain and save
 of a preempted context (Regulators). Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's

@@ -20,6 +20,7 @@ module chr_mem_port
     input  logic        [NumRdClients-1:0] rd_req_valid_i,
     output logic        [NumRdClients-1:0] rd_req_ready_o,
     input  mem_rd_req_t [NumRdClients-1:0] rd_req_i,
+    input  logic [NumRdClients-1:0][NumContexts-1:0] rd_drop_i,  // reads taken so far go freely
     output logic        [NumRdClients-1:0] rd_rsp_valid_o,
     input  logic        [NumRdClients-1:0] rd_rsp_ready_i,
     output mem_rd_rsp_t [NumRdClients-1:0] rd_rsp_o,
@@ -143,6 +144,7 @@ module chr_mem_port
       .rd_req_valid_i(rd_req_valid_i),
       .rd_req_ready_o(rd_req_ready_o),
       .rd_req_i      (rd_req_i),
+      .rd_drop_i     (rd_drop_i),
       .rd_rsp_valid_o(rd_rsp_valid_o),
       .rd_rsp_ready_i(rd_rsp_ready_i),
       .rd_rsp_o      (rd_rsp_o),

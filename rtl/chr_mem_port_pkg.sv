@@ -7,7 +7,8 @@ package chr_mem_port_pkg;
   localparam int unsigned PageShift = 12;
   localparam int unsigned PageBeats = (1 << PageShift) / chr_pkg::AxiBeatBytes;
   localparam int unsigned BeatsWidth = chr_pkg::MemLenWidth + 1;  // 1 to 256 beats
-  localparam int unsigned MaxBursts = (PageBeats + (1 << chr_pkg::MemLenWidth) - 2) / PageBeats + 1;
+  localparam int unsigned MaxReqBeats = PageBeats;  // requests are at most 4 KiB
+  localparam int unsigned MaxBursts = 2;  // bursts of a request of at most 4 KiB
 
   // Regulator buckets count 1/256 byte, signed, from -65,536 bytes to REG_BURST.
   localparam int unsigned BucketWidth = 27;

@@ -22,6 +22,7 @@ module chr_mem_port_req
     input  logic       [MemLenWidth-1:0] req_len_i,
     input  logic       [MemTagWidth-1:0] req_tag_i,
     input  logic                         req_exempt_i,
+    input  logic       [NumContexts-1:0] drop_i,         // requests taken so far go as exempt
     output logic       [NumContexts-1:0] head_valid_o,
     input  logic       [NumContexts-1:0] head_pop_i,
     output mem_burst_t [NumContexts-1:0] head_o,
@@ -292,6 +293,19 @@ module chr_mem_port_req
     `CHR_ASSERT(queue_has_room, behind_push |-> queue_ready[c])
   end
 
+  // DROPPED REQUESTS
+  // A drop marks every burst of the context that holds a place in its queue,
+  // including those of requests still being checked and split. Bursts leave
+  // the queue in order, so a count of those still to leave is enough.
+  logic [NumContexts-1:0][CreditWidth-1:0] dropped_d, dropped_q;
+
+  for (genvar c = 0; c < NumContexts; c++) begin : g_dropped
+    assign dropped_d[c] = drop_i[c] ? CreditWidth'(QueueDepth) - credit_d[c] :
+        dropped_q[c] - CreditWidth'(head_pop_i[c] && (dropped_q[c] != '0));
+
+    `CHR_ASSERT(dropped_in_queue, 32'(dropped_q[c]) + 32'(credit_q[c]) <= QueueDepth)
+  end
+
   // EXEMPT REQUESTS WAITING
   // A head goes as exempt while an exempt request of its context waits at
   // this client or in its path, so that the drain of a preempted context is
@@ -309,7 +323,7 @@ module chr_mem_port_req
     assign leave = head_pop_i[c] && head_o[c].exempt && head_o[c].last;
     assign urgent_d[c] = urgent_q[c] + UrgentWidth'(enter) - UrgentWidth'(leave);
     assign waiting_d[c] = req_valid_i && exempt && !take && (req_ctx_i == ctx_t'(c));
-    assign head_urgent_o[c] = (urgent_q[c] != '0) || waiting_q[c];
+    assign head_urgent_o[c] = (urgent_q[c] != '0) || waiting_q[c] || (dropped_q[c] != '0);
 
     `CHR_ASSERT(urgent_no_wrap, !(leave && !enter && (urgent_q[c] == '0)))
   end
@@ -337,6 +351,7 @@ module chr_mem_port_req
       split_valid_q <= 1'b0;
       urgent_q <= '0;
       waiting_q <= '0;
+      dropped_q <= '0;
       page_left_q <= '0;
       fits_q <= 1'b0;
       credit_q <= {NumContexts{CreditWidth'(QueueDepth)}};
@@ -347,6 +362,7 @@ module chr_mem_port_req
       split_valid_q <= split_valid_d;
       urgent_q <= urgent_d;
       waiting_q <= waiting_d;
+      dropped_q <= dropped_d;
       page_left_q <= page_left_d;
       fits_q <= fits_d;
       credit_q <= credit_d;
@@ -384,6 +400,7 @@ module chr_mem_port_req
 
   // ASSERTIONS
   `CHR_ASSERT(request_aligned, take |-> (req_addr_i[BeatShift-1:0] == '0))
+  `CHR_ASSERT(request_in_limit, take |-> (32'(req_len_i) < MaxReqBeats))
   `CHR_ASSERT(request_stable,
               req_valid_i && !req_ready_o |=> req_valid_i && $stable(
                   {req_ctx_i, req_addr_i, req_len_i, req_tag_i, req_exempt_i}

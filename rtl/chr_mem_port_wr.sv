@@ -92,6 +92,7 @@ module chr_mem_port_wr
         .req_len_i   (wr_req_i[k].len),
         .req_tag_i   ('0),
         .req_exempt_i(wr_req_i[k].exempt),
+        .drop_i      ('0),
         .head_valid_o(head_valid[k]),
         .head_pop_i  (head_pop[k]),
         .head_o      (head[k]),
@@ -106,10 +107,7 @@ module chr_mem_port_wr
   // of its data besides the data of its bursts not yet issued. Issued data
   // leaves on W without waiting for tokens, so the data that follows never
   // waits for a context that waits for tokens. Issued beats come back from
-  // the issue register, a clock after the grant. A request longer than the
-  // buffer, which only the large build allows, is taken when the buffer
-  // holds nothing unissued and pushes the count below zero. Its data beyond
-  // the buffer then waits for its own first burst to issue.
+  // the issue register, a clock after the grant.
   typedef logic signed [ReserveWidth-1:0] reserve_t;
 
   localparam reserve_t DataCapacity = reserve_t'(DataDepth);

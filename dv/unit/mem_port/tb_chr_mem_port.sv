@@ -1,4 +1,4 @@
-// Unit test of chr_mem_port: regulated read rates, read and write room, and the exempt and halt windows.
+// Unit test of chr_mem_port: regulated read rates, read and write room, dropped reads, and the exempt and halt windows.
 module tb_chr_mem_port
   import chr_pkg::*;
 ;
@@ -23,6 +23,7 @@ module tb_chr_mem_port
   localparam longint unsigned HaltLimit = 2000;
   localparam longint unsigned ExemptCycles = 1000;
   localparam longint unsigned AfterCycles = 2000;
+  localparam longint unsigned DropLimit = 300;  // clocks for the dropped reads to return
   localparam addr_t Base[2] = '{32'h1000_0000, 32'h2000_0000};
 
   logic clk_i = 1'b0;
@@ -44,6 +45,7 @@ module tb_chr_mem_port
   logic [NumContexts-1:0] ctx_reset = '0;
   logic [NumContexts-1:0] ctx_halt = '0;
   logic [NumContexts-1:0] ctx_exempt = '0;
+  logic [NumRdClients-1:0][NumContexts-1:0] rd_drop = '0;
   logic [NumRdClients-1:0] rd_req_valid;
   logic [NumRdClients-1:0] rd_req_ready;
   mem_rd_req_t [NumRdClients-1:0] rd_req;
@@ -80,6 +82,7 @@ module tb_chr_mem_port
       .clk_i(clk_i), .rst_ni(rst_ni), .cfg_i(cfg), .ctx_reset_i(ctx_reset), .ctx_halt_i(ctx_halt),
       .ctx_exempt_i(ctx_exempt),
       .rd_req_valid_i(rd_req_valid), .rd_req_ready_o(rd_req_ready), .rd_req_i(rd_req),
+      .rd_drop_i(rd_drop),
       .rd_rsp_valid_o(rd_rsp_valid), .rd_rsp_ready_i('1), .rd_rsp_o(rd_rsp),
       .wr_req_valid_i(wr_req_valid), .wr_req_ready_o(wr_req_ready), .wr_req_i(wr_req),
       .wr_dat_valid_i(wr_dat_valid), .wr_dat_ready_o(wr_dat_ready), .wr_dat_i(wr_dat),
@@ -477,6 +480,35 @@ module tb_chr_mem_port
       if (rd_done[1] < RdRequests) fail("context 1 reads held behind the regulated context");
       checks++;
       if (rd_sent[0] >= RdRequests) fail("context 0 was never held by its read room");
+    end
+
+    // Dropped reads. Context 0's reads at the second client still wait for
+    // tokens. After a drop for that client and context, every read taken up
+    // to the drop must return at once, and later reads must wait again.
+    begin
+      longint unsigned start;
+      int unsigned dropped_sent;
+      int unsigned done_before;
+      @(negedge clk_i);
+      rd_drop[RoomClient][0] = 1'b1;
+      @(posedge clk_i);
+      #1;
+      rd_drop[RoomClient][0] = 1'b0;
+      start = cycle;
+      dropped_sent = rd_sent[0];
+      done_before = rd_done[0];
+      while (rd_done[0] < dropped_sent && cycle < start + DropLimit) @(posedge clk_i);
+      checks++;
+      $display("drop: context 0 had %0d of %0d reads done, %0d done %0d clocks after the drop",
+               done_before, dropped_sent, rd_done[0], cycle - start);
+      if (rd_done[0] < dropped_sent) fail("dropped reads still wait for tokens");
+      checks++;
+      if (dropped_sent - done_before < 2) fail("too few reads were waiting at the drop");
+      repeat (DropLimit) @(posedge clk_i);
+      checks++;
+      $display("drop: %0d reads taken after the drop, %0d of them done %0d clocks later",
+               rd_sent[0] - dropped_sent, rd_done[0] - dropped_sent, DropLimit);
+      if (rd_done[0] > dropped_sent + 1) fail("reads taken after a drop went without tokens");
     end
 
     // Exempt window. Context 0's reads queue behind its regulator first.
