@@ -153,6 +153,8 @@ module chr_rbe
   logic        [NumContexts-1:0]     ctx_exempt;
   hiz_bound_t  [NumSlots-1:0][NumBlocks-1:0] hiz_bounds;
   logic        [NumRdClients-1:0][NumContexts-1:0] rd_room;
+  logic        [NumRdClients-1:0][NumContexts-1:0] rd_drop;
+  logic        [NumContexts-1:0]     tile_buf_rd_drop;
   logic        [NumContexts-1:0]     wr_room;  // at the tile buffer's write client
   logic                              prep_valid;
   logic                              prep_ready;
@@ -270,6 +272,11 @@ module chr_rbe
   );
 
   // MEMORY PORT
+  // Only the tile buffer's loads are ever dropped
+  always_comb begin
+    rd_drop = '0;
+    rd_drop[RdTileBuf] = tile_buf_rd_drop;
+  end
 
   chr_mem_port u_mem_port (
     .clk_i          (clk_i),
@@ -281,6 +288,7 @@ module chr_rbe
     .rd_req_valid_i (rd_req_valid),
     .rd_req_ready_o (rd_req_ready),
     .rd_req_i       (rd_req),
+    .rd_drop_i      (rd_drop),
     .rd_rsp_valid_o (rd_rsp_valid),
     .rd_rsp_ready_i (rd_rsp_ready),
     .rd_rsp_o       (rd_rsp),
@@ -649,6 +657,7 @@ module chr_rbe
     .rd_req_ready_i   (rd_req_ready[RdTileBuf]),
     .rd_req_o         (rd_req[RdTileBuf]),
     .rd_room_i        (rd_room[RdTileBuf]),
+    .rd_drop_o        (tile_buf_rd_drop),
     .rd_rsp_valid_i   (rd_rsp_valid[RdTileBuf]),
     .rd_rsp_ready_o   (rd_rsp_ready[RdTileBuf]),
     .rd_rsp_i         (rd_rsp[RdTileBuf]),

@@ -47,6 +47,7 @@ module chr_tile_buf_load
     input  logic        rd_req_ready_i,
     output mem_rd_req_t rd_req_o,
     input  logic [NumContexts-1:0] rd_room_i,
+    output logic [NumContexts-1:0] rd_drop_o,
     input  logic        rd_rsp_valid_i,
     output logic        rd_rsp_ready_o,
     /* verilator lint_off UNUSEDSIGNAL */  // the tag names the beat, errors fault elsewhere
@@ -123,6 +124,59 @@ module chr_tile_buf_load
       gen_q <= '0;
     end else begin
       gen_q <= gen_d;
+    end
+  end
+
+  // GENERATION REUSE
+  // Reads of a slot are counted from the port's take to their last beat,
+  // and the drops of the slot since it last had none outstanding. Once the
+  // generation has gone round, a new job of the slot waits in setup for the
+  // old reads, whose beats would otherwise match it.
+  localparam int unsigned InflightWidth = 9;
+  localparam int unsigned SpanWidth = GenWidth + 1;
+  localparam logic [SpanWidth-1:0] SpanFull = SpanWidth'(1 << GenWidth);
+
+  logic [NumSlots-1:0][InflightWidth-1:0] inflight_d;
+  logic [NumSlots-1:0][InflightWidth-1:0] inflight_q;
+  logic [NumSlots-1:0][SpanWidth-1:0] span_d;
+  logic [NumSlots-1:0][SpanWidth-1:0] span_q;
+  logic req_take;
+  logic req_orphan;
+  /* verilator lint_off UNUSEDSIGNAL */  // only the slot is counted
+  read_tag_t req_tag;
+  read_tag_t rsp_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic rsp_last;
+  logic reuse_wait;
+
+  assign req_take = rd_req_valid_o && rd_req_ready_i;
+  assign req_tag = read_tag_t'(rd_req_o.tag);
+  assign rsp_tag = read_tag_t'(rd_rsp_i.tag);
+  assign rsp_last = rd_rsp_valid_i && rd_rsp_ready_o && rd_rsp_i.last;
+  assign reuse_wait = (span_q[job_q.slot] == SpanFull);
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      logic quiet;
+      logic dropped;
+      inflight_d[s] = inflight_q[s] + InflightWidth'(req_take && (req_tag.slot == slot_t'(s))) -
+          InflightWidth'(rsp_last && (rsp_tag.slot == slot_t'(s)));
+      quiet = (inflight_q[s] == '0) && !(req_orphan && (req_tag.slot == slot_t'(s)));
+      dropped = drop_i && (drop_slot_i == slot_t'(s));
+      span_d[s] = quiet ? SpanWidth'(dropped) : span_q[s];
+      if (!quiet && dropped && (span_q[s] != SpanFull)) begin
+        span_d[s] = span_q[s] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inflight_q <= '0;
+      span_q <= '0;
+    end else begin
+      inflight_q <= inflight_d;
+      span_q <= span_d;
     end
   end
 
@@ -255,10 +309,6 @@ module chr_tile_buf_load
 
   // REQUESTS
   logic req_active;
-  logic req_orphan;
-  logic req_take;
-
-  assign req_take = rd_req_valid_o && rd_req_ready_i;
 
   chr_tile_buf_load_req u_req (
       .clk_i         (clk_i),
@@ -280,6 +330,7 @@ module chr_tile_buf_load
       .last_chunk_i  (last_chunk),
       .active_o      (req_active),
       .orphan_o      (req_orphan),
+      .drop_o        (rd_drop_o),
       .rd_req_valid_o(rd_req_valid_o),
       .rd_req_ready_i(rd_req_ready_i),
       .rd_req_o      (rd_req_o),
@@ -500,7 +551,7 @@ module chr_tile_buf_load
         // A read left over from a dropped job goes out first
         if (setup_count_q != 2'(SetupClocks - 1)) begin
           setup_count_d = setup_count_q + 2'd1;
-        end else if (!req_active) begin
+        end else if (!req_active && !reuse_wait) begin
           state_d = ST_CLEAR;
         end
       end
@@ -554,5 +605,12 @@ module chr_tile_buf_load
   `CHR_ASSERT_KNOWN(known_response_valid, rd_rsp_valid_i)
   `CHR_ASSERT_KNOWN(known_request_ready, rd_req_ready_i)
   `CHR_COVER(orphan_read, req_orphan && req_take)
+  `CHR_COVER(reuse_wait_seen, (state_q == ST_SETUP) && reuse_wait)
+  for (genvar s = 0; s < NumSlots; s++) begin : g_inflight_check
+    `CHR_ASSERT(inflight_no_wrap, !((inflight_q[s] == '0) && rsp_last &&
+                                    (rsp_tag.slot == slot_t'(s)) && !(req_take &&
+                                    (req_tag.slot == slot_t'(s)))))
+    `CHR_ASSERT(inflight_bounded, inflight_q[s] != '1)
+  end
 
 endmodule

@@ -4,7 +4,7 @@ package chr_tile_buf_load_pkg;
   /* verilator lint_off UNUSEDPARAM */
 
   localparam int unsigned BeatBytes = chr_pkg::AxiDataWidth / 8;
-  localparam int unsigned MaxBurst = 256;
+  localparam int unsigned MaxBurst = 4096 / BeatBytes;  // reads are at most 4 KiB
   localparam int unsigned DepthBeats = 16384 / BeatBytes;
   localparam int unsigned DepthChunks = DepthBeats / MaxBurst;
   localparam int unsigned RecordBeats = chr_pkg::SaveRecordBytes / BeatBytes;

@@ -26,6 +26,7 @@ module chr_tile_buf_load_req
     input  logic  [  ChunkWidth-1:0] last_chunk_i,
     output logic                     active_o,       // a request is offered or still to come
     output logic                     orphan_o,       // offered before a drop, the last one
+    output logic [NumContexts-1:0]   drop_o,         // reads made so far are no longer needed
 
     // MEMORY READS
     output logic                   rd_req_valid_o,
@@ -69,6 +70,31 @@ module chr_tile_buf_load_req
   assign req_take = rd_req_valid_o && rd_req_ready_i;
   assign active_o = req_active_q;
   assign orphan_o = req_orphan_q;
+
+  // DROPPED READS
+  // The port is told in the clock after the drop, or after the last request
+  // offered before it is taken, so that every read of the job is covered. No
+  // request is offered in that clock.
+  logic drop_valid_d;
+  logic drop_valid_q;
+  ctx_t drop_ctx_d;
+  ctx_t drop_ctx_q;
+
+  assign drop_valid_d = req_orphan_q ? req_take : (drop_i && !(rd_req_valid_o && !req_take));
+  assign drop_ctx_d = req_orphan_q ? req_ctx_q : ctx_i;
+  assign drop_o = drop_valid_q ? (NumContexts'(1) << drop_ctx_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    drop_ctx_q <= drop_ctx_d;
+  end
 
   assign rd_req_o.len = req_len_q;
 
@@ -151,4 +177,6 @@ module chr_tile_buf_load_req
 
   // ASSERTIONS
   `CHR_ASSERT(offer_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
+  `CHR_ASSERT(no_offer_at_drop, drop_valid_q |-> !rd_req_valid_o)
+  `CHR_ASSERT(read_in_limit, rd_req_valid_o |-> ((32'(rd_req_o.len) + 1) * BeatBytes <= 4096))
 endmodule

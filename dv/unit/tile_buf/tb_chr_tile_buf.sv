@@ -7,7 +7,8 @@ module tb_chr_tile_buf;
   localparam int NumJobs = 48;
   localparam int NumSaves = 8;
   localparam int NumDrops = 12;
-  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4;
+  localparam int NumWrapDrops = 32;  // drops that bring a slot's generation round
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4 + 2;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -104,6 +105,7 @@ module tb_chr_tile_buf;
       .rd_req_ready_i   (rd_req_ready),
       .rd_req_o         (rd_req),
       .rd_room_i        ('1),
+      .rd_drop_o        (rd_drop),
       .rd_rsp_valid_i   (rd_rsp_valid),
       .rd_rsp_ready_o   (rd_rsp_ready),
       .rd_rsp_i         (rd_rsp),
@@ -146,16 +148,37 @@ module tb_chr_tile_buf;
   // Read responder: requests in order, beats with random gaps
   mem_rd_req_t read_queue[$];
   int          read_beat = 0;
+  logic [NumContexts-1:0] rd_drop;
+  int          drop_pulses = 0;
+  ctx_t        drop_ctx = '0;
+  bit          read_hold = 1'b0;  // no beats while set
+  int          reads_taken = 0;
 
   always @(posedge clk_i) begin
     if (rd_req_valid && rd_req_ready) begin
       read_queue.push_back(rd_req);
+      reads_taken++;
+      checks++;
+      if ((int'(rd_req.len) + 1) * BeatBytes > 4096) begin
+        errors++;
+        $error("read of %0d beats is over 4 KiB", int'(rd_req.len) + 1);
+      end
+    end
+    if (rst_ni && (rd_drop != '0)) begin
+      drop_pulses++;
+      for (int index = 0; index < NumContexts; index++) begin
+        if (rd_drop[index]) drop_ctx = ctx_t'(index);
+      end
+      if (!$onehot(rd_drop)) begin
+        errors++;
+        $error("drop pulse for several contexts at once");
+      end
     end
     if (rd_rsp_valid && rd_rsp_ready) begin
       rd_rsp_valid <= 1'b0;
     end
     rd_req_ready <= ($urandom_range(3, 0) != 0);
-    if ((!rd_rsp_valid || rd_rsp_ready) && (read_queue.size() != 0) &&
+    if ((!rd_rsp_valid || rd_rsp_ready) && (read_queue.size() != 0) && !read_hold &&
         ($urandom_range(4, 0) != 0)) begin
       mem_rd_rsp_t beat;
       beat = '0;
@@ -934,6 +957,7 @@ module tb_chr_tile_buf;
       int                         second;
       int                         delay;
       int                         done_before;
+      int                         pulses_before;
       slot_t                      slot;
       hiz_bound_t [NumBlocks-1:0] bounds;
       bit         [NumBlocks-1:0] blocks;
@@ -959,6 +983,7 @@ module tb_chr_tile_buf;
       repeat (delay) @(posedge clk_i);
       #1;
       hiz_sets.delete();
+      pulses_before = drop_pulses;
       prep_drop = 1'b1;
       prep_drop_slot = slot;
       @(posedge clk_i);
@@ -987,6 +1012,12 @@ module tb_chr_tile_buf;
         errors++;
         $error("drop %0d: %0d prepare done pulses after the drop, expected 1", test,
                done_count[slot] - done_before);
+      end
+      checks++;
+      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[first].job.pass.ctx)) begin
+        errors++;
+        $error("drop %0d: %0d read drop pulses, the last for context %0d, expected one for %0d",
+               test, drop_pulses - pulses_before, drop_ctx, jobs[first].job.pass.ctx);
       end
       loaded_bounds(second, bounds, blocks);
       check_hiz_sets(second, "after a drop", bounds, blocks);
@@ -1060,6 +1091,85 @@ module tb_chr_tile_buf;
       check_memory(first);
       $display("two stores, round %0d: %s and %s, first acknowledge after %0d clocks", round,
                jobs[first].job.pass.color_fmt.name(), jobs[second].job.pass.color_fmt.name(), waited);
+    end
+
+    // Generation wrap
+    // Read data is held while one load after another is prepared in a slot
+    // and dropped once the port has taken one of its reads. The job after the
+    // last drop has the generation of the first dropped one, and must not
+    // take that job's beats for its own when the data is let go.
+    begin
+      int                         dropped;
+      int                         last;
+      int                         done_before;
+      int                         taken_before;
+      bit                         early;
+      slot_t                      slot;
+      hiz_bound_t [NumBlocks-1:0] bounds;
+      bit         [NumBlocks-1:0] blocks;
+      dropped = TotalJobs - 2;
+      last = TotalJobs - 1;
+      build_job(dropped);
+      // The model of the last job follows its own load operations
+      do begin
+        build_job(last);
+      end while ((jobs[last].job.pass.color_load != LOAD_LOAD) &&
+                 (jobs[last].job.pass.depth_load != LOAD_LOAD));
+      slot = slot_t'($urandom_range(NumSlots - 1, 0));
+      jobs[dropped].job.slot = slot;
+      jobs[last].job.slot = slot;
+      jobs[dropped].job.restore = 1'b0;
+      jobs[last].job.restore = 1'b0;
+      jobs[dropped].job.pass.color_load = LOAD_LOAD;
+      jobs[dropped].job.pass.depth_load = LOAD_LOAD;
+      read_hold = 1'b1;
+      for (int round = 0; round < NumWrapDrops; round++) begin
+        taken_before = reads_taken;
+        prep <= jobs[dropped].job;
+        prep_valid <= 1'b1;
+        @(posedge clk_i);
+        while (!prep_ready) begin
+          @(posedge clk_i);
+        end
+        prep_valid <= 1'b0;
+        while (reads_taken == taken_before) begin
+          @(posedge clk_i);
+        end
+        #1;
+        prep_drop = 1'b1;
+        prep_drop_slot = slot;
+        @(posedge clk_i);
+        #1;
+        prep_drop = 1'b0;
+      end
+      done_before = done_count[slot];
+      hiz_sets.delete();
+      prep = jobs[last].job;
+      prep_valid = 1'b1;
+      @(posedge clk_i);
+      while (!prep_ready) begin
+        @(posedge clk_i);
+      end
+      #1;
+      prep_valid = 1'b0;
+      repeat (400) @(posedge clk_i);
+      early = (done_count[slot] != done_before);
+      read_hold = 1'b0;
+      while (done_count[slot] == done_before) begin
+        @(posedge clk_i);
+      end
+      repeat (200) @(posedge clk_i);
+      checks++;
+      if (early || (done_count[slot] != done_before + 1)) begin
+        errors++;
+        $error("generation wrap: %0d prepare done pulses, %s the held reads returned",
+               done_count[slot] - done_before, early ? "before" : "after");
+      end
+      loaded_bounds(last, bounds, blocks);
+      check_hiz_sets(last, "after a generation wrap", bounds, blocks);
+      check_all_reads(last, "after a generation wrap");
+      $display("generation wrap: %0d drops of slot %0d with %0d reads held, then %s",
+               NumWrapDrops, slot, reads_taken, jobs[last].job.pass.color_fmt.name());
     end
 
     $display("tb_chr_tile_buf: %0d checks, %0d errors", checks, errors);
