@@ -102,8 +102,9 @@ Test groups
        bucket, rate changes in mid-pass, a regulator turned off, a regulated context faulting
        or reset with requests queued, a throttled context beside one that renders, reads and
        writes of a throttled context and a free one on one port client, read room that falls
-       only when a request of its context is taken, a descriptor miss beside another
-       context's hits, and the isolation benchmark, whose loss can be split by cause
+       only when a request of its context is taken, reads of a throttled context that go
+       without tokens once their client drops them while later ones wait again, a descriptor
+       miss beside another context's hits, and the isolation benchmark, whose loss can be split by cause
        (``+iso_split``)
      - ``regulator_*``, ``isolation_mem_port``, ``isolation_tex_desc``, ``isolation``,
        ``tb_chr_mem_port``
@@ -151,7 +152,10 @@ Test groups
        no restore read precedes the save's last write response, that a context holds one saved
        tile, and that both images match the model. A regulated victim stopped with texture
        misses outstanding must issue every drain read and save write within a few clocks of
-       its acceptance at the memory port, and repay the debt afterwards.
+       its acceptance at the memory port, and repay the debt afterwards. At the tile buffer,
+       every load and restore read is at most 4 KiB, every dropped job tells the port once,
+       and after 32 drops of one slot with the read data held back, the slot's next job waits
+       for the old reads and then loads its own data.
      - ``preempt_*``, ``save_regulated``, ``drain_regulated``, ``tb_chr_tile_buf``,
        ``tb_chr_mem_port``
    * - resets and errors in mid-traffic
