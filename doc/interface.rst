@@ -1022,13 +1022,13 @@ goes ahead of a store's.
 
 A read request asks for ``len + 1`` beats of the bus width from a bus-aligned ``addr``, at
 most 4 KiB (128 beats on the large build and 256 on the small). It may cross a 4 KiB
-boundary, and the port then splits it into two bursts. Its beats return with the request's ``tag``
-and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read faulted or
-got an error response. Responses to one client return in request order within a context, and
-in any order across contexts. Write requests are at most 4 KiB too and are split in the same
-way. A write request is followed by ``len + 1`` data beats of that
-client in request order, and gets one response, with ``err`` when it faulted or any of its
-bursts got an error response. A request's ``exempt`` bit is set only for the drain and save
+boundary, and the port then splits it into two bursts. Its beats return with the request's
+``tag`` and ``ctx``, ``last`` on the final beat, and ``err`` with zero data when the read
+faulted or got an error response. Responses to one client return in request order within a
+context, and in any order across contexts. Write requests are at most 4 KiB too and are split
+in the same way. A write request is followed by ``len + 1`` data beats of that client in
+request order, and gets one response, with ``err`` when it faulted or any of its bursts got
+an error response. A request's ``exempt`` bit is set only for the drain and save
 of a preempted context (Regulators). Clients: ``RdCmd``, ``RdFetch``, ``RdTileBuf``, texture unit u's
 descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
 sustains one beat per clock in each direction.
