@@ -112,7 +112,6 @@ module chr_tile_buf_load_req
     req_kind_d = req_kind_q;
     req_row_d = req_row_q;
     req_chunk_d = req_chunk_q;
-    req_addr_d = req_addr_q;
     if (req_orphan_q) begin
       req_active_d = !req_take;
       req_orphan_d = !req_take;
@@ -124,29 +123,52 @@ module chr_tile_buf_load_req
       req_kind_d = restore_i ? KIND_PLANE : (load_color_i ? KIND_COLOR : KIND_DEPTH);
       req_row_d = '0;
       req_chunk_d = '0;
-      req_addr_d = restore_i ? save_base_i : (load_color_i ? color_start_i : depth_tile_i);
     end else if (req_take) begin
       case (req_kind_q)
         KIND_COLOR: begin
-          req_row_d  = req_row_q + 6'd1;
-          req_addr_d = req_addr_q + color_pitch_i;
+          req_row_d = req_row_q + 6'd1;
           if (req_row_d == rows_i) begin
             req_active_d = load_depth_i;
             req_kind_d   = KIND_DEPTH;
-            req_addr_d   = depth_tile_i;
           end
         end
         KIND_RECORD: req_active_d = 1'b0;
         default: begin
           // The record follows the planes in the save area
           req_chunk_d = req_chunk_q + 1'b1;
-          req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
           if (req_chunk_q == last_chunk_i) begin
             req_active_d = restore_i;
             req_kind_d   = KIND_RECORD;
           end
         end
       endcase
+    end
+  end
+
+  // ADDRESSES
+  // The next addresses are summed from registers alone, and the drop takes
+  // no part in the choice, which keeps it off the adders. An address that
+  // moves in the clock of a drop is never offered.
+  addr_t row_next;
+  addr_t chunk_next;
+  logic  row_end;
+
+  assign row_next = req_addr_q + color_pitch_i;
+  assign chunk_next = req_addr_q + addr_t'(MaxBurst * BeatBytes);
+  assign row_end = ((req_row_q + 6'd1) == rows_i);
+
+  always_comb begin
+    req_addr_d = req_addr_q;
+    if (clear_i) begin
+      req_addr_d = restore_i ? save_base_i : (load_color_i ? color_start_i : depth_tile_i);
+    end else if (req_take) begin
+      if (req_kind_q != KIND_COLOR) begin
+        req_addr_d = chunk_next;
+      end else if (row_end) begin
+        req_addr_d = depth_tile_i;
+      end else begin
+        req_addr_d = row_next;
+      end
     end
   end
 
