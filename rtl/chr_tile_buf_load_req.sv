@@ -26,6 +26,7 @@ module chr_tile_buf_load_req
     input  logic  [  ChunkWidth-1:0] last_chunk_i,
     output logic                     active_o,       // a request is offered or still to come
     output logic                     orphan_o,       // offered before a drop, the last one
+    output logic [NumContexts-1:0]   drop_o,         // reads made so far are no longer needed
 
     // MEMORY READS
     output logic                   rd_req_valid_o,
@@ -70,6 +71,31 @@ module chr_tile_buf_load_req
   assign active_o = req_active_q;
   assign orphan_o = req_orphan_q;
 
+  // DROPPED READS
+  // The port is told in the clock after the drop, or after the last request
+  // offered before it is taken, so that every read of the job is covered. No
+  // request is offered in that clock.
+  logic drop_valid_d;
+  logic drop_valid_q;
+  ctx_t drop_ctx_d;
+  ctx_t drop_ctx_q;
+
+  assign drop_valid_d = req_orphan_q ? req_take : (drop_i && !(rd_req_valid_o && !req_take));
+  assign drop_ctx_d = req_orphan_q ? req_ctx_q : ctx_i;
+  assign drop_o = drop_valid_q ? (NumContexts'(1) << drop_ctx_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drop_valid_q <= 1'b0;
+    end else begin
+      drop_valid_q <= drop_valid_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    drop_ctx_q <= drop_ctx_d;
+  end
+
   assign rd_req_o.len = req_len_q;
 
   always_comb begin
@@ -86,7 +112,6 @@ module chr_tile_buf_load_req
     req_kind_d = req_kind_q;
     req_row_d = req_row_q;
     req_chunk_d = req_chunk_q;
-    req_addr_d = req_addr_q;
     if (req_orphan_q) begin
       req_active_d = !req_take;
       req_orphan_d = !req_take;
@@ -98,29 +123,52 @@ module chr_tile_buf_load_req
       req_kind_d = restore_i ? KIND_PLANE : (load_color_i ? KIND_COLOR : KIND_DEPTH);
       req_row_d = '0;
       req_chunk_d = '0;
-      req_addr_d = restore_i ? save_base_i : (load_color_i ? color_start_i : depth_tile_i);
     end else if (req_take) begin
       case (req_kind_q)
         KIND_COLOR: begin
-          req_row_d  = req_row_q + 6'd1;
-          req_addr_d = req_addr_q + color_pitch_i;
+          req_row_d = req_row_q + 6'd1;
           if (req_row_d == rows_i) begin
             req_active_d = load_depth_i;
             req_kind_d   = KIND_DEPTH;
-            req_addr_d   = depth_tile_i;
           end
         end
         KIND_RECORD: req_active_d = 1'b0;
         default: begin
           // The record follows the planes in the save area
           req_chunk_d = req_chunk_q + 1'b1;
-          req_addr_d  = req_addr_q + addr_t'(MaxBurst * BeatBytes);
           if (req_chunk_q == last_chunk_i) begin
             req_active_d = restore_i;
             req_kind_d   = KIND_RECORD;
           end
         end
       endcase
+    end
+  end
+
+  // ADDRESSES
+  // The next addresses are summed from registers alone, and the drop takes
+  // no part in the choice, which keeps it off the adders. An address that
+  // moves in the clock of a drop is never offered.
+  addr_t row_next;
+  addr_t chunk_next;
+  logic  row_end;
+
+  assign row_next = req_addr_q + color_pitch_i;
+  assign chunk_next = req_addr_q + addr_t'(MaxBurst * BeatBytes);
+  assign row_end = ((req_row_q + 6'd1) == rows_i);
+
+  always_comb begin
+    req_addr_d = req_addr_q;
+    if (clear_i) begin
+      req_addr_d = restore_i ? save_base_i : (load_color_i ? color_start_i : depth_tile_i);
+    end else if (req_take) begin
+      if (req_kind_q != KIND_COLOR) begin
+        req_addr_d = chunk_next;
+      end else if (row_end) begin
+        req_addr_d = depth_tile_i;
+      end else begin
+        req_addr_d = row_next;
+      end
     end
   end
 
@@ -151,4 +199,6 @@ module chr_tile_buf_load_req
 
   // ASSERTIONS
   `CHR_ASSERT(offer_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
+  `CHR_ASSERT(no_offer_at_drop, drop_valid_q |-> !rd_req_valid_o)
+  `CHR_ASSERT(read_in_limit, rd_req_valid_o |-> ((32'(rd_req_o.len) + 1) * BeatBytes <= 4096))
 endmodule
