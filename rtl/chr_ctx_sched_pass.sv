@@ -108,11 +108,25 @@ module chr_ctx_sched_pass
         SeqWidth'(sum);
   endfunction
 
+  // Record reads and writes compare the sequence number with each entry, so
+  // that no index reaches past MaxOpen when SeqWidth holds more values.
+  function automatic pass_t record_read(input pass_t [MaxOpen-1:0] records,
+                                        input logic [SeqWidth-1:0] seq);
+    pass_t pass;
+    pass = records[0];
+    for (int e = 1; e < MaxOpen; e++) begin
+      if (seq == SeqWidth'(e)) begin
+        pass = records[e];
+      end
+    end
+    return pass;
+  endfunction
+
   for (genvar c = 0; c < NumContexts; c++) begin : g_iter_pass
-    assign iter_pass[c] = record_q[c][iter_seq_q[c]];
+    assign iter_pass[c] = record_read(record_q[c], iter_seq_q[c]);
   end
 
-  assign wait_pass_o = record_q[grant_ctx_i][wait_seq_i];
+  assign wait_pass_o = record_read(record_q[grant_ctx_i], wait_seq_i);
 
   // TILE OF THE GRANTED CONTEXT
   // An RGBA16F pass grants every tile twice, once per half.
@@ -217,7 +231,7 @@ module chr_ctx_sched_pass
     if (tex_any) begin
       tex_valid_d = 1'b1;
       tex_ctx_d = tex_pick;
-      tex_desc_d = record_q[tex_pick][old_seq_q[tex_pick]].tex_desc_base;
+      tex_desc_d = record_read(record_q[tex_pick], old_seq_q[tex_pick]).tex_desc_base;
       tex_pend_d[tex_pick] = 1'b0;
     end
 
@@ -267,7 +281,11 @@ module chr_ctx_sched_pass
       open_d[c] = open_left;
       if (pass_valid_i[c] && pass_ready_o[c]) begin
         iter_valid_d[c] = 1'b1;
-        record_d[c][new_seq] = pass_i[c];
+        for (int e = 0; e < MaxOpen; e++) begin
+          if (new_seq == SeqWidth'(e)) begin
+            record_d[c][e] = pass_i[c];
+          end
+        end
         tx_d[c] = '0;
         ty_d[c] = '0;
         index_d[c] = '0;
