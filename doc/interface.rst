@@ -770,7 +770,7 @@ Preemption
 
 A doorbell of a priority context (CTRL.PRIORITY) that leaves one of its tiles ready while no
 slot is free preempts every non-priority tile that holds a slot, except tiles that are
-protected and tiles whose primitives have all been sent to setup:
+protected:
 
 - A tile in PREPARE is dropped and its slot goes to the priority context at once. The tile
   buffer hands no further load reads of it to the memory port. Reads the port has already
@@ -783,11 +783,19 @@ protected and tiles whose primitives have all been sent to setup:
   tile's triangles not yet started, and reports the resume point with ``raster_done``. The
   quads in flight drain normally, texture misses included. The bank is then saved with its
   record (Save area), and the slot is freed when the save's last write beat is accepted.
-- A tile in DRAIN or STORE completes normally. So does a tile in RASTER whose PRIM_END has
-  already been sent, and a stopped tile whose rasterizer reports that nothing was left.
+- A tile in RASTER whose PRIM_END has already been sent stops the same way in the
+  rasterizer. It is stopped only while it has no next tile and its context has no tile
+  waiting to be granted again.
+- A tile in DRAIN or STORE completes normally. So does a stopped tile whose rasterizer
+  reports that nothing was left.
 
-A context whose SAVE_SIZE is below 33,024 is never stopped in RASTER. Its PREPARE tiles can
-still be dropped.
+A context whose SAVE_SIZE is below 33,024 has no save area. Its stopped tile is restarted
+instead: after the drain the bank is released with a discarding store, which writes nothing
+and does not count in TILE_COUNT, and the tile is granted again from its start (cleared or
+loaded), before any other tile of its context. Because nothing of the tile was stored, the
+load reads what the first attempt read. The quads and texels of the first attempt stay
+counted in QUAD_COUNT and TEXEL_COUNT. A restarted tile is protected until its rasterizer
+reports ``raster_done``, so every tile is restarted at most once.
 
 The resume point is the stream record of the first triangle not finished, the first 8x8 block
 of that triangle not yet rasterized, and the state index in force at that record. The
@@ -801,7 +809,7 @@ flags and HiZ bounds from the record, and tile fetch resumes the stream at the r
 with a PRIM_STATE of the saved state index. The triangle at the resume record is rasterized
 from the resume block on. A restore can itself be dropped in PREPARE, and stays a restore.
 
-A tile that has been dropped or preempted is protected at its next grant until it has
+A tile that has been dropped or saved is protected at its next grant until it has
 rasterized one 8x8 block. The priority context takes the other slot meanwhile. Because one
 slot is fed at a time, a priority tile prepared in that slot still waits for the fed tile,
 which is then stopped as soon as it is no longer protected. Each
@@ -809,7 +817,8 @@ preemption of a tile is therefore preceded by at least one block of its progress
 victim pass whose triangles cover B blocks in all is preempted at most B times. With
 one-tile priority passes rung every 1,000 clocks or more, each preemption costs the victim
 at most C clocks of drain, save, restore and waiting at the usual memory latency (below 400
-clocks), so the victim pass ends within its time alone plus ``C * B`` clocks.
+clocks), so the victim pass ends within its time alone plus ``C * B`` clocks. A victim
+without a save area loses instead at most one attempt of each of its tiles.
 
 C allows 1,936 clocks for the drain and the waiting, plus the save and the restore, each of
 which moves the 33,024 bytes of the save area at one bus beat per clock (32 bytes on the large
@@ -1097,18 +1106,21 @@ RASTER at once. A slot enters DRAIN at ``raster_done_i`` and STORE when ``slot_i
 high in DRAIN. ``raster_done_i`` is sent only after every quad of the slot has been accepted
 by chr_order, so ``slot_idle_i`` cannot be high early. ``raster_done_cut_i`` with it means the
 tile was stopped with work left, and the slot's store is then a save (``store_save_o``) with
-the resume point ``store_resume_o``. ``prep_drop_o`` drops a PREPARE slot (Preemption), and
+the resume point ``store_resume_o``, or a discarding store when the tile is restarted. ``prep_drop_o`` drops a PREPARE slot (Preemption), and
 the slot is FREE in the next clock. A ``prep_done_i`` for that slot in the clock of the drop
 is ignored, and none follows it.
 
 A slot's next tile is granted while the slot drains and stores, so that its table entry and
 stream are read early. It is sent to tile fetch for the slot that the feed left last, one
-tile at a time. If the other slot becomes free first, the tile moves there: a preempt pulse
-for the old slot drops the job at tile fetch, which has not started sending it, and the job
-is sent again for the free slot and protected like a dropped tile. Restores and priority
-tiles are never moved. A waiting next tile of a non-priority context is taken back the same
-way when a priority tile is ready and no slot is free, and it is granted again before any
-other tile of its context.
+tile at a time. A priority tile goes instead to the slot that is likely to free first: a
+stopped slot or one in STORE, then one in DRAIN, then the slot the feed left last. If the
+other slot becomes free first, the tile moves there: a preempt pulse for the old slot drops
+the job at tile fetch, which has not started sending it, and the job is sent again for the
+free slot and protected like a dropped tile. A move needs the old slot in DRAIN or STORE,
+because the pulse also reaches the rasterizer. Restores are never moved, and a priority tile
+moves before a ready priority tile is granted the free slot. A waiting next tile of a
+non-priority context is taken back the same way when a priority tile is ready and no slot
+is free, and it is granted again before any other tile of its context.
 
 chr_tile_fetch
 --------------
