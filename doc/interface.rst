@@ -1112,13 +1112,15 @@ is ignored, and none follows it.
 
 A slot's next tile is granted while the slot drains and stores, so that its table entry and
 stream are read early. It is sent to tile fetch for the slot that the feed left last, one
-tile at a time. A priority tile goes instead to the slot that is likely to free first: a
-stopped slot or one in STORE, then one in DRAIN, then the slot the feed left last. If the
-other slot becomes free first, the tile moves there: a preempt pulse for the old slot drops
-the job at tile fetch, which has not started sending it, and the job is sent again for the
-free slot and protected like a dropped tile. A move needs the old slot in DRAIN or STORE,
-because the pulse also reaches the rasterizer. Restores are never moved, and a priority tile
-moves before a ready priority tile is granted the free slot. A waiting next tile of a
+tile at a time. A priority tile goes instead to the slot that is likely to free first: one
+in STORE, then one in DRAIN, then the older of two slots in RASTER, because the rasterizer's
+lanes pass quads in feed order. It never goes to a slot whose tile can still be stopped for
+it, which is stopped first. If the other slot becomes free first, the tile moves there: a
+preempt pulse for the old slot drops the job at tile fetch, which has not started sending
+it, and the job is sent again for the free slot and protected like a dropped tile. A move
+needs the old slot in DRAIN or STORE, or stopped already, because the pulse also reaches the
+rasterizer. Restores are never moved, and a priority tile moves before a ready priority tile
+is granted the free slot. A waiting next tile of a
 non-priority context is taken back the same way when a priority tile is ready and no slot
 is free, and it is granted again before any other tile of its context.
 

@@ -75,7 +75,9 @@ module chr_ctx_sched
 
   localparam int unsigned MaxOpen = 3;  // passes accepted and not ended, per context
   localparam int unsigned SeqWidth = $clog2(MaxOpen);  // sequence numbers count modulo MaxOpen
-  localparam int unsigned Waiting = 2;  // dropped or saved tiles per context
+  // A context holds at most a tile in each slot and one next tile, and takes no new tile
+  // while one waits, so the waiting store never overflows.
+  localparam int unsigned Waiting = NumSlots + 1;
 
   // Ready outputs stay low until the first clock after reset.
   logic active_d, active_q;
@@ -90,7 +92,9 @@ module chr_ctx_sched
   logic [NumSlots-1:0] prepared;
   logic [NumSlots-1:0] store_asked;  // store loaded into the output
   logic [NumSlots-1:0] guard;  // protected until its first block
+  logic [NumSlots-1:0] keep;  // restarted, protected until raster_done
   logic [NumSlots-1:0] stopped;  // preempted in RASTER
+  logic [NumSlots-1:0] restart;  // stopped without a save area, granted again from its start
   resume_t [NumSlots-1:0] resume;
   slot_t last_grant;  // youngest granted slot
   logic fed;
@@ -100,6 +104,7 @@ module chr_ctx_sched
   tile_job_t [NumSlots-1:0] pre_job;
   logic [NumSlots-1:0][SeqWidth-1:0] pre_seq;
   logic [NumSlots-1:0] pre_guard;
+  logic [NumSlots-1:0] pre_keep;
   logic fetch_valid;
   slot_t fetch_slot;
   logic fetch_pre;  // the job waiting for tile fetch is a next tile
@@ -135,6 +140,7 @@ module chr_ctx_sched
   logic [NumContexts-1:0] behind;  // tiles of the oldest pass wait to be granted again
   logic [SeqWidth-1:0] wait_seq;  // of the granted context's entry 0
   tile_job_t wait_job;
+  logic wait_keep;  // of the granted context's entry 0
   pass_t wait_pass;
 
   // RASTER SLOTS
@@ -247,6 +253,21 @@ module chr_ctx_sched
   slot_t unfed_slot;
   slot_t target;
 
+  // A priority tile goes to the slot that is likely to free first, and never
+  // to a slot whose tile can still be stopped for it. The stop comes first,
+  // because its pulse would also drop the next tile at tile fetch. The
+  // rasterizer's lanes pass quads in feed order, so of two slots in the same
+  // state the older tile frees first, stopped or not.
+  logic [NumSlots-1:0] victim_ctx;  // holds a tile of a context that can be preempted
+  logic [NumSlots-1:0] prio_open;
+  logic [NumSlots-1:0][1:0] prio_rank;
+  logic prio_pre_any;
+  slot_t prio_pre_slot;
+  slot_t older_slot;
+  logic grant_prio;
+  logic next_any;  // the granted context's tile can be a next tile
+  slot_t next_slot;
+
   assign unfed_slot = fed ? (slot_t'(NumSlots - 1) - fed_slot) : fed_slot;
 
   always_comb begin
@@ -269,14 +290,38 @@ module chr_ctx_sched
     end
   end
 
-  assign target = free_any ? free_slot : pre_slot;
+  for (genvar s = 0; s < NumSlots; s++) begin : g_prio_open
+    assign victim_ctx[s] = !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] &&
+        !ctx_reset_i[slot_ctx[s]] && !keep[s];
+    assign prio_open[s] = (pre_valid == '0) && !(fed && (fed_slot == slot_t'(s))) &&
+        ((stopped[s] && (state[s] != SLOT_FREE)) || (state[s] == SLOT_DRAIN) ||
+         (state[s] == SLOT_STORE) || ((state[s] == SLOT_RASTER) && !victim_ctx[s]));
+    assign prio_rank[s] = (state[s] == SLOT_STORE) ? 2'd2 : (state[s] == SLOT_DRAIN) ? 2'd1 :
+        2'd0;
+  end
+
+  assign older_slot = slot_t'(NumSlots - 1) - fed_slot;
+
+  always_comb begin
+    prio_pre_any  = prio_open != '0;
+    prio_pre_slot = older_slot;
+    if (!prio_open[older_slot] || (prio_open[fed_slot] &&
+        (prio_rank[fed_slot] > prio_rank[older_slot]))) begin
+      prio_pre_slot = fed_slot;
+    end
+  end
+
+  assign grant_prio = prio_q[grant_ctx];
+  assign next_any = grant_prio ? prio_pre_any : pre_any;
+  assign next_slot = grant_prio ? prio_pre_slot : pre_slot;
+  assign target = free_any ? free_slot : next_slot;
 
   // While no slot is free, a ready priority tile takes the next tile, which
   // would otherwise go to another context and be taken back at once.
   assign grant_set = ((owed_q || !free_any) && (prio_ready != '0)) ? prio_ready : eligible;
 
   // The grant's choice is a clock old, so it is checked against the current set.
-  assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || pre_any) &&
+  assign take = active_q && grant_valid && grant_set[grant_ctx] && (free_any || next_any) &&
       !fetch_valid && !move_now;
   assign take_wait = wait_valid[grant_ctx][0];
 
@@ -349,7 +394,7 @@ module chr_ctx_sched
   logic short;  // a priority tile needs a slot and none is free
   slot_t victim;
 
-  assign short = need_slot_q && !free_any && !pre_any;
+  assign short = need_slot_q && !free_any && !prio_pre_any;
 
   always_comb begin
     need_feed_d = 1'b0;
@@ -360,7 +405,7 @@ module chr_ctx_sched
     end
   end
 
-  assign need_slot_d = (prio_ready != '0) && !free_any && !pre_any;
+  assign need_slot_d = (prio_ready != '0) && !free_any && !prio_pre_any;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_victim
     assign exposed[s] = !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] && !ctx_reset_i[slot_ctx[s]] &&
@@ -368,9 +413,16 @@ module chr_ctx_sched
     assign drop_ok[s] = exposed[s] && in_prepare[s] && !(fetch_valid && (fetch_slot == slot_t'(s))) &&
         !(prep_valid && (prep_slot == slot_t'(s))) &&
         (short || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
-    assign stop_ok[s] = exposed[s] && in_raster[s] && fed && (fed_slot == slot_t'(s)) &&
-        !stopping[slot_ctx[s]] && !saved_held[slot_ctx[s]] &&
-        can_save_q[slot_ctx[s]] && (short || need_feed_q);
+
+    // A tile whose PRIM_END has been sent stops only in the rasterizer, and
+    // only to free its slot. The pulse also drops its next tile at tile fetch,
+    // which must hold that job already. A context with a save area holds one
+    // saved tile at a time.
+    assign stop_ok[s] = exposed[s] && in_raster[s] && !stopped[s] &&
+        ((fed && (fed_slot == slot_t'(s)) && (short || need_feed_q)) ||
+         (!(fed && (fed_slot == slot_t'(s))) && short && !(fetch_valid && (fetch_slot == slot_t'(s))) &&
+          !(pre_valid[s] && (prio_q[pre_ctx[s]] || pre_guard[s])))) &&
+        (!can_save_q[slot_ctx[s]] || (!stopping[slot_ctx[s]] && !saved_held[slot_ctx[s]]));
 
     // A next tile is taken back only once the rasterizer is done with its
     // slot, because the preempt pulse also reaches the rasterizer.
@@ -386,16 +438,18 @@ module chr_ctx_sched
   // NEXT TILE MOVE
   // A next tile moves to the other slot when that one frees first. Tile
   // fetch drops the job on the preempt pulse and takes it again for the new
-  // slot. The pulse is safe only once the rasterizer is done with the old slot.
-  // Restores and priority tiles wait for their own slot, and a ready priority
-  // tile takes the free slot first. A moved tile is protected like a dropped one.
+  // slot. The pulse is safe only once the rasterizer is done with the old slot
+  // or has stopped it already.
+  // Restores wait for their own slot. A ready priority tile takes the free
+  // slot first, unless the waiting next tile is a priority tile itself, which
+  // is the older one. A moved tile is protected like a dropped one.
   logic [NumSlots-1:0] move_ok;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_move
     assign move_ok[s] = pre_valid[s] && !pre_drop_ok[s] &&
-        ((state[s] == SLOT_DRAIN) || (state[s] == SLOT_STORE)) &&
+        ((state[s] == SLOT_DRAIN) || (state[s] == SLOT_STORE) || (in_raster[s] && stopped[s])) &&
         (state[NumSlots-1-s] == SLOT_FREE) && !pre_valid[NumSlots-1-s] && !fetch_valid &&
-        !prio_q[pre_ctx[s]] && !pre_job[s].restore && (prio_ready == '0);
+        !pre_job[s].restore && (prio_q[pre_ctx[s]] || (prio_ready == '0));
   end
 
   assign drop_now = active_q && (drop_ok != '0);
@@ -403,10 +457,17 @@ module chr_ctx_sched
   assign stop_now = active_q && !drop_now && !pre_now && (stop_ok != '0);
   assign move_now = active_q && !drop_now && !pre_now && !stop_now && (move_ok != '0);
   assign move_to = move_ok[0] ? slot_t'(1) : slot_t'(0);
+
+  // The fed tile is stopped first, then a tile without a next tile.
+  slot_t stop_slot;
+
+  assign stop_slot = (fed && stop_ok[fed_slot]) ? fed_slot :
+      (stop_ok[0] && (!stop_ok[1] || !pre_valid[0])) ? slot_t'(0) : slot_t'(1);
+
   // The older tile goes first, so a context's waiting tiles stay in grant order.
   assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
       slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) :
-      stop_now ? fed_slot : (move_ok[0] ? slot_t'(0) : slot_t'(1));
+      stop_now ? stop_slot : (move_ok[0] ? slot_t'(0) : slot_t'(1));
 
   // A drop for a slot dooms every other exposed tile in PREPARE as well, and
   // a stop dooms the younger tiles of its context, which must not rasterize
@@ -482,9 +543,31 @@ module chr_ctx_sched
 
   // TILES TAKEN BACK
   // A stopped tile that left work is restored later.
+  // The push waits a clock, because the slot's job is chosen by an input.
+  // The context is stopping meanwhile, so it takes no grant before the push.
   logic save_push;
+  logic save_cut_d, save_cut_q;
+  slot_t save_slot_q;
+  resume_t save_resume_q;
 
-  assign save_push = raster_done_i && raster_done_cut_i && !halt[slot_ctx[raster_done_slot_i]];
+  assign save_cut_d = raster_done_i && raster_done_cut_i;
+  assign save_push = save_cut_q && !halt[slot_ctx[save_slot_q]];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      save_cut_q <= 1'b0;
+    end else begin
+      save_cut_q <= save_cut_d;
+    end
+  end
+
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (save_cut_d) begin
+      save_slot_q   <= raster_done_slot_i;
+      save_resume_q <= raster_done_resume_i;
+    end
+  end
 
   // SLOT STATE MACHINE
   chr_ctx_sched_slot #(
@@ -496,14 +579,16 @@ module chr_ctx_sched
       .take_i              (take),
       .free_any_i          (free_any),
       .free_slot_i         (free_slot),
-      .pre_slot_i          (pre_slot),
+      .pre_slot_i          (next_slot),
       .target_i            (target),
       .grant_job_i         (grant_job),
       .grant_seq_i         (take_wait ? wait_seq : iter_seq[grant_ctx]),
       .grant_again_i       (take_wait),
+      .grant_keep_i        (take_wait && wait_keep),
       .drop_now_i          (drop_now),
       .pre_now_i           (pre_now),
       .stop_now_i          (stop_now),
+      .stop_restart_i      (!can_save_q[slot_ctx[victim]]),
       .move_now_i          (move_now),
       .move_to_i           (move_to),
       .victim_i            (victim),
@@ -536,7 +621,9 @@ module chr_ctx_sched
       .prepared_o          (prepared),
       .store_asked_o       (store_asked),
       .guard_o             (guard),
+      .keep_o              (keep),
       .stopped_o           (stopped),
+      .restart_o           (restart),
       .resume_o            (resume),
       .last_grant_o        (last_grant),
       .fed_o               (fed),
@@ -546,6 +633,7 @@ module chr_ctx_sched
       .pre_job_o           (pre_job),
       .pre_seq_o           (pre_seq),
       .pre_guard_o         (pre_guard),
+      .pre_keep_o          (pre_keep),
       .fetch_valid_o       (fetch_valid),
       .fetch_slot_o        (fetch_slot),
       .fetch_pre_o         (fetch_pre),
@@ -615,14 +703,17 @@ module chr_ctx_sched
       .head_ctx_i    (grant_ctx),
       .head_pass_i   (wait_pass),
       .head_job_o    (wait_job),
+      .head_keep_o   (wait_keep),
       .pop_i         (take && take_wait),
       .save_i        (save_push),
-      .save_job_i    (job[raster_done_slot_i]),
-      .save_seq_i    (seq[raster_done_slot_i]),
-      .save_resume_i (raster_done_resume_i),
-      .drop_i        (drop_now || pre_now),
-      .drop_job_i    (pre_now ? pre_job[victim] : job[victim]),
-      .drop_seq_i    (pre_now ? pre_seq[victim] : seq[victim]),
+      .save_restart_i(restart[save_slot_q]),
+      .save_job_i    (job[save_slot_q]),
+      .save_seq_i    (seq[save_slot_q]),
+      .save_resume_i (save_resume_q),
+      .drop_i        (drop_now || pre_now || (stop_now && pre_valid[victim])),
+      .drop_job_i    (drop_now ? job[victim] : pre_job[victim]),
+      .drop_seq_i    (drop_now ? seq[victim] : pre_seq[victim]),
+      .drop_keep_i   (drop_now ? keep[victim] : pre_keep[victim]),
       .old_seq_i     (old_seq),
       .valid_o       (wait_valid),
       .head_seq_o    (wait_seq),
@@ -685,13 +776,20 @@ module chr_ctx_sched
                             ({store_o, store_discard_o, store_save_o, store_resume_o}))
   `CHR_ASSERT(victim_exposed, drop_now || stop_now |-> exposed[victim])
   `CHR_ASSERT(next_tile_not_rasterized, pre_now |-> !in_raster[victim])
-  `CHR_ASSERT(one_saved_tile,
-              stop_now |-> !saved_held[slot_ctx[victim]] && !stopping[slot_ctx[victim]])
-  `CHR_ASSERT(stop_fed, stop_now |-> fed && (victim == fed_slot) && can_save_q[slot_ctx[victim]])
+  `CHR_ASSERT(one_saved_tile, stop_now && can_save_q[slot_ctx[victim]] |->
+              !saved_held[slot_ctx[victim]] && !stopping[slot_ctx[victim]])
+  `CHR_ASSERT(stop_in_raster, stop_now |-> in_raster[victim] && !stopped[victim])
+  `CHR_ASSERT(stop_unfed_short, stop_now && !(fed && (victim == fed_slot)) |-> short)
+  `CHR_ASSERT(stop_next_tile_sent, stop_now && pre_valid[victim] |->
+              !(fetch_valid && (fetch_slot == victim)) && !prio_q[pre_ctx[victim]])
+  `CHR_ASSERT(prio_next_tile_kept, take && !free_any && grant_prio |-> !stop_ok[target])
+  `CHR_ASSERT(next_tile_sent_held, fetch_valid && fetch_pre |-> pre_valid[fetch_slot])
   `CHR_ASSERT(
       restore_after_ack,
       take && take_wait && grant_job.restore |-> stores_idle[grant_ctx] && !stopping[grant_ctx])
   `CHR_ASSERT(save_is_cut, store_valid_o && store_save_o |-> !store_discard_o)
+  `CHR_ASSERT(save_push_stopping, save_push |-> stopping[slot_ctx[save_slot_q]] &&
+              (state[save_slot_q] != SLOT_PREPARE))
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_check
     `CHR_ASSERT(state_legal,
                 state[s] inside {SLOT_FREE, SLOT_PREPARE, SLOT_RASTER, SLOT_DRAIN, SLOT_STORE})
@@ -723,6 +821,10 @@ module chr_ctx_sched
   `CHR_COVER(next_tile_dropped, pre_now)
   `CHR_COVER(next_tile_granted, take && !free_any)
   `CHR_COVER(slot_stopped, stop_now)
+  `CHR_COVER(unfed_slot_stopped, stop_now && !(fed && (victim == fed_slot)))
+  `CHR_COVER(stop_drops_next_tile, stop_now && pre_valid[victim])
+  `CHR_COVER(tile_restarted, save_push && restart[save_slot_q])
+  `CHR_COVER(priority_next_tile_moved, move_now && prio_q[pre_ctx[victim]])
   `CHR_COVER(tile_saved, store_take && store_save)
   `CHR_COVER(tile_restored, take && take_wait && grant_job.restore)
 

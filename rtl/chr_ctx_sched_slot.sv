@@ -17,11 +17,13 @@ module chr_ctx_sched_slot
     input tile_job_t                grant_job_i,
     input logic      [SeqWidth-1:0] grant_seq_i,
     input logic                     grant_again_i, // the tile was dropped or saved before
+    input logic                     grant_keep_i,  // restarted, protected until raster_done
 
     // Preemption and moves
     input logic                 drop_now_i,
     input logic                 pre_now_i,
     input logic                 stop_now_i,
+    input logic                 stop_restart_i,  // the victim's context has no save area
     input logic                 move_now_i,
     input slot_t                move_to_i,
     input slot_t                victim_i,
@@ -60,7 +62,9 @@ module chr_ctx_sched_slot
     output logic [NumSlots-1:0] prepared_o,
     output logic [NumSlots-1:0] store_asked_o,  // store loaded into the output
     output logic [NumSlots-1:0] guard_o,  // protected until its first block
+    output logic [NumSlots-1:0] keep_o,  // protected until raster_done
     output logic [NumSlots-1:0] stopped_o,  // preempted in RASTER
+    output logic [NumSlots-1:0] restart_o,  // ... without a save area
     output resume_t [NumSlots-1:0] resume_o,
     output slot_t last_grant_o,  // youngest granted slot
     output logic fed_o,
@@ -72,6 +76,7 @@ module chr_ctx_sched_slot
     output tile_job_t [NumSlots-1:0]               pre_job_o,
     output logic      [NumSlots-1:0][SeqWidth-1:0] pre_seq_o,
     output logic      [NumSlots-1:0]               pre_guard_o,
+    output logic      [NumSlots-1:0]               pre_keep_o,
 
     // Requests to the other units
     output logic  fetch_valid_o,
@@ -99,8 +104,10 @@ module chr_ctx_sched_slot
   logic [NumSlots-1:0] prepared_d, prepared_q;
   logic [NumSlots-1:0] store_asked_d, store_asked_q;
   logic [NumSlots-1:0] guard_d, guard_q;
+  logic [NumSlots-1:0] keep_d, keep_q;
   logic [NumSlots-1:0] stopped_d, stopped_q;
   logic [NumSlots-1:0] cut_d, cut_q;  // stopped with work left, store is a save
+  logic [NumSlots-1:0] restart_d, restart_q;  // stopped without a save area
   resume_t [NumSlots-1:0] resume_d, resume_q;
   slot_t last_grant_d, last_grant_q;
   ctx_t [NumSlots-1:0] slot_ctx;
@@ -128,6 +135,7 @@ module chr_ctx_sched_slot
   tile_job_t [NumSlots-1:0] pre_job_d, pre_job_q;
   logic [NumSlots-1:0][SeqWidth-1:0] pre_seq_d, pre_seq_q;
   logic [NumSlots-1:0] pre_guard_d, pre_guard_q;
+  logic [NumSlots-1:0] pre_keep_d, pre_keep_q;
   ctx_t [NumSlots-1:0] pre_ctx;
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_pre_ctx
@@ -167,8 +175,10 @@ module chr_ctx_sched_slot
     prepared_d = prepared_q;
     store_asked_d = store_asked_q;
     guard_d = guard_q;
+    keep_d = keep_q;
     stopped_d = stopped_q;
     cut_d = cut_q;
+    restart_d = restart_q;
     resume_d = resume_q;
     last_grant_d = last_grant_q;
     fed_d = fed_q && !fed_end;
@@ -180,6 +190,7 @@ module chr_ctx_sched_slot
     pre_job_d = pre_job_q;
     pre_seq_d = pre_seq_q;
     pre_guard_d = pre_guard_q;
+    pre_keep_d = pre_keep_q;
     prep_valid_d = prep_valid_q && !prep_ready_i;
     prep_slot_d = prep_slot_q;
     store_valid_d = store_valid_q && !store_ready_i;
@@ -193,6 +204,7 @@ module chr_ctx_sched_slot
       pre_job_d[pre_slot_i]   = grant_job_i;
       pre_seq_d[pre_slot_i]   = grant_seq_i;
       pre_guard_d[pre_slot_i] = grant_again_i;
+      pre_keep_d[pre_slot_i]  = grant_keep_i;
     end
 
     if (take_i) begin
@@ -201,7 +213,8 @@ module chr_ctx_sched_slot
       fetch_slot_d  = target_i;
       fetch_pre_d   = !free_any_i;
     end
-    if (pre_now_i) begin
+    // A stop also drops the victim's next tile.
+    if (pre_now_i || stop_now_i) begin
       pre_valid_d[victim_i] = 1'b0;
     end
     if (move_now_i) begin
@@ -221,16 +234,19 @@ module chr_ctx_sched_slot
         store_asked_d[s] = 1'b0;
         stopped_d[s] = 1'b0;
         cut_d[s] = 1'b0;
+        restart_d[s] = 1'b0;
       end
       if (enter_grant[s]) begin
         job_d[s]   = grant_job_i;
         seq_d[s]   = grant_seq_i;
         guard_d[s] = grant_again_i;
+        keep_d[s]  = grant_keep_i;
       end
       if (enter_own[s]) begin
         job_d[s] = pre_job_q[s];
         seq_d[s] = pre_seq_q[s];
         guard_d[s] = pre_guard_q[s];
+        keep_d[s] = pre_keep_q[s];
         pre_valid_d[s] = 1'b0;
       end
       if (enter_move[s]) begin
@@ -238,6 +254,7 @@ module chr_ctx_sched_slot
         job_d[s].slot = slot_t'(s);
         seq_d[s] = pre_seq_q[victim_i];
         guard_d[s] = 1'b1;
+        keep_d[s] = pre_keep_q[victim_i];
       end
     end
 
@@ -251,8 +268,9 @@ module chr_ctx_sched_slot
       prepared_d[prep_done_slot_i] = 1'b1;
     end
 
-    // protection ends with the slot's first block
-    if (raster_block_i) begin
+    // Protection ends with the slot's first block, or for a restarted tile
+    // with its raster_done, so that no tile is restarted twice.
+    if (raster_block_i && !keep_q[raster_block_slot_i]) begin
       guard_d[raster_block_slot_i] = 1'b0;
     end
 
@@ -279,6 +297,7 @@ module chr_ctx_sched_slot
         state_d[s] = SLOT_DRAIN;
         cut_d[s] = raster_done_cut_i;
         resume_d[s] = raster_done_resume_i;
+        keep_d[s] = 1'b0;
       end
 
       // DRAIN to STORE
@@ -301,14 +320,17 @@ module chr_ctx_sched_slot
     end
     if (stop_now_i) begin
       stopped_d[victim_i] = 1'b1;
+      restart_d[victim_i] = stop_restart_i;
     end
 
     // store request
     if (store_load_i) begin
       store_valid_d = 1'b1;
       store_slot_d = store_pick_i;
-      store_discard_d = halt_i[slot_ctx[store_pick_i]];
-      store_save_d = cut_q[store_pick_i] && !halt_i[slot_ctx[store_pick_i]];
+      store_discard_d = halt_i[slot_ctx[store_pick_i]] ||
+          (cut_q[store_pick_i] && restart_q[store_pick_i]);
+      store_save_d = cut_q[store_pick_i] && !restart_q[store_pick_i] &&
+          !halt_i[slot_ctx[store_pick_i]];
       store_asked_d[store_pick_i] = 1'b1;
     end
   end
@@ -374,7 +396,9 @@ module chr_ctx_sched_slot
   assign prepared_o = prepared_q;
   assign store_asked_o = store_asked_q;
   assign guard_o = guard_q;
+  assign keep_o = keep_q;
   assign stopped_o = stopped_q;
+  assign restart_o = restart_q;
   assign resume_o = resume_q;
   assign last_grant_o = last_grant_q;
   assign fed_o = fed_q;
@@ -384,6 +408,7 @@ module chr_ctx_sched_slot
   assign pre_job_o = pre_job_q;
   assign pre_seq_o = pre_seq_q;
   assign pre_guard_o = pre_guard_q;
+  assign pre_keep_o = pre_keep_q;
   assign fetch_valid_o = fetch_valid_q;
   assign fetch_slot_o = fetch_slot_q;
   assign fetch_pre_o = fetch_pre_q;
@@ -403,8 +428,10 @@ module chr_ctx_sched_slot
       prepared_q <= '0;
       store_asked_q <= '0;
       guard_q <= '0;
+      keep_q <= '0;
       stopped_q <= '0;
       cut_q <= '0;
+      restart_q <= '0;
       last_grant_q <= '0;
       fed_q <= 1'b0;
       fed_slot_q <= '0;
@@ -414,6 +441,7 @@ module chr_ctx_sched_slot
       pre_valid_q <= '0;
       pre_seq_q <= '0;
       pre_guard_q <= '0;
+      pre_keep_q <= '0;
       prep_valid_q <= 1'b0;
       prep_slot_q <= '0;
       store_valid_q <= 1'b0;
@@ -428,8 +456,10 @@ module chr_ctx_sched_slot
       prepared_q <= prepared_d;
       store_asked_q <= store_asked_d;
       guard_q <= guard_d;
+      keep_q <= keep_d;
       stopped_q <= stopped_d;
       cut_q <= cut_d;
+      restart_q <= restart_d;
       last_grant_q <= last_grant_d;
       fed_q <= fed_d;
       fed_slot_q <= fed_slot_d;
@@ -439,6 +469,7 @@ module chr_ctx_sched_slot
       pre_valid_q <= pre_valid_d;
       pre_seq_q <= pre_seq_d;
       pre_guard_q <= pre_guard_d;
+      pre_keep_q <= pre_keep_d;
       prep_valid_q <= prep_valid_d;
       prep_slot_q <= prep_slot_d;
       store_valid_q <= store_valid_d;
