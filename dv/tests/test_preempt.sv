@@ -318,6 +318,19 @@ always @(posedge clk) begin
       else pre_owed.push_back(owed);
       if (pre_trace) $display("[%0t] save store issued", $time);
     end
+    // A discarding store of a context that is not halted releases a stopped tile that has no
+    // save area, and the tile is owed from its start.
+    if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
+        u_dut.u_ctx_sched.store_discard_o &&
+        int'(u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].pass.ctx) == PreVictim &&
+        !u_dut.u_ctx_sched.ctx_halt_o[PreVictim]) begin
+      pre_owed_t owed;
+      owed.pass_key = u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].pass.tile_table;
+      owed.index = u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].index;
+      owed.restore = 1'b0;
+      pre_owed.push_back(owed);
+      if (pre_trace) $display("[%0t] restart store issued", $time);
+    end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
     if (u_dut.u_ctx_sched.preempt_valid_o) begin
       pre_event_t item;
@@ -1311,6 +1324,149 @@ task automatic preempt_latency(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// RESTART
+// The victim has no save area, so its stopped tiles are restarted from their start. Its pass
+// covers a tile with many triangles, and each priority doorbell is rung once the rasterizer
+// holds a victim tile's PRIM_END. Counted from the scheduler's ports: stops of a victim tile
+// in RASTER after its PRIM_END, and discarding stores of the victim.
+int unsigned pre_late_stops;
+int unsigned pre_discards;
+logic [NumSlots-1:0] pre_end_sent;  // the slot's PRIM_END has left tile fetch
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    pre_late_stops = 0;
+    pre_discards = 0;
+    pre_end_sent = '0;
+  end else if (pre_watch) begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (u_dut.u_ctx_sched.slot_state_o[slot] != SLOT_RASTER) pre_end_sent[slot] = 1'b0;
+    end
+    if (u_dut.u_ctx_sched.preempt_valid_o &&
+        pre_end_sent[u_dut.u_ctx_sched.preempt_slot_o] &&
+        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.preempt_slot_o].pass.ctx == PreVictim) begin
+      pre_late_stops++;
+    end
+    if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
+        u_dut.u_ctx_sched.store_discard_o &&
+        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].pass.ctx == PreVictim) begin
+      pre_discards++;
+    end
+    if (u_dut.u_ctx_sched.fetch_done_i) pre_end_sent[u_dut.u_ctx_sched.fetch_done_slot_i] = 1'b1;
+  end
+end
+
+task automatic preempt_restart(output bit passed);
+  render_setup_t fill;
+  pre_setup_t setup;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_ref_pkg::ref_result_t one;
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  logic [31:0] values[4];
+  logic [11:0] addrs[4];
+  int unsigned victim_passes;
+  bit ok;
+  bit done;
+
+  set_budget(3_000_000);
+  victim_passes = 2;
+  fill = render_setup_new();
+  fill_scene(fill);
+  pass = fill.scenes[0].passes[0];
+  pass.height = FillSize / 2;
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  pre_repeat_ring(setup.image, setup.victim.ring, victim_passes);
+  pre_repeat_ring(setup.expected, setup.victim.ring, victim_passes);
+  setup.victim.ring.ring_head = victim_passes;
+  passes.delete();
+  passes.push_back(pre_priority_pass(test_seed + 700, 1, 1'b0));
+  pre_build(PrePriority, passes, 5, setup.image, setup.expected, setup.prio);
+  pre_repeat_ring(setup.image, setup.prio.ring, 32);
+  pre_repeat_ring(setup.expected, setup.prio.ring, 32);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(PrePriority, setup.prio, setup.targets);
+
+  models_benchmark_mode(256, 500);
+  pre_start(setup, 1'b0, 1'b0);
+  write_reg(ctx_reg(PreVictim, SAVE_SIZE), 32'h0);
+  ring_doorbell(PreVictim, setup.victim.ring.ring_head);
+
+  for (int k = 1; k <= 12; k++) begin
+    longint unsigned answered;
+    longint unsigned entered;
+    longint unsigned finish;
+    longint unsigned start;
+    pre_victim_done(setup.victim.ring, done);
+    if (done) break;
+    start = cycle;
+    while ((pre_end_sent & {NumSlots{1'b1}}) == '0 && cycle - start < 200_000 && !irq[PreVictim]) begin
+      @(posedge clk);
+    end
+    if (irq[PreVictim]) break;
+    pre_ring_priority(k, 32, answered, ok);
+    if (!ok) break;
+    entered = 0;
+    while (entered == 0 && cycle - answered < 100_000) begin
+      foreach (pre_rasters[i]) begin
+        if (entered == 0 && int'(pre_rasters[i].ctx) == PrePriority && pre_rasters[i].cycle > answered) begin
+          entered = pre_rasters[i].cycle;
+        end
+      end
+      if (entered == 0) @(posedge clk);
+    end
+    if (entered == 0) begin
+      fail($sformatf("doorbell %0d: no priority tile entered RASTER in 100000 clocks", k));
+      break;
+    end
+    latencies.push_back(entered - answered);
+    pass_done_wait(PrePriority, k, 200_000, finish, ok);
+    if (!ok) break;
+    setup.prio.ring.ring_head = k % 32;
+  end
+  pre_victim_end(setup.victim.ring.ring_head, 2_000_000);
+
+  worst = 0;
+  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+  pre_summary(test_name);
+  note($sformatf("%0d stops after PRIM_END, %0d discarding stores, worst latency %0d clocks over %0d doorbells",
+                 pre_late_stops, pre_discards, worst, latencies.size()));
+  check(latencies.size() >= 4, $sformatf("only %0d doorbells measured while the victim rendered",
+                                         latencies.size()));
+  check(pre_late_stops != 0, "no victim tile was stopped after its PRIM_END");
+  check(pre_discards != 0, "no stopped victim tile was restarted");
+  check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
+  check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
+                                             worst, PreLatencyTarget));
+  pre_common_checks();
+
+  // A restarted tile counts its quads and texels again, so the counters are checked against
+  // the model's least values and the quads the shader model saw.
+  addrs = '{ctx_reg(PreVictim, RING_TAIL), ctx_reg(PreVictim, TILE_COUNT),
+            ctx_reg(PreVictim, FAULT_CAUSE), ctx_reg(PreVictim, QUAD_COUNT)};
+  foreach (addrs[i]) read_reg(addrs[i], values[i]);
+  check(values[0][15:0] == 16'(setup.victim.ring.ring_head),
+        $sformatf("victim RING_TAIL %0d, head %0d", values[0][15:0], setup.victim.ring.ring_head));
+  check(values[1] == setup.victim.result.tile_count,
+        $sformatf("victim TILE_COUNT %0d, the model gives %0d", values[1],
+                  setup.victim.result.tile_count));
+  check(values[2] == 0, $sformatf("victim FAULT_CAUSE %0d", values[2]));
+  check(values[3] >= setup.victim.result.quad_count_min,
+        $sformatf("victim QUAD_COUNT %0d, the model gives at least %0d", values[3],
+                  setup.victim.result.quad_count_min));
+  check(longint'(values[3]) == u_shader.dispatched_ctx[PreVictim],
+        $sformatf("victim QUAD_COUNT %0d, %0d quads dispatched", values[3],
+                  u_shader.dispatched_ctx[PreVictim]));
+  setup.prio.result = pre_repeat_result(one, latencies.size());
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  pre_compare(setup.expected, setup.targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
 // Harness check of the held write responses, which needs no preemption: a victim pass whose
 // writes are answered 3,000 clocks late, then one whose writes wait for a release. A pass must
 // not end before its last write response.
@@ -1384,6 +1540,7 @@ task automatic preempt_test_names(output string names[$]);
     "preempt_restore_held",
     "preempt_frequent",
     "preempt_latency",
+    "preempt_restart",
     "preempt_hold_check"
   };
 endtask
@@ -1399,6 +1556,7 @@ task automatic run_preempt_test(input string name, output bit found, output bit 
     "preempt_restore_held": preempt_restore_held(passed);
     "preempt_frequent": preempt_frequent(passed);
     "preempt_latency": preempt_latency(passed);
+    "preempt_restart": preempt_restart(passed);
     "preempt_hold_check": preempt_hold_check(passed);
     default: found = 1'b0;
   endcase
