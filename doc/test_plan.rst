@@ -157,7 +157,9 @@ Test groups
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older
-       holding a guarded victim tile of a later pass and the younger a priority tile. Every
+       holding a guarded victim tile of a later pass and the younger a priority tile, and a
+       victim without a save area whose tiles are stopped after their PRIM_END and restarted,
+       checked by its discarding stores, TILE_COUNT and images. Every
        test checks from the scheduler's ports and the bus that its preemption happened, that
        no restore read precedes the save's last write response, that a context holds one saved
        tile, and that both images match the model. A regulated victim stopped with texture
