@@ -1,12 +1,15 @@
 # Synthesis of one build for ASAP7 at the slow corner, with timing reports per unit.
-# Words: FILE_LIST OUT_DIR THREADS [TOP SDC], by default the whole block under syn/chr_rbe.sdc
-lassign $argv file_list out_dir threads top sdc
+# Words: FILE_LIST OUT_DIR THREADS [TOP SDC [STAGES_DIR]], by default the whole block under
+# syn/chr_rbe.sdc. STAGES_DIR receives the inner stages that guide eqcheck.
+lassign $argv file_list out_dir threads top sdc stages_dir
 if {$top eq ""} { set top chr_rbe }
 if {$sdc eq ""} { set sdc syn/chr_rbe.sdc }
 file mkdir $out_dir
 
 set platform $::env(FLOW_HOME)/platforms/asap7
-set libs [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*]
+# The multi-bit flops (*_FAKE.lib) have no LEF in the platform's default set, so the router
+# could not place them.
+set libs [lsearch -all -inline -not [glob $platform/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*] *FAKE*]
 set macro_libs [glob -nocomplain $platform/lib/NLDM/fakeram7_*.lib $platform/lib/NLDM/fakeregfile_*.lib \
                 $platform/lib/fakeram7_*.lib $platform/lib/fakeregfile_*.lib]
 
@@ -37,7 +40,11 @@ set_keep_hierarchy -min_size 2000
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc
-synthesize -effort medium
+if {$stages_dir eq ""} {
+  synthesize -effort medium
+} else {
+  synthesize -effort medium -stages $stages_dir
+}
 
 write_verilog $out_dir/$top.v
 report_design_area > $out_dir/area.rpt

@@ -1,0 +1,106 @@
+#!/usr/bin/env bash
+# Layout of one unit: gatesyn, the OpenROAD flow on laypnr at both corners, and eqcheck of the
+# routed netlist against the RTL.
+# Words: UNIT FILE_LIST OUT_DIR. NUM_CORES sets the threads of every step (2 by default).
+set -euo pipefail
+
+unit=$1
+file_list=$2
+out=$(realpath -m "$3")
+cores=${NUM_CORES:-2}
+repo=$(pwd)
+platform=$FLOW_HOME/platforms/asap7
+results=$out/flow/results/asap7/$unit/base
+
+rm -rf "$out"
+mkdir -p "$out/synth" "$out/flow" "$out/eq/in"
+basename "$file_list" .f | sed 's/^chr_//' > "$out/build.txt"
+
+# Each step logs to OUT_DIR/STEP.log and adds its seconds to times.txt.
+step() {
+  local name=$1
+  shift
+  local start=$SECONDS
+  echo "pnr: $unit: $name"
+  if ! "$@" > "$out/$name.log" 2>&1; then
+    echo "pnr: $unit: $name failed, see $out/$name.log" >&2
+    echo "$name failed" > "$out/status.txt"
+    exit 1
+  fi
+  echo "$name $((SECONDS - start))" >> "$out/times.txt"
+}
+
+# LIBRARIES
+mapfile -t cell_libs < <(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib* | grep -v FAKE)
+mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib)
+
+# SYNTHESIS
+step synth gatesyn tools/synth.tcl "$file_list" "$out/synth" "$cores" "$unit" syn/chr_unit.sdc \
+  "$out/synth/stages"
+
+# REFERENCE
+lib_args=()
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  lib_args+=(--lib "$lib")
+done
+step ref gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
+  --threads "$cores" "${lib_args[@]}" --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v"
+
+# LAYOUT
+# The flow takes the netlist and the constraints as they are: with -o make does not run its own
+# synthesis step over them. PNR_ALIGN_VIRTUAL_CLOCKS gives the port clock the latency of the
+# tree at every step from the tree on.
+mkdir -p "$results"
+cp -p "$out/synth/$unit.v" "$results/1_2_yosys.v"
+cp -p syn/chr_unit.sdc "$results/1_2_yosys.sdc"
+step flow make -C "$out/flow" -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$repo/syn/config.mk" UNIT="$unit" WORK_HOME="$out/flow" \
+  OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
+
+# EQUIVALENCE
+# eqcheck wants its inputs one folder below its working folder and no links on the way.
+cp "$results/6_final.v" "$out/eq/in/net.v"
+cp -r "$out/synth/stages" "$out/eq/in/stages"
+mkdir -p "$out/eq/in/lib"
+eq_libs=()
+for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
+  name=$(basename "$lib" .gz)
+  if [[ $lib == *.gz ]]; then
+    gunzip -c "$lib" > "$out/eq/in/lib/$name"
+  else
+    cp "$lib" "$out/eq/in/lib/$name"
+  fi
+  eq_libs+=("'in/lib/$name'")
+done
+cat > "$out/eq/job.yaml" <<JOB
+input_paths:
+  - ['in/ref.v', 'in/ref.v.boxes']
+  - ['in/net.v', 'in/ref.v.boxes']
+verilog_design1_top: '$unit'
+verilog_design2_top: '$unit'
+liberty_files: [$(IFS=,; echo "${eq_libs[*]}")]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk_i']
+hints: ['in/stages']
+threads: $cores
+budget_wall_s: 3600
+report_json: 'report.json'
+JOB
+# Exit 0 alone is a proof: 1 is a difference, 2 no answer, 3 to 5 a refused input or a crash.
+eq_result() {
+  local rc=0
+  (cd "$out/eq" && eqcheck --config job.yaml) || rc=$?
+  case $rc in
+    0) echo equivalent > "$out/eqcheck.txt" ;;
+    1) echo different > "$out/eqcheck.txt" ;;
+    2) echo "no answer" > "$out/eqcheck.txt" ;;
+    *) echo "refused ($rc)" > "$out/eqcheck.txt" ;;
+  esac
+  return $rc
+}
+step eqcheck eq_result
+
+echo "passed" > "$out/status.txt"
