@@ -1,0 +1,42 @@
+# Layout of one unit on ASAP7, for example make pnr-unit UNIT=chr_rop
+
+UNIT ?= chr_dispatch
+SYN_DIR := $(dir $(abspath $(lastword $(MAKEFILE_LIST))))
+
+export PLATFORM        = asap7
+export DESIGN_NAME     = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(sort $(wildcard $(SYN_DIR)../rtl/*.sv $(SYN_DIR)../rtl/common/*.sv))
+export SDC_FILE      = $(SYN_DIR)chr_unit.sdc
+
+# CORNERS
+export CORNER  = WC
+export CORNERS = WC BC
+
+# RAM MACROS
+RAM_NAMES = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef \
+                                          $(PLATFORM_DIR)/lef/fakeregfile_*.lef)))
+export ADDITIONAL_LEFS = $(foreach ram,$(RAM_NAMES),$(PLATFORM_DIR)/lef/$(ram).lef)
+export ADDITIONAL_LIBS = $(foreach ram,$(RAM_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
+export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export GDS_ALLOW_EMPTY = fake.*
+
+export MACRO_PLACE_HALO = 2 2
+
+# FLOORPLAN AND PLACEMENT
+export CORE_UTILIZATION  ?= 45
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
+# Units have thousands of port bits, so pins take every track of two layers each way.
+export IO_PLACER_H     = M4 M6
+export IO_PLACER_V     = M5 M7
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
+# HOOKS
+# The reset is timed from the clock tree on, once placement has buffered it.
+export PRE_CTS_TCL           = $(SYN_DIR)pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(SYN_DIR)pnr_report.tcl
