@@ -10,7 +10,7 @@ include dv/cov/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab tables synth synth-unit clean
+.PHONY: all lint test elab tables synth synth-unit pnr pnr-unit clean
 
 all: lint elab test
 
@@ -39,6 +39,26 @@ synth:
 synth-unit:
 	test -n "$(UNIT)"
 	$(call synth_unit_cmd,rtl/chr_large.f,$(OUT)/synth/$(UNIT),$(UNIT))
+
+# LAYOUT (outside CI)
+# Each unit of the top is placed and routed alone at both corners and its routed netlist is
+# proved equal to the RTL. Units past 40,000 cells on the large build are laid out from the
+# small build, and the rest in order of size. Runs go one at a time on PNR_CORES threads.
+PNR_UNITS := chr_cmd
+PNR_SMALL :=
+PNR_CORES ?= 2
+pnr_list = rtl/chr_$(if $(filter $(1),$(PNR_SMALL)),small,large).f
+
+pnr:
+	status=0; \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit)) || status=1;) \
+	$(call pnr_table_cmd,$(addprefix $(OUT)/pnr/,$(PNR_UNITS))) && exit $$status
+
+# One unit, for example make pnr-unit UNIT=chr_rop
+pnr-unit:
+	test -n "$(UNIT)"
+	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT))
+	$(call pnr_table_cmd,$(OUT)/pnr/$(UNIT))
 
 # GENERATED TABLES
 tables:
