@@ -1,12 +1,15 @@
 #!/usr/bin/env bash
 # Layout of one unit: gatesyn, the OpenROAD flow on laypnr at both corners, and eqcheck of the
 # routed netlist against the RTL.
-# Words: UNIT FILE_LIST OUT_DIR. NUM_CORES sets the threads of every step (2 by default).
+# Words: UNIT FILE_LIST OUT_DIR [NAME=VALUE..], the last parameters of the unit that lay it out
+# at a reduced size. NUM_CORES sets the threads of every step (2 by default).
 set -euo pipefail
 
 unit=$1
 file_list=$2
 out=$(realpath -m "$3")
+shift 3
+parameters=("$@")
 cores=${NUM_CORES:-2}
 repo=$(pwd)
 platform=$FLOW_HOME/platforms/asap7
@@ -14,7 +17,7 @@ results=$out/flow/results/asap7/$unit/base
 
 rm -rf "$out"
 mkdir -p "$out/synth" "$out/flow" "$out/eq/in"
-basename "$file_list" .f | sed 's/^chr_//' > "$out/build.txt"
+echo "$(basename "$file_list" .f | sed 's/^chr_//') ${parameters[*]}" > "$out/build.txt"
 
 # Each step logs to OUT_DIR/STEP.log and adds its seconds to times.txt.
 step() {
@@ -36,15 +39,18 @@ mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib
 
 # SYNTHESIS
 step synth gatesyn tools/synth.tcl "$file_list" "$out/synth" "$cores" "$unit" syn/chr_unit.sdc \
-  "$out/synth/stages"
+  "$out/synth/stages" "${parameters[*]}"
 
 # REFERENCE
-lib_args=()
+ref_args=()
+for parameter in "${parameters[@]}"; do
+  ref_args+=(-G "$parameter")
+done
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
-  lib_args+=(--lib "$lib")
+  ref_args+=(--lib "$lib")
 done
 step ref gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
-  --threads "$cores" "${lib_args[@]}" --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v"
+  --threads "$cores" "${ref_args[@]}" --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v"
 
 # LAYOUT
 # The flow takes the netlist and the constraints as they are: with -o make does not run its own

@@ -1,7 +1,8 @@
 # Synthesis of one build for ASAP7 at the slow corner, with timing reports per unit.
-# Words: FILE_LIST OUT_DIR THREADS [TOP SDC [STAGES_DIR]], by default the whole block under
-# syn/chr_rbe.sdc. STAGES_DIR receives the inner stages that guide eqcheck.
-lassign $argv file_list out_dir threads top sdc stages_dir
+# Words: FILE_LIST OUT_DIR THREADS [TOP SDC [STAGES_DIR [PARAMETERS]]], by default the whole
+# block under syn/chr_rbe.sdc. STAGES_DIR receives the inner stages that guide eqcheck, and
+# PARAMETERS (NAME=VALUE, parted by spaces) set parameters of the top.
+lassign $argv file_list out_dir threads top sdc stages_dir parameters
 if {$top eq ""} { set top chr_rbe }
 if {$sdc eq ""} { set sdc syn/chr_rbe.sdc }
 file mkdir $out_dir
@@ -34,6 +35,7 @@ foreach word [split [string trim [read [open $file_list]]] "\n"] {
 set read_args [list -top $top -ignore_assertions]
 foreach include $includes { lappend read_args -include $include }
 foreach define $defines { lappend read_args -define $define }
+foreach parameter $parameters { lappend read_args -parameter $parameter }
 read_rtl {*}$read_args {*}$sources
 
 set_keep_hierarchy -min_size 2000

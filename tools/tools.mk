@@ -22,8 +22,9 @@ synth_table_cmd = python3 tools/synth_slack.py rtl/chr_rbe.sv $(1)
 # Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
 synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
 
-# Layout of one unit with its synthesis and the equivalence check: $(call pnr_unit_cmd,FILELIST,UNIT,OUTDIR)
-pnr_unit_cmd = NUM_CORES=$(PNR_CORES) tools/pnr.sh $(2) $(1) $(3)
+# Layout of one unit with its synthesis and the equivalence check:
+# $(call pnr_unit_cmd,FILELIST,UNIT,OUTDIR,PARAMETERS)
+pnr_unit_cmd = NUM_CORES=$(PNR_CORES) tools/pnr.sh $(2) $(1) $(3) $(4)
 
 # Layout figures of the units laid out: $(call pnr_table_cmd,UNIT_DIRS)
 pnr_table_cmd = python3 tools/pnr_table.py $(1)
