@@ -51,13 +51,13 @@ pnr_list = rtl/chr_$(if $(filter $(1),$(PNR_SMALL)),small,large).f
 
 pnr:
 	status=0; \
-	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit)) || status=1;) \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit),$(PNR_PARAMETERS_$(unit))) || status=1;) \
 	$(call pnr_table_cmd,$(addprefix $(OUT)/pnr/,$(PNR_UNITS))) && exit $$status
 
 # One unit, for example make pnr-unit UNIT=chr_rop
 pnr-unit:
 	test -n "$(UNIT)"
-	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT))
+	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT),$(PNR_PARAMETERS_$(UNIT)))
 	$(call pnr_table_cmd,$(OUT)/pnr/$(UNIT))
 
 # GENERATED TABLES
