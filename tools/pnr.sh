@@ -2,7 +2,8 @@
 # Layout of one unit: gatesyn, the OpenROAD flow on laypnr at both corners, and eqcheck of the
 # routed netlist against the RTL.
 # Words: UNIT FILE_LIST OUT_DIR [NAME=VALUE..], the last parameters of the unit that lay it out
-# at a reduced size. NUM_CORES sets the threads of every step (2 by default).
+# at a reduced size. NUM_CORES sets the threads of every step (2 by default). PNR_FROM=eqcheck
+# runs the equivalence check again on the layout of an earlier run.
 set -euo pipefail
 
 unit=$1
@@ -15,9 +16,26 @@ repo=$(pwd)
 platform=$FLOW_HOME/platforms/asap7
 results=$out/flow/results/asap7/$unit/base
 
-rm -rf "$out"
-mkdir -p "$out/synth" "$out/flow" "$out/eq/in"
-echo "$(basename "$file_list" .f | sed 's/^chr_//') ${parameters[*]}" > "$out/build.txt"
+from=${PNR_FROM:-synth}
+case $from in
+  synth)
+    rm -rf "$out"
+    mkdir -p "$out/synth" "$out/flow" "$out/eq/in"
+    echo "$(basename "$file_list" .f | sed 's/^chr_//') ${parameters[*]}" > "$out/build.txt"
+    ;;
+  eqcheck)
+    if [[ ! -f $results/6_final.v ]]; then
+      echo "pnr: $unit: no routed netlist to check" >&2
+      exit 1
+    fi
+    sed -i '/^eqcheck /d' "$out/times.txt"
+    rm -rf "$out/eq/job.yaml" "$out/eq/report.json" "$out/eq"/eqcheck.work.* "$out/eqcheck.txt"
+    ;;
+  *)
+    echo "pnr: PNR_FROM is synth or eqcheck" >&2
+    exit 1
+    ;;
+esac
 
 # Each step logs to OUT_DIR/STEP.log and adds its seconds to times.txt.
 step() {
@@ -36,6 +54,8 @@ step() {
 # LIBRARIES
 mapfile -t cell_libs < <(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib* | grep -v FAKE)
 mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib)
+
+if [[ $from == synth ]]; then
 
 # SYNTHESIS
 step synth gatesyn tools/synth.tcl "$file_list" "$out/synth" "$cores" "$unit" syn/chr_unit.sdc \
@@ -64,9 +84,12 @@ step flow make -C "$out/flow" -f "$FLOW_HOME/Makefile" \
   OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
 
+fi
+
 # EQUIVALENCE
 # eqcheck wants its inputs one folder below its working folder and no links on the way.
 cp "$results/6_final.v" "$out/eq/in/net.v"
+rm -rf "$out/eq/in/stages" "$out/eq/in/lib"
 cp -r "$out/synth/stages" "$out/eq/in/stages"
 mkdir -p "$out/eq/in/lib"
 eq_libs=()
@@ -79,6 +102,14 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   fi
   eq_libs+=("'in/lib/$name'")
 done
+# Where the reference holds x (a read past the end of an array, an undriven net or a case that
+# names no default), the netlist may give any value there. Such a pass is marked in the verdict.
+golden_x=free
+verdict=equivalent
+if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/eq/in/ref.found"; then
+  golden_x=dont_care
+  verdict="equivalent, x as don't care"
+fi
 cat > "$out/eq/job.yaml" <<JOB
 input_paths:
   - ['in/ref.v', 'in/ref.v.boxes']
@@ -87,7 +118,7 @@ verilog_design1_top: '$unit'
 verilog_design2_top: '$unit'
 liberty_files: [$(IFS=,; echo "${eq_libs[*]}")]
 mode: replace
-golden_x: free
+golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
 hints: ['in/stages']
@@ -100,7 +131,7 @@ eq_result() {
   local rc=0
   (cd "$out/eq" && eqcheck --config job.yaml) || rc=$?
   case $rc in
-    0) echo equivalent > "$out/eqcheck.txt" ;;
+    0) echo "$verdict" > "$out/eqcheck.txt" ;;
     1) echo different > "$out/eqcheck.txt" ;;
     2) echo "no answer" > "$out/eqcheck.txt" ;;
     *) echo "refused ($rc)" > "$out/eqcheck.txt" ;;
