@@ -102,6 +102,7 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   fi
   eq_libs+=("'in/lib/$name'")
 done
+# Both designs are compared from the reset on, as the block is always reset before use.
 # Where the reference holds x (a read past the end of an array, an undriven net or a case that
 # names no default), the netlist may give any value there. Such a pass is marked in the verdict.
 golden_x=free
@@ -121,6 +122,8 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
+reset: {rst_ni: 0}
+reset_cycles: 2
 hints: ['in/stages']
 threads: $cores
 budget_wall_s: 3600
