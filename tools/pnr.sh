@@ -74,14 +74,15 @@ step ref gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --igno
 
 # LAYOUT
 # The flow takes the netlist and the constraints as they are: with -o make does not run its own
-# synthesis step over them. PNR_ALIGN_VIRTUAL_CLOCKS gives the port clock the latency of the
-# tree at every step from the tree on.
+# synthesis step over them. The floorplan hook has the port clock follow the latency of the
+# tree from the tree on.
 mkdir -p "$results"
 cp -p "$out/synth/$unit.v" "$results/1_2_yosys.v"
 cp -p syn/chr_unit.sdc "$results/1_2_yosys.sdc"
 step flow make -C "$out/flow" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$repo/syn/config.mk" UNIT="$unit" WORK_HOME="$out/flow" \
-  OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" PNR_ALIGN_VIRTUAL_CLOCKS=1 \
+  OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" \
+  POST_FLOORPLAN_TCL="$repo/tools/pnr_align.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
 
 fi
