@@ -10,7 +10,7 @@ include dv/cov/coverage.mk
 include dv/formal/formal.mk
 include dv/mutants/mutants.mk
 
-.PHONY: all lint test elab tables synth synth-unit gate clean
+.PHONY: all lint test elab tables synth synth-unit gate pnr pnr-unit clean
 
 all: lint elab test
 
@@ -57,6 +57,30 @@ GATE_RTL     :=
 endif
 gate:
 	$(call gate_cmd,$(GATE_NETLIST),$(OUT)/gate,$(GATE_TESTS),$(GATE_RTL))
+
+# LAYOUT (outside CI)
+# Each unit of the top is placed and routed alone at both corners and its routed netlist is
+# proved equal to the RTL, in order of size. Most units are far past 40,000 cells and have no
+# parameter that shrinks them, so they are laid out whole. chr_order keeps 78,000 cells even at
+# 16 entries and 16 positions, so it is laid out whole too. The reset synchronizer (two flops)
+# has no layout of its own. PNR_PARAMETERS_<unit> and PNR_SMALL lay a unit out at a reduced
+# size, by its parameters or from the small build. Runs go one at a time on PNR_CORES threads.
+PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_dispatch \
+             chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop chr_tex_unit
+PNR_SMALL :=
+PNR_CORES ?= 2
+pnr_list = rtl/chr_$(if $(filter $(1),$(PNR_SMALL)),small,large).f
+
+pnr:
+	status=0; \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit),$(PNR_PARAMETERS_$(unit))) || status=1;) \
+	$(call pnr_table_cmd,$(addprefix $(OUT)/pnr/,$(PNR_UNITS))) && exit $$status
+
+# One unit, for example make pnr-unit UNIT=chr_rop
+pnr-unit:
+	test -n "$(UNIT)"
+	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT),$(PNR_PARAMETERS_$(UNIT)))
+	$(call pnr_table_cmd,$(OUT)/pnr/$(UNIT))
 
 # GENERATED TABLES
 tables:
