@@ -165,8 +165,9 @@ Second review
      - On a drop no further load reads are issued, and outstanding load beats carry the slot's
        generation, so the tile buffer discards stale beats without touching the bank or flags.
      - ``preempt_drop_prepare`` (a dropped PREPARE tile's load reads outstanding at 256 to
-       400 clocks of latency, both images against the model) and the tile buffer unit test's
-       drop case.
+       400 clocks of latency, both images against the model, no load read of a dropped tile
+       offered at the tile buffer's read client after its drop, and one offered before it
+       accepted within 4 clocks) and the tile buffer unit test's drop case.
    * - S2
      - Pass 1's first tile rasterizes while pass 0 of the same context drains. A pass 1 texture
        request waits for pass 0 to end and, returns being in order per context, blocks pass 0's
@@ -221,8 +222,8 @@ Third review
 
 The per-context texture request port, the per-context descriptor fills, the cache's step order
 in an age pause and the per-context read room of the memory port were reviewed from the
-requirements and the specification alone. None of these findings is fixed yet, and each stands
-in doc/known_issues.rst.
+requirements and the specification alone. T1, T2, T4 and T5 are fixed. T3 is not, and it
+stands in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -240,8 +241,10 @@ in doc/known_issues.rst.
        context 1's token pace.
      - isolation breach
      - The descriptor and line clients keep a request path per context and offer a read only
-       while the port has room for its context.
-     - No test yet.
+       while the port has room for its context. Fixed, with a per-bank limit on each context's
+       miss entries added, because one context could take all 16 entries of a bank.
+     - ``isolation_tex_lines``, ``shared_tex_desc``, ``shared_tex_lines`` (a known failure,
+       see doc/known_issues.rst), ``tb_chr_tex_cache`` and the miss tracker proof.
    * - T2
      - Context 1 sends 16x anisotropic trilinear requests whose lines all miss at a low rate.
        Its step queue fills, the single address stage cannot place the next step and stalls,
@@ -249,29 +252,39 @@ in doc/known_issues.rst.
      - isolation breach
      - The address stage starts a request only when its context's step queue has room for all
        of its steps, and otherwise takes another context's request. The step queue depth is
-       stated.
-     - No test yet.
+       stated. The address stage was found not to stall (it places steps one at a time against
+       each context's room, and a 16x trilinear request has 32 steps against 16 places). The
+       stall was in the cache's data stage, which served ready steps oldest first, so a ready
+       head step now lets at most four steps of other contexts pass.
+     - ``isolation_tex_aniso``, ``shared_tex_steps``, ``tb_chr_tex_cache``.
    * - T3
      - A regulated context's tile enters RASTER as soon as it is prepared and no slot is fed,
        and its stream then arrives at its token rate. Context 0's next tile, already prepared,
        waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
      - target missed
      - A slot enters RASTER only when tile fetch holds enough of its stream, and tile fetch
-       takes jobs of different contexts in the order their slots become ready.
-     - No test yet. The loss split of ``isolation`` (``+iso_split``) measures the slot waits.
+       takes jobs of different contexts in the order their slots become ready. Not fixed.
+     - ``shared_slot_stream`` and ``shared_prepare_loads`` (known failures). The loss split of
+       ``isolation`` (``+iso_split``) measures the slot waits.
    * - T4
      - Load reads of a dropped tile wait for tokens at the port. After enough later drops of the
        same slot its generation wraps, and the late beats are written into the bank of the tile
        then in the slot.
      - data corruption, isolation breach
      - Reads of a dropped job still queued at the port go without tokens and are charged, as
-       for a halted context. The generation width and the bound it gives are stated.
-     - No test yet.
+       for a halted context. The generation width and the bound it gives are stated. Fixed: the
+       tile buffer signals the drop to the port, and a slot's new job waits before its clear
+       once its 5-bit generation has gone round with old reads outstanding.
+     - ``tb_chr_mem_port`` (dropped reads), ``tb_chr_tile_buf`` (32 drops of one slot with read
+       data held back), ``shared_drop_generation``.
    * - T5
      - A restore reads a 16 KiB plane from a save area that is not 4 KiB aligned, so one read
        splits into five bursts while the port has room for one.
      - hang or isolation breach
      - Reads are limited to 4 KiB, and the queue depth and the clock at which room rises are
-       stated.
-     - No test yet.
+       stated. Fixed. The earlier RTL did not hang either, since its 8 KiB reads split into at
+       most three bursts against three places.
+     - ``tb_chr_tile_buf`` (every load and restore read at most 4 KiB), the port's
+       ``request_in_limit`` assertion, ``shared_restore_unaligned``,
+       ``shared_restore_regulated``.
 

@@ -8,46 +8,57 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the last synthesis of the whole large build at the ASAP7 slow corner missed 2.6 ns by
-  300 ps (``make synth``), before the texture unit, the ROP, chr_zs and the rasterizer were
-  re-pipelined. Each of those now meets the clock in unit synthesis (``make synth-unit``,
-  ``doc/results.rst``), the rasterizer also together with HiZ. The whole block has not been synthesized
-  again since then, so its figure is not known. Placement and routing
-  (``make pnr``), the equivalence check of the routed netlist and the gate-level checks are
-  not set up yet.
-- Isolation on the small build: 0.886 against 0.90 (``make test``, test ``isolation``, a
-  known failure there). Context 0's fill pass takes 229,033 clocks alone and 258,552 beside
-  context 1. The large build now meets the target at 0.935 (125,199 and 133,882 clocks) on the
-  merged RTL, where each change measured alone had left it at 0.857. Which merged change moved
-  it was not traced. The loss split of the run (``+iso_split``), measured before the merge,
-  put 27,444 of the small build's 30,020 extra clocks before context 0's first tile enters
-  RASTER. First, context 1's tiles hold both slots while the rasterizer works through them at
-  context 1's pace, because their PRIM_END was sent at once and no preemption can stop them.
-  Then context 0's first tile, granted as the next tile of the slot still busy with context 1,
-  holds back its second tile, which took the slot that freed first. Context 0's memory-port
-  waits are the same alone and shared, and the rest is texture latency (about 3,200 clocks a
-  pass). The scheduler causes have not been attempted yet. They need a priority next tile that
-  moves to the slot that frees first, and a stop of a tile whose PRIM_END has been sent, which
-  for a context without a save area would discard the bank and grant the tile again from its
-  start. Both change Preemption in ``doc/interface.rst``.
-- Preemption in the isolation scene: the priority context's first tile enters RASTER 17,167
-  clocks after its doorbell on the large build, against 6,000 (``+iso_split`` of
-  ``isolation``, measured before the merge), for the same two reasons. ``preempt_latency`` meets the target on both
-  builds, because its victim has a save area and its tiles can be stopped.
-- The bound on a victim pass under frequent priority doorbells (``doc/interface.rst``,
-  Preemption) holds in ``preempt_frequent``, but loosely: 18,294 clocks against 515,019 on the
-  large build and 368,802 against 781,625 on the small. Its victim triangles are followed by
-  back faces that setup culls, so that tile fetch still sends the tile when a doorbell comes,
-  and the test now stops, saves and restores the victim on both builds.
-- Coverage was not measured on the present test list (``make coverage``). The Verilator build of
-  the chip testbench takes about 5 GB in its front end and several more in its C++ compile,
-  and it did not finish on the shared machine. So coverage is not yet part of CI, and its
-  last figures (lines 96.0%, branches 77.5%) are of an older test list. ``make coverage`` now enforces every CHR_COVER point of the test plan.
-- Mutants: m42 (HiZ) survives ``render_hiz_both``, ``review_hiz_shader_depth`` and
-  ``review_hiz_stencil``. Its fault only raises a block's maximum, which stays conservative, so
-  no image changes; it needs a test of the rejection itself or of the saved HiZ record. Its row
-  is left out of the CI subset (``make mutants-ci``), so ``make mutants`` fails on it. m16 and
-  m33 are waived with their reasons in ``dv/mutants/mutants.tsv``.
+- Clock of the whole block: not measured since the units were re-pipelined. A synthesis of
+  the whole large build (``make synth``) needs more than 11 GB, and three runs on the shared
+  machine were stopped by the kernel when memory ran out, or stopped to avoid that. The last
+  whole-block figure, a 300 ps miss, is of the RTL before the re-pipelining. In unit synthesis
+  (``make synth-unit UNIT=<module>``, with ``BUILD=small`` for the small build) every unit of
+  the top meets 2.6 ns on both builds (``doc/results.rst``). Paths between units are not timed
+  there, since each port gets a 300 ps budget.
+- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz
+  and chr_dispatch meet setup and hold at both corners with no router DRC fault, no unrouted
+  net and a proof of equivalence (``make pnr-unit``). The others miss:
+
+  - chr_zs misses hold by 202 ps at the slow corner and 140 ps at the fast one, on port to RAM
+    and reset paths. It was laid out before the virtual port clock followed the clock tree's
+    446 ps latency, and has not been laid out again since.
+  - chr_tile_fetch does not route clean. About 1,100 to 1,300 router faults stay, mostly M4
+    spacing at the pins of its fakeregfile_128x64 RAMs, with 2 and 5 um halos. The cause was
+    not found.
+  - chr_ctx_sched meets timing, but its equivalence check gave no answer in 45 minutes and was
+    stopped. That layout was made from the RTL before the scheduler's pass record was read by
+    comparing sequence numbers, which removed a read past the end of the record.
+  - chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have
+    not been laid out. Each is far past 40,000 cells and no parameter brings it under:
+    chr_order keeps 78,453 cells even at 16 entries and 16 positions, and chr_mem_port's route
+    depths do not change its size. The small build was not tried.
+- Gate level (``make gate``): the reset check from unknown values and
+  ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
+  the block. The memory port, the scheduler and the texture units stayed RTL there, and the
+  whole-block netlist, which the target takes by default, was never produced.
+- Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
+  clocks after its doorbell on the large build and 12,550 on the small, against 6,000
+  (``+iso_split`` of ``isolation``). A stop leaves the victim's blocks already queued in the
+  rasterizer's lanes (up to 16 per lane), and they and the drain pass chr_order at the victim's
+  quota and texture pace. ``preempt_latency`` and ``preempt_restart`` meet the target on both
+  builds.
+- Isolation on the small build passes by a small margin: 0.902 against 0.90 (``make test``,
+  ``isolation``). The rest of the loss is the time before context 0's first tile enters
+  RASTER, with context 1 in both slots (14,052 clocks of the 24,886 extra per pass).
+- Design review finding T3 is not fixed: a regulated context's tile enters RASTER before its
+  stream is in and holds the slot. ``shared_slot_stream`` measures 17,708 and 22,382 clocks
+  beside context 1 against 3,039 alone on the large build (35,172 and 34,051 before the
+  scheduler's stop after PRIM_END).
+- Coverage was not measured over the test list (``make coverage``), so it is not part of CI.
+  The Verilator model of the large build builds in 5.1 GB, with its 487 MB of C++ compiled in
+  about 40 groups without optimization so that the compiler fits in memory. It then runs at
+  70 to 100 clocks a second, roughly 5 to 10 times slower than the simulator, so the list
+  would take about 80,000 to 170,000 s of CPU. Ten short tests of the large build gave lines
+  36.5% and branches 79.6%, with 15 of 50 cover points hit. The four generated tables hold
+  7,688 of the 11,948 line points, one point per table entry. Without them lines were 91.8%.
+- ``preempt_frequent`` holds its bound, but the small build now uses 85% of it: the victim
+  pass took 663,631 clocks beside the priority passes against 781,625 (31,128 against 515,019
+  on the large build). Victim tiles without a save area are now restarted from their start.
 
 Failing tests
 =============
@@ -55,35 +66,32 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
-- ``isolation`` on the small build (above).
-- ``preempt_drop_prepare`` on the small build. One load read of a dropped tile reached the AXI
-  port 2 clocks after the drop (clock 519 against 517). Preemption lets a read that was offered
-  before the drop be accepted within 4 clocks and completed (Memory port), and the test counts
-  every read issued after the drop, so its check is stricter than the specification. Which
-  reads the port had accepted is not visible at the ports, and the check has not been
-  rewritten yet. It passed before the memory port's per-context read room moved the timing.
-- ``closure_reset_busy`` on the small build. Its scene does not always reach a clock with
-  quads in flight, texture misses outstanding and a half-sent write burst together, and the
-  test then fails its own stimulus check. Whether it does depends on the RTL's timing: on the
-  merged RTL it passes on the large build and fails on the small, and before the merge it was
-  the other way round.
+- ``shared_tex_lines`` on both builds. Context 0's texture misses take a mean of 324.6 clocks
+  (worst 520) beside a context regulated to 1 byte per clock, against 110.0 alone (330.6 and
+  526 against 112.0 on the small build). Both contexts keep MISS_SHARE at its reset value of
+  64 and all their misses fall in one cache bank, so the regulated context can hold that
+  bank's 16 entries. With MISS_SHARE 32 each the test met its bounds in a trial run. Whether
+  isolation of the miss entries is owed without partitioned miss shares is not stated.
+- ``shared_slot_stream`` on both builds: design review finding T3 (above).
+- ``shared_prepare_loads`` on both builds. A tile stays in PREPARE with no load read offered
+  while another context's tile waits in PREPARE for its tokens. No tile of context 1 reached
+  RASTER within the test's limit.
+- ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
+  now stopped and restarted, and their table and stream are read again. Context 0 waits
+  longer at tile fetch beside it (130.2 against 93.0 clocks on the large build, 208.8 against
+  144.3 on the small), and context 1's QUAD_COUNT counts the first attempt too (100 against
+  the model's 80), which Preemption now allows but the test does not.
 
 CI time
 =======
 
-- ``.ci/run`` took about 56 minutes on 8 cores (``doc/results.rst``), about 46 without m30's
-  wall-clock limit, against the half hour we aim for, and it does not yet include coverage.
-  It was not measured on 2 cores, where the same CPU time would exceed CI's 120-minute
-  limit. The isolation runs (641 and 518 s) and the format runs set the end of ``make test``.
-
-Open design review findings
-===========================
-
-- T1 to T5 of ``doc/design_review.rst`` (Third review) have no fix and no test yet: a texture
-  line or descriptor client held by a context whose burst queue is full, the texture unit's
-  single address stage held by a context whose step queue is full, a regulated context's tile
-  entering RASTER before its stream is in, the slot generation wrapping under dropped load
-  reads that wait for tokens, and a restore read larger than the port's read room.
+- ``.ci/run`` took 43 minutes on 8 cores with the CI subset of the mutants, against the half
+  hour we aim for, and it now runs the whole mutant table. ``make test`` alone needs 16,686 s
+  of run time at the last measurement, so it would take about 139 minutes with two jobs, past
+  CI's 120-minute limit on a 2-core machine. The simulator's batch mode shares the compile but
+  ran the tests about 2.5 times slower (``tools/README.rst``), and in
+  ``format_blend_unorm_a`` the testbench took about 2.4% of the simulating thread's samples,
+  so the suite is bound by the design's simulation. The preemption tests were not shortened.
 
 Weaknesses
 ==========
@@ -93,8 +101,13 @@ Weaknesses
   exempt input forced low the run still met it, and only its check of each exempt read's
   wait at the port failed. That check is the one that catches a held drain.
 - ``save_regulated`` bounds only the drain and the save against the preemption cost. On the
-  small build they took 3,657 clocks, and a restore at the full rate adds 2,064 clocks. The
+  small build they took 3,831 clocks, and a restore at the full rate adds 2,064 clocks. The
   restore and the waiting are not measured.
+- A restart throws away the first attempt's work and repeats its reads. The restarted tile is
+  protected until its ``raster_done``, which prevents a livelock under frequent doorbells but
+  can hold a priority tile back for a whole tile of a slow context. Any test that checks
+  QUAD_COUNT or TEXEL_COUNT exactly for a context without a save area beside a priority
+  context will disagree, as Preemption allows.
 - A next tile that moves to the other slot reads its table entry and stream again. A next
   tile granted to a non-priority context before a priority doorbell is still taken back.
 - A tile of another context waits behind an older tile held for its previous pass, unless the
@@ -103,24 +116,32 @@ Weaknesses
   every context has been granted once. A context whose next pass is still being fetched is not
   eligible and keeps its credit (Scheduling), and eligibility is not visible at the ports, so
   the test cannot tell such a legal shift from a wrong grant.
-- A stop that reaches tile fetch while the fed tile's PRIM_END is already on its way to setup
-  is ignored there, but the rasterizer still cuts the fully sent tile, which is then saved and
-  restored. The result is correct and the save is not needed.
-- The scheduler holds each open pass once, in a record of three passes per context (4,368 of
-  its 8,558 flops), because a context's two waiting tiles and its tile iterator can belong to
-  three different open passes. Each slot's job and next tile still hold a whole tile job
-  (1,844 flops). Pass sequence numbers count modulo 3, and a tile in STORE can carry the number
-  of an ended pass that a younger pass reuses. That tile is never compared again, which a
-  comment states and no assertion checks.
+- The scheduler holds each open pass once, in a record of three passes per context, because a
+  context's waiting tiles and its tile iterator can belong to three different open passes. It
+  has 8,998 registers, and its waiting-tile store holds three tiles per context. Pass sequence
+  numbers count modulo 3, and a tile in STORE can carry the number of an ended pass that a
+  younger pass reuses. That tile is never compared again, which a comment states and no
+  assertion checks.
 - The memory port reserves a 4 KiB response buffer per read client and a 4 KiB write buffer
   per write client and context, and the tile buffer has one store engine per bank. Both are a
-  large share of the block's area. Tile fetch's read queue is now three entries per context.
-  A request that fills a context's 4 KiB write buffer waits for the previous burst's issue,
-  which costs about 8 clocks per 4 KiB request.
-- The texture cache serves steps with the contexts in turn, rather than oldest first, only
-  when two contexts' line reads both wait beyond the cache's age window at once.
+  large share of the block's area. The write path still handles requests longer than its
+  buffer, which no client may now make. The 4 KiB request limit is checked by assertions only.
+- The tile buffer's wait for old load reads, once a slot's generation has gone round, is bounded
+  in words only ("memory latency and the port's queues"), and no test measures it.
+  ``shared_drop_generation`` passes when dropped reads are answered promptly, so on the present
+  RTL it does not reach the wrap. The unit test ``tb_chr_tile_buf`` does.
+- The texture cache lets at most four steps of other contexts pass a ready head step. This
+  raised ``isolation_tex_age``'s mean on the large build by about 15 clocks in both phases.
   ``isolation_tex_age`` reaches the cache's age pause on the large build only, because the
   small build's two contexts leave no third to flood the unit.
+- With MISS_SHARE at its reset value of 64, the contexts share every miss entry, so one
+  context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
+  4 that add up to 64 or less. The descriptor client's room check is never exercised at the
+  top, because each context has at most one descriptor read outstanding.
+- The texture cache's tag stage meets the clock by 0.34 ps in unit synthesis, chr_tile_fetch by
+  13.7 ps, chr_rop by about 25 ps and chr_order's small build by 33 ps. Unit synthesis results
+  move by up to about 200 ps between runs of nearly the same RTL, because the synthesis tool
+  spends spare time on area, so these margins are not a guarantee.
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
@@ -134,22 +155,29 @@ Weaknesses
 - A quad quota or scheduler configuration written while the block runs takes effect a few
   clocks later, because those fields are registered at the units' inputs.
 - The ROP writes in stage 10, so a blend to a word waits while an older access to it is within
-  six stages (five before its re-pipelining).
+  six stages.
 - The ordering proof of ``chr_order`` is bounded at 14 steps on a scoreboard of 4 entries. It
   reaches tag reuse (a tag issued again at step 11 and a retirement after it at step 12), but
   not the retirement of the reused quad, and an induction proof did not converge in 30
-  minutes. Its simulation counterpart checks the order where an entry is freed, which equals
-  the order at the late output only because the output queue is a FIFO.
-- ``preempt_grant_order`` holds preempt_random's scene at the seed that once deadlocked the
-  scheduler with both slots in PREPARE. It was not run on the earlier RTL that hung, so it is
-  not shown to fail there, and the present scheduler's rule that lets a priority tile leave
-  PREPARE ahead of a blocked older slot may keep it from failing on that RTL too.
+  minutes. Its cover task took 478 s of its 600 s limit at a load of about 30.
+- ``preempt_grant_order`` takes its scene from the shared random preemption set-up, at the
+  seed that once deadlocked the scheduler with both slots in PREPARE. It was not run on the
+  earlier RTL that hung, and a change to the shared set-up now moves its scene too.
+- ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
+  because the specification does not say how ``quad_block`` numbers the blocks of a tile.
+- ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
+  it, so that branch of its check is not exercised.
+- ``closure_reset_busy`` needs only one of its two rounds to reach its reset state.
+- The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
+  port's clients, which the specification does not give. Waits inside a client, before its
+  first offer, are caught only by the room rule, and pass times there are reported, not
+  checked.
 - The test named for each cover point in ``doc/test_plan.rst`` was chosen from the point's
-  name and has not been checked against coverage data. Three exclusions of
-  ``dv/cov/exclusions.txt`` cover assertion-support code that does run in simulation.
-- ``chr_setup`` is still past the 600-line limit (about 730 lines of logic).
-- Unit synthesis results move by up to about 200 ps between runs of nearly the same RTL,
-  because the synthesis tool spends spare time on area. A margin under about 150 ps in one run
-  is not a guarantee, and chr_rop met with 1.2 ps.
+  name and has not been checked against coverage data. Coverage exclusions are by line
+  number, so they drift when the RTL changes.
+- The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
+  The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
+- ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
+  so editing the testbench during ``make mutants`` changes what runs.
 - Some simulations restart after an internal fault of the simulator (``tools/README.rst``),
   which can triple their time, and a few were seen to make no progress under a heavy load.

@@ -32,8 +32,8 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.935 (125,199 and 133,882 clocks)
-     - 0.886 (229,033 and 258,552 clocks)
+     - 0.965 (125,199 and 129,744 clocks)
+     - 0.902 (229,033 and 253,919 clocks)
      - 0.90
      - ``make test`` (``isolation``)
    * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
@@ -44,48 +44,59 @@ Performance
    * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
        doorbells, upper half of the fill scene rendered twice as the victim, at 500 clocks of
        shader latency
-     - 2,167 and 1,213 clocks
-     - 3,444 and 2,268 clocks
+     - 2,336 and 1,100 clocks
+     - 3,323 and 1,888 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
+   * - preemption latency, worst of 12 doorbells rung after the victim's PRIM_END, victim
+       without a save area
+     - 3,661 clocks
+     - 3,549 clocks
+     - 6,000 clocks
+     - ``make test`` (``preempt_restart``)
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
-     - 1,812 clocks
-     - 3,485 clocks
+     - 1,990 clocks
+     - 3,831 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside
-     - 3,019 and 18,294 clocks
-     - 5,433 and 368,802 clocks
+     - 3,019 and 31,128 clocks
+     - 5,433 and 663,631 clocks
      - the bound of Preemption, 515,019 and 781,625 clocks
      - ``make test`` (``preempt_frequent``)
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,
-alone against the mean of two passes beside context 1). It was measured on each branch before
-the merge, where the large build stood at 0.857, and not again on the merged RTL:
+alone against the mean of two passes beside context 1), before and after the scheduler's stop
+of a tile whose PRIM_END was sent and its grant of a priority tile to the slot that frees
+first. The figures after the change were measured on the scheduler's change alone, before the
+texture unit's and the memory port's changes were merged:
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - alone
-     - beside
-     - extra
-     - extra before context 0's first tile enters RASTER
+     - beside, before and after
+     - extra per pass, before and after
+     - of it, a prepared context 0 tile waiting with nothing fed
+     - of it, context 0 needing a slot while context 1 holds both
    * - large
-     - 125,568
-     - 146,518
-     - 20,950
-     - 20,578 (12,106 with context 1 in both slots, 8,735 with context 0's first tile in the
-       slot that frees last)
+     - 125,205
+     - 133,888 and 129,744
+     - 8,683 and 4,545
+     - 4,367 and 0
+     - 4,547 and 3,985
    * - small
-     - 228,740
-     - 258,760
-     - 30,020
-     - 27,444 (9,654 and 17,790)
+     - 229,039
+     - 258,558 and 253,919
+     - 29,519 and 24,886
+     - 17,792 and 0
+     - 9,293 and 14,052
 
 Context 0's waits per request at every memory-port client are within one clock alone and
-beside. Its texture path adds about 930 clocks a pass on the large build and 3,200 on the
-small.
+beside, the descriptors within 25. Its texture path adds about 360 clocks a pass on the large
+build and 3,000 on the small. On the small build after the change, context 0's fed time rose
+by 8,818 clocks a pass, which was not traced.
 
 Regulators
 ==========
@@ -140,9 +151,61 @@ port's per-context ready, the per-context descriptor fills and the cache's minor
      - 183.3/188 and 183.5/188
      - 174.7/177 and 14,896.6/17,615
    * - ``isolation_tex_age`` (another context's line reads stalled past the age window)
-     - 285.9/552 and 284.9/551
+     - 301.3/552 and 299.9/553
      - 272.1/552 and 272.1/552 (the pause is not reached)
      - 284.9/551 and 360.8/551
+   * - ``isolation_tex_lines`` (32 misses of a context regulated to 1 byte per clock)
+     - 110.0/110 and 110.0/111
+     - 112.0/112 and 112.1/115
+     - 110.0/110 and 602.0/839
+   * - ``isolation_tex_aniso`` (16x anisotropic trilinear misses of another context)
+     - 56.0/56 and 56.1/60
+     - 56.0/56 and 56.1/60
+     - 56.0/56 and 56.8/107
+
+The shared client tests (``make test``, ``shared_*``) flood one client of the texture units or
+the memory port from a regulated context and time context 0 there, alone and beside it (mean
+and worst clocks, or the throughput ratio):
+
+.. list-table::
+   :header-rows: 1
+
+   * - test
+     - large build
+     - small build
+     - result
+   * - ``shared_tex_lines``
+     - 110.0/110 and 324.6/520
+     - 112.0/112 and 330.6/526
+     - known failure
+   * - ``shared_tex_desc``
+     - 174.2/179 and 175.3/180
+     - 180.7/188 and 181.6/190
+     - pass (32,280 mean beside before the texture clients' room)
+   * - ``shared_tex_steps``
+     - 56.2/60 beside
+     - 56.1/61 beside
+     - pass (108 worst beside before the pass bound)
+   * - ``shared_port_fetch``
+     - 93.0 and 130.2 mean
+     - 144.3 and 208.8 mean
+     - known failure since tiles are restarted
+   * - ``shared_port_loads``
+     - 164.0/608 and 164.7/662
+     - 294.2/963 and 294.7/963
+     - pass
+   * - ``shared_slot_stream``
+     - 3,039, then 17,708 and 22,382 clocks a pass
+     - 4,337, then 36,330 and 34,961 clocks a pass (before the stop after PRIM_END)
+     - known failure (T3)
+   * - ``shared_drop_generation``
+     - dropped load reads answered 507 clocks after the drop
+     - not run (no third context)
+     - pass
+   * - ``shared_restore_unaligned``, ``shared_restore_regulated``
+     - 56 restore reads; priority loads 271.3/462 during restores
+     - 72 restore reads; 366.0/779
+     - pass
 
 A victim regulated to 4 bytes per clock and stopped with 64 texture requests open had 693
 reads at the memory port during its drain and save on the large build, the longest waiting
@@ -175,101 +238,210 @@ Verification
        assertion in the simulations, and each fired on a copy of the RTL with its fault planted
      - ``make formal`` (about 3 minutes in ``.ci/run`` on 8 cores: 29 s and 107 s for the
        ordering proof's two tasks, 21 s and 4 s for the miss tracker's)
-   * - mutants
-     - 30 rows. In ``.ci/run`` (``make mutants-ci``, 29 rows) 25 were killed, m03 is proved
-       equivalent by eqy, and m16 and m33 survived and are waived with their reasons. m30 ran
-       to the wall-clock limit because its run went on after its first failed assertion; with
-       runs now ended at their 100th error it is killed in under two minutes (``tools/mutants.sh
-       --only m30``). m42 survives its HiZ tests and is left
-       out of the CI subset (``doc/known_issues.rst``).
-     - ``make mutants-ci``, ``make mutants``, ``make mutants-equiv``
+   * - mutants (deliberate test bugs on a copy of the RTL)
+     - 30 rows. On the RTL before the closure tests' last changes, 26 were killed, m03 is
+       proved equivalent by eqy, m16 and m33 survived and are waived with their reasons, and
+       m42 survived ``render_hiz_both`` (about 104 minutes with one job on a shared machine).
+       m42's row now runs ``preempt_hiz_record``, which kills it in 323 s (``tools/mutants.sh
+       --only m42``). ``.ci/run`` runs the whole table.
+     - ``make mutants``, ``make mutants-equiv``
    * - CI time, 8 cores
-     - ``.ci/run`` on a clean clone: lint, elab, formal and the CI subset of the mutants
-       1,259 s, of which 600 s was m30's wall-clock limit before runs ended at their 100th
-       error; ``make test`` 2,145 s with 8 jobs (294 runs, a synthesis run beside it)
-     - ``.ci/run``, ``make test``
+     - 2,583 s for ``.ci/run`` with the CI subset of the mutants, before the whole table, the
+       shared client tests and ``preempt_restart`` went in
+     - ``.ci/run``
    * - line and branch coverage
-     - not measured on the present test list; the last figure, lines 96.0% and branches 77.5%
-       (target 90%), is from the list before the review, texture, mutant and preemption tests
-     - ``make coverage``
+     - ten short tests of the large build: lines 36.5% (91.8% without the four generated
+       tables), branches 79.6%, 15 of 50 cover points (target 90%). The list was not run
+       (``doc/known_issues.rst``)
+     - ``make coverage COV_LIST=<ten tests> COV_REUSE=1``
+   * - gate level, large build
+     - ``gate_reset_known`` and ``render_texture_random`` pass with the netlists of 11 units
+       (about 1.73 M cells) inside the RTL of the rest of the block, in 289 s; the memory
+       port, the scheduler and the texture units stayed RTL
+     - ``make gate GATE_UNITS="..."``
 
 Synthesis
 =========
 
-The large build at the ASAP7 slow corner (RVT, SS) with RAM macros, against a 2.6 ns clock
-(``make synth``). The last whole-block run was made before the texture unit, the ROP, chr_zs,
-the rasterizer, the scheduler, tile fetch and the tile buffer's loads were re-pipelined or
-split, so its figures are of the earlier RTL. It missed by 300 ps. Worst slack per unit, as
-read from the endpoint report of that run:
+The whole block was last synthesized before the units were re-pipelined, and missed 2.6 ns by
+300 ps (``make synth``). It has not been synthesized since (``doc/known_issues.rst``). Each unit
+of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
+ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
+``syn/chr_unit.sdc``), worst slack:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
-     - worst slack (ps)
-     - path
-   * - texture unit
-     - -300
-     - filter operand register into the unorm column products (``u_filter.u_unorm``), -311
-       before in the bilinear weights
-   * - chr_zs
-     - -95
-     - late result pointer into the late queue pointer, -207 before
-   * - chr_rop
-     - -93
-     - FP16 destination inverse (``u_fp16``), -362 before in the equation sum
+     - large build (ps)
+     - small build (ps)
+     - worst path, large build
+     - cells, large build
+   * - chr_setup
+     - +131.0
+     - +99.7
+     - 1/w product into the facing stage
+     - 174,842
    * - chr_raster
-     - -47
-     - coverage result into the lane queue, -151 before in the coverage stage
-   * - chr_mem_port, chr_ctx_sched, chr_tile_fetch, chr_setup, chr_order, chr_tile_buf,
-       chr_dispatch, chr_cmd
-     - met
-     - -128, -123, -78 and -13 before for the first four
-
-Units not named in the report's 20,000 worst endpoints met the clock. Cell area of the run is
-538,455 um2, RAM macros included (518,751 um2 before, the growth mostly the deeper stream
-buffer of tile fetch, the wider coverage stage of the rasterizer and the texture filter's
-added stages).
-
-Unit synthesis (``make synth-unit UNIT=<module>``, 300 ps at the unit's ports,
-``syn/chr_unit.sdc``) was used while re-pipelining each unit. The whole block has not been
-synthesized again since these changes. Worst slack at 2.6 ns:
-
-.. list-table::
-   :header-rows: 1
-
-   * - unit
-     - before (ps)
-     - after (ps)
-     - note
-   * - chr_tex_unit
-     - -243
-     - 0 (met)
-     - registered column weights, products by bytes, FP16 sums in three parts, probe multiple
-       scaled ahead of the multiply; worst endpoint +7.9 ps in the cache tag, filter +120,
-       address +122, LOD +183; area 107,755 um2 (106,140 before)
-   * - chr_rop
-     - -5.8
-     - +1.2
-     - a tenth stage; FP16 equation sum is the worst path; area 38,239 um2 (36,824 before)
-   * - chr_zs
-     - +34
-     - +58
-     - retired quads pass to the ROP through a two-entry queue; paths from the ROP's ready
-       have at least +2,008 ps; the unit's port budget hides the block's -95 ps path
-   * - chr_raster
-     - +101.9
      - +124.2
-     - lane entries registered ahead of the lane queues; together with chr_hiz the HiZ path
-       has +205 ps and the lane queue +746 ps
+     - +121.0
+     - intake read pointer into the preparation stage
+     - 167,251
+   * - chr_hiz
+     - +476.6
+     - +605.8
+     - query port to the rejection output
+     - 22,475
    * - chr_order
-     - +148.5
-     - +148.5
-     - the -591 ps coverage read of an earlier run is gone; the split changed nothing
+     - +122.4
+     - +33.3 (-26.8 before a registered nonzero flag per pending-late count)
+     - early write pointer into the free count
+     - 228,806
+   * - chr_zs
+     - +58.1
+     - +245.1
+     - late queue pending flag into its count
+     - 55,378
+   * - chr_dispatch
+     - +140.8
+     - +125.9
+     - reciprocal into the piece stage
+     - 62,283
+   * - chr_rop
+     - +24.7
+     - +26.3
+     - FP16 source inverse, stage 2 to 3
+     - 288,483
+   * - chr_tile_fetch
+     - +13.7
+     - +126.0
+     - slot input into the chunk count
+     - 37,853
+   * - chr_cmd
+     - +429.9
+     - +682.5
+     - port to register
+     - 7,837
+   * - chr_regs
+     - +397.7
+     - +641.8
+     - port to the texel count
+     - 10,058
+   * - chr_tile_buf
+     - +210.0 (-125.0 before the load addresses were summed from registers)
+     - not run after the change (-179.1 before)
+     - pitch multiply
+     - 268,417
+   * - chr_mem_port
+     - +15.4 (+66.9 before the six-burst queues)
+     - not run
+     - 
+     - 126,282
+   * - chr_tex_unit
+     - met, +0.34 at the tag stage's pinned flags (-187.3 before the flags were read with the
+       tags)
+     - not run
+     - cache tag stage
+     - area 108,595 um2
    * - chr_ctx_sched
-     - +39
-     - +26
-     - 8,558 registers, 35,735 cells and 5,315 um2 (9,078, 38,554 and 6,060 um2 before)
+     - met, +95 at the worst endpoint
+     - not run
+     - 
+     - 38,070 cells, 8,998 registers
 
 The synthesis tool spends spare time on area, so every path lands near zero, and the same
 logic was seen to move by up to about 200 ps between runs.
+
+Layout
+======
+
+Each unit of the top laid out alone at 2.6 ns from its synthesized netlist by the stock flow,
+with 300 ps maximum and 50 ps minimum port delays on a virtual clock that follows the clock
+tree, and 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large
+build). WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
+area includes taps and RAM macros. Slack is in ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - cells
+     - area um2
+     - utilization
+     - setup WC
+     - hold WC
+     - setup BC
+     - hold BC
+     - DRC
+     - unrouted
+     - equivalence
+   * - chr_cmd
+     - 10,631
+     - 1,394.3
+     - 54.5%
+     - +952.9
+     - +18.5
+     - +1,558.1
+     - +16.4
+     - 0
+     - 0
+     - proved
+   * - chr_regs
+     - 13,578
+     - 1,902.8
+     - 53.6%
+     - +835.9
+     - +37.5
+     - +1,510.7
+     - +20.3
+     - 0
+     - 0
+     - proved
+   * - chr_hiz
+     - 28,244
+     - 4,132.5
+     - 50.5%
+     - +616.4
+     - +13.9
+     - +1,240.5
+     - +10.5
+     - 0
+     - 0
+     - proved
+   * - chr_dispatch (9 RAMs)
+     - 76,157
+     - 10,891.4
+     - 51.3%
+     - +661.5
+     - +28.7
+     - +1,644.1
+     - +4.7
+     - 0
+     - 0
+     - proved
+   * - chr_ctx_sched (earlier RTL)
+     - 56,586
+     - 7,134.3
+     - 60.5%
+     - +942.7
+     - +35.5
+     - +1,487.5
+     - +5.7
+     - 0
+     - 0
+     - no answer in 45 minutes
+   * - chr_zs (48 RAMs)
+     - 98,849
+     - 17,031.7
+     - 59.9%
+     - +535.0
+     - -202.2
+     - +1,454.1
+     - -139.7
+     - 0
+     - 0
+     - proved
+
+chr_dispatch, chr_ctx_sched and chr_zs were laid out before the port clock followed the clock
+tree's latency. chr_tile_fetch did not route clean, and the other seven units were not laid
+out (``doc/known_issues.rst``).

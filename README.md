@@ -50,9 +50,11 @@ specification at the ports, registers and between units is `doc/interface.rst`.
 - Preemption by a priority doorbell: PREPARE tiles are dropped with a slot generation that
   discards their late load beats, the fed tile stops at the end of its 8x8 block and is saved
   with its resume point to the context's save area, restored before the context's other tiles
-  once the save is answered, and protected until it has rasterized a block. A preempted
-  context's requests go without tokens until its save is written and are charged to its
-  bucket.
+  once the save is answered, and protected until it has rasterized a block. A tile whose
+  PRIM_END was already sent can be stopped too, and a context without a save area has its
+  stopped tile discarded and granted again from its start. A priority tile takes the slot that
+  frees first. A preempted context's requests go without tokens until its save is written and
+  are charged to its bucket, and so are its dropped load reads still queued at the port.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
 - 8x8 coarse rasterization with two quads per clock, one parallel-prefix adder shared by setup,
@@ -65,15 +67,17 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   dither, FP16 blending in four stages, and clear, load, 4x resolve and store per format.
   RGBA16F tiles are rendered as two 32x16 halves with a clear flag per plane word.
 - Texture units with a request port whose ready is per context, per-context descriptor entries,
-  descriptor fills and request queues, steps served oldest first across contexts, LOD through the log2
+  descriptor fills and request queues, descriptor and line reads offered only while the memory
+  port has room for their context, a per-bank limit on each context's miss entries, steps
+  served oldest first across contexts with at most four passing a ready step, LOD through the log2
   table, anisotropic filtering up to 16 probes (4 in the small build), wrap modes, a 32 KiB
   set-associative cache with per-context way masks and miss shares, and nearest, bilinear and
   trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
 - AXI4 master with per-context IDs, window and permission checks, fault containment,
   per-context token-bucket regulators that can issue every clock, requests queued per client
-  and context, read room per client and context, so that the command rings, tile fetch and the
-  tile buffer's loads offer a context's read only while the port can take it, and write room per
-  context at the tile buffer's write client.
+  and context, requests of at most 4 KiB, read room per client and context, so that the command
+  rings, tile fetch, the tile buffer's loads and the texture units offer a context's read only
+  while the port can take it, and write room per context at the tile buffer's write client.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
@@ -84,19 +88,27 @@ make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
-make mutants     # the 30 planted faults, each against its test
-make mutants-ci  # the rows marked for CI: all but the one survivor without a test
-make coverage    # line and branch coverage in Verilator, with the test plan's cover points (outside CI)
+make mutants     # the 30 planted faults (deliberate test bugs), each against its test
+make coverage    # line and branch coverage in Verilator, with the test plan's cover points
+                 # (outside CI; COV_REUSE=1 reuses a built model)
 make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
-make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc (outside CI)
+make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
+make pnr         # each unit of the top placed and routed at both corners, and its routed
+                 # netlist proved equal to the RTL (outside CI); make pnr-unit UNIT=chr_cmd for one
+make gate        # the reset check from unknown values and a textured, blended render test on a
+                 # synthesized netlist (outside CI); GATE_UNITS="chr_rop chr_zs" puts unit
+                 # netlists inside the RTL of the rest of the block
 make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
 make tables      # regenerates the lookup tables
 ```
 
-`.ci/run` runs lint, elab, the proofs, the CI subset of the mutants, and the tests. `make test`
+`.ci/run` runs lint, elab, the proofs, the whole mutant table, and the tests. `make test`
 starts the runs listed in `dv/tests/tests.weights` first, heaviest first. The isolation run
-splits its loss into causes with `+iso_split` (`dv/tests/chr_iso_split_mon.sv`). The tools
-and their versions are in `tools/README.rst`.
+splits its loss into causes with `+iso_split` (`dv/tests/chr_iso_split_mon.sv`), and the
+shared client tests (`dv/tests/test_shared_iso.sv`) check each context's waits at the texture
+and memory-port clients beside a regulated one. The layout settings are `syn/config.mk` and
+`syn/chr_unit.sdc`. The tools, their commands and their versions are in `tools/`
+(`tools/README.rst`).
 
 ## Measured results
 
