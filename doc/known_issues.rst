@@ -164,7 +164,10 @@ Weaknesses
   seed that once deadlocked the scheduler with both slots in PREPARE. It was not run on the
   earlier RTL that hung, and a change to the shared set-up now moves its scene too.
 - ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
-  because the specification does not say how ``quad_block`` numbers the blocks of a tile.
+  because the specification does not say how ``quad_block`` numbers the blocks of a tile. It
+  kills m42 only at some seeds, because that fault shows only where updates of different
+  depths reach one block in the same clock before a cut: on the present RTL seeds 2, 4, 6, 7
+  and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
 - ``closure_reset_busy`` needs only one of its two rounds to reach its reset state.
