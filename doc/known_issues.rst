@@ -8,13 +8,26 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock of the whole block: not measured since the units were re-pipelined. A synthesis of
-  the whole large build (``make synth``) needs more than 11 GB, and three runs on the shared
-  machine were stopped by the kernel when memory ran out, or stopped to avoid that. The last
-  whole-block figure, a 300 ps miss, is of the RTL before the re-pipelining. In unit synthesis
-  (``make synth-unit UNIT=<module>``, with ``BUILD=small`` for the small build) every unit of
-  the top meets 2.6 ns on both builds (``doc/results.rst``). Paths between units are not timed
-  there, since each port gets a 300 ps budget.
+- Clock: the whole block misses 2.6 ns at the ASAP7 slow corner by 159 ps on the large build
+  (total negative slack 25,861 ps) and by 228 ps on the small build (2,983 ps), in ``make
+  synth`` of the RTL before the memory port's six-burst queues, the tile buffer's registered
+  load addresses and the scheduler's stop after PRIM_END were merged. Those three changes were
+  synthesized as units only. Worst paths per unit (``doc/results.rst``):
+
+  - chr_rop, -159 ps large (FP16 source inverse, stage 2 to 3) and -228 ps small (FP16
+    equation sum, stage 8 to 9), against +25 and +26 ps in unit synthesis. These paths have
+    been re-pipelined twice.
+  - The path from tile fetch's request queue count into the memory port's accept register,
+    -147 ps on the large build. It runs between two units, so unit synthesis does not see it.
+  - chr_setup -136 ps (plane constant product into its sum), chr_order -128 ps (retired tag
+    into the issue stage's ready store) and the texture cache's tag stage -82 ps on the large
+    build, chr_raster -107 ps on the small build (edge step into the coverage stage), and
+    chr_zs -21 ps and chr_tile_buf -2 ps on the large build. Each meets the clock in unit
+    synthesis, with 300 ps at its ports.
+
+  Unit synthesis of the block's units (``make synth-unit UNIT=<module>``, ``BUILD=small``)
+  meets 2.6 ns on both builds. A whole-block run needs about 12 GB of memory, and three earlier
+  runs were stopped when the shared machine ran out of it.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz
   and chr_dispatch meet setup and hold at both corners with no router DRC fault, no unrouted
   net and a proof of equivalence (``make pnr-unit``). The others miss:

@@ -263,9 +263,72 @@ Verification
 Synthesis
 =========
 
-The whole block was last synthesized before the units were re-pipelined, and missed 2.6 ns by
-300 ps (``make synth``). It has not been synthesized since (``doc/known_issues.rst``). Each unit
-of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
+Both builds of the whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a
+2.6 ns clock (``make synth``), on the RTL before the memory port's six-burst queues, the tile
+buffer's registered load addresses and the scheduler's stop after PRIM_END were merged. Worst
+slack per unit, as read from the endpoint report:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large build (ps)
+     - small build (ps)
+     - worst path, large build
+   * - chr_rop
+     - -159.0
+     - -228.3 (FP16 equation sum, stage 8 to 9)
+     - FP16 source inverse, stage 2 to 3
+   * - chr_mem_port
+     - -146.6
+     - +117.8
+     - tile fetch's request queue count into the read client's accept register
+   * - chr_setup
+     - -136.1
+     - +44.3
+     - plane constant product into its sum
+   * - chr_order
+     - -127.5
+     - +259.2
+     - retired tag into the issue stage's ready store
+   * - chr_tex_unit
+     - -81.7
+     - +43.0
+     - cache tag stage into the pinned flags
+   * - chr_zs
+     - -21.4
+     - +82.3
+     - stage 1 operands into the evaluation corners
+   * - chr_tile_buf
+     - -2.1
+     - +5.4
+     - load pitch product into its low sum
+   * - chr_raster
+     - +7.2
+     - -107.1 (edge step into the coverage stage)
+     - coverage stage 1 into stage 2
+   * - chr_tile_fetch
+     - +28.0
+     - +312.5
+     - record step into the chunk count
+   * - chr_dispatch
+     - +79.3
+     - +193.8
+     - reciprocal into the piece stage
+   * - chr_ctx_sched
+     - +166.1
+     - +44.3
+     - grant share sum into the top register
+   * - chr_cmd, chr_hiz, chr_regs
+     - met
+     - met
+     - not among the 20,000 worst endpoints, except chr_cmd at +451.5 on the small build
+
+The large build has 2,985,238 cells (585,757 registers) in 548,580 um2, with a total negative
+slack of 25,861 ps. The small build has 1,627,602 cells (313,125 registers) in 300,970 um2,
+with 2,983 ps.
+
+Each unit of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
 ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
 ``syn/chr_unit.sdc``), worst slack:
 
