@@ -53,44 +53,19 @@ module chr_setup_mul
     return rows;
   endfunction
 
-  // Rows reduced to two with full adders, three rows at a time
-  function automatic product_t [1:0] reduce(input product_t [NumRows-1:0] rows_in);
-    product_t [NumRows-1:0] rows;
-    int unsigned count;
-    rows  = rows_in;
-    count = NumRows;
-    for (int unsigned level = 0; level < NumRows; level++) begin
-      if (count > 2) begin
-        product_t [NumRows-1:0] next;
-        int unsigned next_count;
-        next = '0;
-        next_count = 0;
-        for (int unsigned index = 0; index < NumRows; index += 3) begin
-          if (index + 2 < count) begin
-            next[next_count] = rows[index] ^ rows[index+1] ^ rows[index+2];
-            next[next_count+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
-                                  (rows[index+1] & rows[index+2])) << 1;
-            next_count += 2;
-          end else begin
-            for (int unsigned rest = index; rest < index + 3; rest++) begin
-              if (rest < count) begin
-                next[next_count] = rows[rest];
-                next_count += 1;
-              end
-            end
-          end
-        end
-        rows  = next;
-        count = next_count;
-      end
-    end
-    return {rows[1], rows[0]};
-  endfunction
-
   // STAGE 1: PARTIAL PRODUCTS IN CARRY-SAVE FORM
+  product_t [NumRows-1:0] rows;
   product_t [1:0] saved;
 
-  assign saved = reduce(partial_rows(a_i, b_i, c_i));
+  assign rows = partial_rows(a_i, b_i, c_i);
+
+  chr_setup_csa #(
+      .NumRows(NumRows),
+      .Width  (PWidth)
+  ) u_csa (
+      .rows_i (rows),
+      .saved_o(saved)
+  );
 
   // STAGE 2: SUM
   logic signed [PWidth-1:0] p_d;

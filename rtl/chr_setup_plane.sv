@@ -24,10 +24,10 @@ module chr_setup_plane
   localparam int unsigned ProdWidth = NumWidth + 25;
   localparam int unsigned CProdWidth = 40 + 25;
   localparam int unsigned ConstWidth = CProdWidth + 3;
+  localparam int unsigned SlopeStage = 5;  // slopes enter the constant
 
   typedef logic signed [ProdWidth-1:0] prod_t;
   typedef logic signed [39:0] slope_t;
-  typedef logic signed [CProdWidth:0] csum_t;
 
   // Inputs other than the products ride alongside the multipliers
   typedef struct packed {
@@ -38,9 +38,9 @@ module chr_setup_plane
     logic [NumPlanes-1:0][23:0] a0;
   } side_t;
 
-  side_t side_q[1:Latency-1];
+  side_t side_q[1:SlopeStage];
 
-  for (genvar k = 1; k < Latency; k++) begin : g_side
+  for (genvar k = 1; k <= SlopeStage; k++) begin : g_side
     if (k == 1) begin : g_first
       always_ff @(posedge clk_i) begin
         if (en_i) begin
@@ -113,7 +113,7 @@ module chr_setup_plane
   prod_t [NumSlopes-1:0] rounded_d;
   prod_t [NumSlopes-1:0] rounded_q;
   slope_t [NumSlopes-1:0] slope_d;
-  slope_t [NumSlopes-1:0] slope_q[5:Latency];
+  slope_t [NumSlopes-1:0] slope_q[SlopeStage:Latency];
 
   always_comb begin
     for (int i = 0; i < NumSlopes; i++) begin
@@ -126,8 +126,16 @@ module chr_setup_plane
     end
   end
 
-  for (genvar k = 5; k <= Latency; k++) begin : g_slope_ff
-    if (k == 5) begin : g_first
+  // Data is not reset
+  always_ff @(posedge clk_i) begin
+    if (en_i) begin
+      shifted_q <= shifted_d;
+      rounded_q <= rounded_d;
+    end
+  end
+
+  for (genvar k = SlopeStage; k <= Latency; k++) begin : g_slope_ff
+    if (k == SlopeStage) begin : g_first
       always_ff @(posedge clk_i) begin
         if (en_i) begin
           slope_q[k] <= slope_d;
@@ -142,62 +150,25 @@ module chr_setup_plane
     end
   end
 
-  // SLOPE TIMES VERTEX 0, CLOCKS 6 TO 8
-  logic signed [CProdWidth-1:0] cprod[NumSlopes];
-  csum_t [NumPlanes-1:0] csum_d;
-  csum_t [NumPlanes-1:0] csum_q;
-
-  for (genvar i = 0; i < NumSlopes; i++) begin : g_const_mul
-    chr_setup_mul #(
-        .AWidth  (40),
-        .BWidth  (25),
-        .LowWidth(24)
-    ) u_mul (
-        .clk_i(clk_i),
-        .en_i (en_i),
-        .a_i  (slope_q[5][i]),
-        .b_i  ((i % 2 == 0) ? side_q[5].x0 : side_q[5].y0),
-        .c_i  ('0),
-        .p_o  (cprod[i])
-    );
-  end
-
-  always_comb begin
-    for (int p = 0; p < NumPlanes; p++) begin
-      csum_d[p] = csum_t'(prefix_add(prefix_t'(cprod[2*p]), prefix_t'(cprod[2*p+1]), 1'b0));
-    end
-  end
-
-  // Data is not reset
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      shifted_q <= shifted_d;
-      rounded_q <= rounded_d;
-      csum_q    <= csum_d;
-    end
-  end
-
-  // PLANE CONSTANT, CLOCKS 8 AND 9
-  // The constant is registered before its saturation, which keeps the wide
-  // subtract and the compares in separate clocks.
-  logic signed [ConstWidth-1:0] a0_term[NumPlanes];
-  csum_t sum_shifted[NumPlanes];
-  logic signed [NumPlanes-1:0][ConstWidth-1:0] const_d;
+  // PLANE CONSTANT, CLOCKS 6 TO 9
   logic signed [NumPlanes-1:0][ConstWidth-1:0] const_q;
 
-  always_comb begin
-    for (int p = 0; p < NumPlanes; p++) begin
-      a0_term[p] = $signed({(ConstWidth - 40)'(0), side_q[Latency-1].a0[p], 16'b0});
-      sum_shifted[p] = csum_q[p] >>> 4;
-      const_d[p] = ConstWidth'(prefix_add(prefix_t'(a0_term[p]), ~prefix_t'(sum_shifted[p]), 1'b1));
-    end
-  end
-
-  // Data is not reset
-  always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      const_q <= const_d;
-    end
+  for (genvar p = 0; p < NumPlanes; p++) begin : g_const
+    chr_setup_const #(
+        .SlopeWidth(40),
+        .CoordWidth(25),
+        .ValueWidth(24),
+        .ValueShift(16),
+        .ConstWidth(ConstWidth)
+    ) u_const (
+        .clk_i  (clk_i),
+        .en_i   (en_i),
+        .slope_i(slope_q[SlopeStage][2*p+:2]),
+        .x0_i   (side_q[SlopeStage].x0),
+        .y0_i   (side_q[SlopeStage].y0),
+        .a0_i   (side_q[SlopeStage].a0[p]),
+        .const_o(const_q[p])
+    );
   end
 
   always_comb begin

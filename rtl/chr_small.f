@@ -56,7 +56,9 @@ rtl/chr_rop_unorm.sv
 rtl/chr_setup.sv
 rtl/chr_setup_edge.sv
 rtl/chr_setup_face.sv
+rtl/chr_setup_csa.sv
 rtl/chr_setup_mul.sv
+rtl/chr_setup_const.sv
 rtl/chr_setup_plane.sv
 rtl/chr_tex_addr.sv
 rtl/chr_tex_addr_desc.sv
