@@ -100,6 +100,8 @@ module chr_order_lane
   logic ezs_event_q;
   ltag_t ezs_tag_d;
   ltag_t ezs_tag_q;
+  logic [Depth-1:0] ret_sel_q;  // the tags, one-hot
+  logic [Depth-1:0] ezs_sel_q;
   logic ezs_noop_d;
   logic ezs_noop_q;
   logic ret_accept;
@@ -182,8 +184,10 @@ module chr_order_lane
       .pop_next_sel_i  (pop_next_sel),
       .ret_event_i     (ret_event_q),
       .ret_tag_i       (ret_tag_q),
+      .ret_sel_i       (ret_sel_q),
       .ezs_event_i     (ezs_event_q),
       .ezs_tag_i       (ezs_tag_q),
+      .ezs_sel_i       (ezs_sel_q),
       .ezs_noop_i      (ezs_noop_q),
       .free_valid_i    (free_valid_o),
       .free_tag_i      (free_tag_o),
@@ -354,6 +358,8 @@ module chr_order_lane
   always_ff @(posedge clk_i) begin
     ret_tag_q <= ret_tag_d;
     ezs_tag_q <= ezs_tag_d;
+    ret_sel_q <= Depth'(1) << ret_tag_d;
+    ezs_sel_q <= Depth'(1) << ezs_tag_d;
     ezs_noop_q <= ezs_noop_d;
   end
 

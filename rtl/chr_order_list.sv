@@ -33,8 +33,10 @@ module chr_order_list
     // REGISTERED EVENTS
     input logic               ret_event_i,
     input logic [TagBits-1:0] ret_tag_i,
+    input logic [  Depth-1:0] ret_sel_i,     // return tag, one-hot
     input logic               ezs_event_i,
     input logic [TagBits-1:0] ezs_tag_i,
+    input logic [  Depth-1:0] ezs_sel_i,     // early test tag, one-hot
     input logic               ezs_noop_i,
     input logic               free_valid_i,
     input logic [TagBits-1:0] free_tag_i,
@@ -170,9 +172,11 @@ module chr_order_list
     end
 
     // A return queues the tag when it heads its list or becomes the head now.
+    // The head flag is read through the one-hot tag, because a read mux
+    // behind the tag's fan-out is too slow to reach the ready queue.
     if (ret_event_i) begin
       returned_d[ret_tag_i] = 1'b1;
-      ready_push_o[1] = is_head_q[ret_tag_i] || (succ_linked && (pop_next_i == ret_tag_i));
+      ready_push_o[1] = |(is_head_q & ret_sel_i) || (succ_linked && (pop_next_i == ret_tag_i));
     end
 
     if (ezs_event_i) begin
@@ -180,7 +184,7 @@ module chr_order_list
       if (ezs_noop_i) begin
         returned_d[ezs_tag_i] = 1'b1;
         noop_d[ezs_tag_i] = 1'b1;
-        ready_push_o[2] = is_head_q[ezs_tag_i] || (succ_linked && (pop_next_i == ezs_tag_i));
+        ready_push_o[2] = |(is_head_q & ezs_sel_i) || (succ_linked && (pop_next_i == ezs_tag_i));
       end
     end
 
@@ -313,6 +317,8 @@ module chr_order_list
   `CHR_ASSERT(
       ret_after_early_test,
       ret_event_i |-> late_q[ret_tag_i] || (tested_q[ret_tag_i] && !noop_q[ret_tag_i]) || (ezs_event_i && !ezs_noop_i && (ezs_tag_i == ret_tag_i)))
+  `CHR_ASSERT(ret_select_matches, ret_event_i |-> (ret_sel_i == (Depth'(1) << ret_tag_i)))
+  `CHR_ASSERT(ezs_select_matches, ezs_event_i |-> (ezs_sel_i == (Depth'(1) << ezs_tag_i)))
   `CHR_ASSERT(ret_and_noop_differ,
               ret_event_i && ezs_event_i && ezs_noop_i |-> (ret_tag_i != ezs_tag_i))
 
