@@ -36,13 +36,21 @@ module chr_raster_cover
     logic [BlockSize-1:0]             rows;
   } b1_t;
 
+  // Sample rows leave stage 2 with their low half summed. The high half of
+  // each row is summed in stage 3 from the sample's and the row step's high
+  // halves, which are shared along y and across samples.
+  localparam int unsigned HalfWidth = TestWidth / 2;
+
   typedef struct packed {
-    walk_item_t                                item;
-    logic [2:0][BlockSize-1:0][3:0][TestWidth-1:0] row;  // [edge][y][sample], minus b*y
-    coef_mul_t [2:0]                           a;
-    depth_t                                    zmin;
-    depth_t                                    zmax;
-    logic [BlockSize-1:0][BlockSize-1:0]       pixels;  // [y][x] inside the clip rectangle
+    walk_item_t                                    item;
+    logic [2:0][BlockSize-1:0][3:0][HalfWidth-1:0] row_low;    // [edge][y][sample]
+    logic [2:0][BlockSize-1:0][3:0]                row_carry;  // into the high half
+    logic [2:0][3:0][HalfWidth-1:0]                sample_high;
+    logic [2:0][BlockSize-1:0][HalfWidth-1:0]      step_high;  // of minus b*y, less one
+    coef_mul_t [2:0]                               a;
+    depth_t                                        zmin;
+    depth_t                                        zmax;
+    logic [BlockSize-1:0][BlockSize-1:0]           pixels;     // [y][x] inside the clip rectangle
   } b2_t;
 
   function automatic coef_t times_small(input coef_mul_t m, input logic [2:0] k);
@@ -217,13 +225,19 @@ module chr_raster_cover
     b2_d.item = b1_q.item;
     for (int e = 0; e < 3; e++) begin
       for (int y = 0; y < BlockSize; y++) begin
+        logic [TestWidth-1:0] step;
+        step = ~TestWidth'($signed(times_small(b1_q.b[e], 3'(y))));
+        b2_d.step_high[e][y] = step[TestWidth-1:HalfWidth];
         for (int s = 0; s < 4; s++) begin
-          b2_d.row[e][y][s] = TestWidth'(prefix_add(
-              prefix_t'(b1_q.neg_sample[e][s]),
-              ~prefix_t'(TestWidth'($signed(times_small(b1_q.b[e], 3'(y))))),
-              1'b1
-          ));
+          logic [HalfWidth:0] low;
+          low = (HalfWidth + 1)'(prefix_add(prefix_t'(b1_q.neg_sample[e][s][HalfWidth-1:0]),
+                                            prefix_t'(step[HalfWidth-1:0]), 1'b1));
+          b2_d.row_low[e][y][s] = low[HalfWidth-1:0];
+          b2_d.row_carry[e][y][s] = low[HalfWidth];
         end
+      end
+      for (int s = 0; s < 4; s++) begin
+        b2_d.sample_high[e][s] = b1_q.neg_sample[e][s][TestWidth-1:HalfWidth];
       end
     end
     b2_d.a = b1_q.a;
@@ -242,8 +256,9 @@ module chr_raster_cover
     end
   end
 
-  // STAGE 3: SAMPLE TESTS
+  // STAGE 3: ROW HIGH HALVES AND SAMPLE TESTS
   logic [2:0][BlockSize-1:0][TestWidth-1:0] column;  // [edge][x]
+  logic [2:0][BlockSize-1:0][3:0][TestWidth-1:0] row;  // [edge][y][sample], minus b*y
   logic [2:0][BlockSize-1:0][3:0][BlockSize-1:0] hit;  // [edge][y][sample][x]
 
   for (genvar e = 0; e < 3; e++) begin : g_edge
@@ -252,8 +267,13 @@ module chr_raster_cover
     end
     for (genvar y = 0; y < BlockSize; y++) begin : g_row
       for (genvar s = 0; s < 4; s++) begin : g_sample
+        assign row[e][y][s] = {
+          HalfWidth'(prefix_add(prefix_t'(b2_q.sample_high[e][s]), prefix_t'(b2_q.step_high[e][y]),
+                                b2_q.row_carry[e][y][s])),
+          b2_q.row_low[e][y][s]
+        };
         for (genvar x = 0; x < BlockSize; x++) begin : g_test
-          assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(b2_q.row[e][y][s]);
+          assign hit[e][y][s][x] = $signed(column[e][x]) > $signed(row[e][y][s]);
         end
       end
     end
