@@ -25,9 +25,23 @@ module chr_raster_cover
   localparam logic signed [ZSumWidth-1:0] RoundDown = -ZSumWidth'(1 << 15);
   localparam logic signed [ZSumWidth-1:0] RoundUp = ZSumWidth'(3 << 15);
 
+  // Minus the edge value at a sample of pixel (0, 0), without its fraction,
+  // leaves stage 1 with only its low half summed and its high half as two
+  // rows. The sample rows leave stage 2 the same way, and each high half is
+  // summed in stage 3 from the sample's rows and the row step's high half,
+  // which are shared along y and across samples.
+  localparam int unsigned HalfWidth = TestWidth / 2;
+  localparam int unsigned LowBits = 8 + HalfWidth;  // fraction and low half
+
+  typedef struct packed {
+    logic [HalfWidth-1:0]      low;
+    logic                      carry;  // into the high half
+    logic [1:0][HalfWidth-1:0] high;
+  } sample_t;
+
   typedef struct packed {
     walk_item_t                       item;
-    logic [2:0][3:0][TestWidth-1:0]   neg_sample;  // minus sample s of pixel (0, 0), no fraction
+    sample_t [2:0][3:0]               sample;
     coef_mul_t [2:0]                  a;
     coef_mul_t [2:0]                  b;
     logic [ZSumWidth-17:0]            zlo;         // rounded, whole units
@@ -36,16 +50,12 @@ module chr_raster_cover
     logic [BlockSize-1:0]             rows;
   } b1_t;
 
-  // Sample rows leave stage 2 with their low half summed. The high half of
-  // each row is summed in stage 3 from the sample's and the row step's high
-  // halves, which are shared along y and across samples.
-  localparam int unsigned HalfWidth = TestWidth / 2;
-
   typedef struct packed {
     walk_item_t                                    item;
     logic [2:0][BlockSize-1:0][3:0][HalfWidth-1:0] row_low;    // [edge][y][sample]
     logic [2:0][BlockSize-1:0][3:0]                row_carry;  // into the high half
-    logic [2:0][3:0][HalfWidth-1:0]                sample_high;
+    logic [2:0][3:0][1:0][HalfWidth-1:0]           sample_high;
+    logic [2:0][3:0]                               sample_carry;
     logic [2:0][BlockSize-1:0][HalfWidth-1:0]      step_high;  // of minus b*y, less one
     coef_mul_t [2:0]                               a;
     depth_t                                        zmin;
@@ -120,35 +130,51 @@ module chr_raster_cover
     return limit;
   endfunction
 
-  // Minus the edge value at one sample, without its fraction. The sample
-  // offset and the negation join the origin sum as further rows, because
-  // -(e + o) equals ~(e + o - 1), so a single add remains before the flop.
-  function automatic logic [TestWidth-1:0] negated_sample(input edge_val_t sum,
-                                                          input edge_val_t carry,
-                                                          input logic [OffsetWidth-1:0] offset,
-                                                          input limit_t limit);
+  // Minus the edge value at one sample. The sample offset and the negation
+  // join the origin sum as further rows, because -(e + o) equals
+  // ~(e + o - 1), which is ~s + ~c + 1 for the two rows s and c of e + o - 1.
+  // A saturated value -(limit + o) is -limit + ~o + 1 in the same form. The
+  // low sums of all three are formed before the limit selects one.
+  function automatic sample_t negated_sample(input edge_val_t sum, input edge_val_t carry,
+                                             input logic [OffsetWidth-1:0] offset,
+                                             input limit_t limit);
     edge_val_t extended;
     edge_val_t sum_offset;
     edge_val_t carry_offset;
-    edge_val_t sum_less;
-    edge_val_t carry_less;
-    edge_val_t total;
-    edge_val_t over;
-    edge_val_t under;
+    edge_val_t [1:0] rows;
+    edge_val_t [1:0] over_rows;
+    edge_val_t [1:0] under_rows;
+    logic [LowBits:0] low;
+    logic [LowBits:0] over_low;
+    logic [LowBits:0] under_low;
+    sample_t result;
     extended = EdgeWidth'($signed(offset));
     sum_offset = sum ^ carry ^ extended;
     carry_offset = ((sum & carry) | (sum & extended) | (carry & extended)) << 1;
-    sum_less = ~(sum_offset ^ carry_offset);
-    carry_less = (sum_offset | carry_offset) << 1;
-    total = ~EdgeWidth'(prefix_add(prefix_t'(sum_less), prefix_t'(carry_less), 1'b0));
-    over = -(EdgeWidth'(EdgeMax) + extended);
-    under = -(EdgeWidth'(EdgeMin) + extended);
+    rows[0] = sum_offset ^ carry_offset;
+    rows[1] = ~((sum_offset | carry_offset) << 1);
+    over_rows[0] = -EdgeWidth'(EdgeMax);
+    over_rows[1] = ~extended;
+    under_rows[0] = -EdgeWidth'(EdgeMin);
+    under_rows[1] = ~extended;
+    low = (LowBits + 1)'(prefix_add(prefix_t'(rows[0][LowBits-1:0]),
+                                    prefix_t'(rows[1][LowBits-1:0]), 1'b1));
+    over_low = (LowBits + 1)'(prefix_add(prefix_t'(over_rows[0][LowBits-1:0]),
+                                         prefix_t'(over_rows[1][LowBits-1:0]), 1'b1));
+    under_low = (LowBits + 1)'(prefix_add(prefix_t'(under_rows[0][LowBits-1:0]),
+                                          prefix_t'(under_rows[1][LowBits-1:0]), 1'b1));
     if (limit.over) begin
-      return TestWidth'(over >> 8);
+      rows = over_rows;
+      low = over_low;
     end else if (limit.under) begin
-      return TestWidth'(under >> 8);
+      rows = under_rows;
+      low = under_low;
     end
-    return TestWidth'(total >> 8);
+    result.low = low[LowBits-1:8];
+    result.carry = low[LowBits];
+    result.high[0] = rows[0][EdgeWidth-1:LowBits];
+    result.high[1] = rows[1][EdgeWidth-1:LowBits];
+    return result;
   endfunction
 
   function automatic zsum_t z_origin(input zsum_t corner, input zsum_t x_step,
@@ -193,8 +219,8 @@ module chr_raster_cover
       carry = ((walk_i.edges[e].c & x_step) | (walk_i.edges[e].c & y_step) | (x_step & y_step)) << 1;
       limit = edge_limit(sum, carry);
       for (int s = 0; s < 4; s++) begin
-        b1_d.neg_sample[e][s] = negated_sample(EdgeWidth'(sum), EdgeWidth'(carry),
-                                               walk_i.edges[e].offset[s], limit);
+        b1_d.sample[e][s] = negated_sample(EdgeWidth'(sum), EdgeWidth'(carry),
+                                           walk_i.edges[e].offset[s], limit);
       end
       b1_d.a[e] = walk_i.edges[e].a;
       b1_d.b[e] = walk_i.edges[e].b;
@@ -230,14 +256,15 @@ module chr_raster_cover
         b2_d.step_high[e][y] = step[TestWidth-1:HalfWidth];
         for (int s = 0; s < 4; s++) begin
           logic [HalfWidth:0] low;
-          low = (HalfWidth + 1)'(prefix_add(prefix_t'(b1_q.neg_sample[e][s][HalfWidth-1:0]),
+          low = (HalfWidth + 1)'(prefix_add(prefix_t'(b1_q.sample[e][s].low),
                                             prefix_t'(step[HalfWidth-1:0]), 1'b1));
           b2_d.row_low[e][y][s] = low[HalfWidth-1:0];
           b2_d.row_carry[e][y][s] = low[HalfWidth];
         end
       end
       for (int s = 0; s < 4; s++) begin
-        b2_d.sample_high[e][s] = b1_q.neg_sample[e][s][TestWidth-1:HalfWidth];
+        b2_d.sample_high[e][s] = b1_q.sample[e][s].high;
+        b2_d.sample_carry[e][s] = b1_q.sample[e][s].carry;
       end
     end
     b2_d.a = b1_q.a;
@@ -267,8 +294,20 @@ module chr_raster_cover
     end
     for (genvar y = 0; y < BlockSize; y++) begin : g_row
       for (genvar s = 0; s < 4; s++) begin : g_sample
+        logic [HalfWidth-1:0] high_sum;
+        logic [HalfWidth-1:0] high_carry;
+
+        // The sample's carry takes the free low bit of the carry row
+        assign high_sum = b2_q.sample_high[e][s][0] ^ b2_q.sample_high[e][s][1] ^
+            b2_q.step_high[e][y];
+        assign high_carry = {
+          HalfWidth'(((b2_q.sample_high[e][s][0] & b2_q.sample_high[e][s][1]) |
+                      (b2_q.sample_high[e][s][0] & b2_q.step_high[e][y]) |
+                      (b2_q.sample_high[e][s][1] & b2_q.step_high[e][y])) << 1) |
+          HalfWidth'(b2_q.sample_carry[e][s])
+        };
         assign row[e][y][s] = {
-          HalfWidth'(prefix_add(prefix_t'(b2_q.sample_high[e][s]), prefix_t'(b2_q.step_high[e][y]),
+          HalfWidth'(prefix_add(prefix_t'(high_sum), prefix_t'(high_carry),
                                 b2_q.row_carry[e][y][s])),
           b2_q.row_low[e][y][s]
         };
