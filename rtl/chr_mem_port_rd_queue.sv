@@ -19,9 +19,15 @@ module chr_mem_port_rd_queue
 
   `include "chr_assert.svh"
 
-  /* verilator lint_off PINCONNECTEMPTY */  // room is counted here, and the index is not needed
+  /* verilator lint_off PINCONNECTEMPTY */  // the grant index is not needed
 
   localparam int unsigned CountWidth = $clog2(Depth + 1);
+  localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+  localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);
+
+  function automatic logic [PtrWidth-1:0] next_ptr(input logic [PtrWidth-1:0] ptr);
+    return (ptr == LastPtr) ? '0 : ptr + 1'b1;
+  endfunction
 
   // PUSH REGISTER
   // The request is registered before its queue, which keeps the client's
@@ -42,68 +48,127 @@ module chr_mem_port_rd_queue
     pipe_q <= push_i;
   end
 
+  // PRESENTED REQUEST
+  // The request at the port is a register copy of one context's head, so the
+  // port's accept decision starts from flops. Only the port's room gates it.
+  logic [NumContexts-1:0] sel_d, sel_q;  // context presented, one-hot
+  mem_rd_req_t out_d, out_q;
+  logic take;
+  logic hold;
+
+  assign rd_req_valid_o = |(sel_q & rd_room_i);
+  assign rd_req_o = out_q;
+  assign take = rd_req_valid_o && rd_req_ready_i;
+  assign hold = rd_req_valid_o && !rd_req_ready_i;
+
   // CONTEXT QUEUES
-  logic [NumContexts-1:0] head_valid;
-  logic [NumContexts-1:0] head_pop;
-  mem_rd_req_t [NumContexts-1:0] head;
-  logic [NumContexts-1:0] offer;
+  logic [NumContexts-1:0] pop;
+  logic [NumContexts-1:0] next_valid;  // a head is there in the next clock
+  mem_rd_req_t [NumContexts-1:0] next_head;
 
   for (genvar c = 0; c < NumContexts; c++) begin : g_queue
     logic push;
-    logic [CountWidth-1:0] count;
+    logic [CountWidth-1:0] count_d, count_q;
+    logic [PtrWidth-1:0] read_d, read_q;
+    logic [PtrWidth-1:0] write_d, write_q;
+    mem_rd_req_t [Depth-1:0] entry_q;
+    mem_rd_req_t [(1 << PtrWidth)-1:0] entry_read;  // padded to a power of two
 
     assign push = pipe_valid_q && (pipe_q.ctx == ctx_t'(c));
-    assign room_o[c] = (32'(count) + 32'(push)) < Depth;
-    assign offer[c] = head_valid[c] && rd_room_i[c];
+    assign pop[c] = take && sel_q[c];
+    assign room_o[c] = (32'(count_q) + 32'(push)) < Depth;
 
-    chr_fifo #(
-        .Width($bits(mem_rd_req_t)),
-        .Depth(Depth)
-    ) u_fifo (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .push_valid_i(push),
-        .push_ready_o(),
-        .push_data_i (pipe_q),
-        .pop_valid_o (head_valid[c]),
-        .pop_ready_i (head_pop[c]),
-        .pop_data_o  (head[c]),
-        .count_o     (count),
-        .full_o      ()
-    );
+    assign entry_read = $bits(entry_read)'(entry_q);
+    assign count_d = count_q + CountWidth'(push) - CountWidth'(pop[c]);
+    assign read_d = pop[c] ? next_ptr(read_q) : read_q;
+    assign write_d = push ? next_ptr(write_q) : write_q;
 
-    `CHR_ASSERT(push_has_room, push |-> (32'(count) < Depth))
+    // The entry behind the head is read for both outcomes of the pop, which
+    // then only selects.
+    assign next_valid[c] = (count_q > CountWidth'(pop[c])) || push;
+    always_comb begin
+      mem_rd_req_t kept;
+      mem_rd_req_t popped;
+      kept = (count_q != '0) ? entry_read[read_q] : pipe_q;
+      popped = (count_q > CountWidth'(1)) ? entry_read[next_ptr(read_q)] : pipe_q;
+      next_head[c] = pop[c] ? popped : kept;
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_q <= '0;
+        read_q  <= '0;
+        write_q <= '0;
+      end else begin
+        count_q <= count_d;
+        read_q  <= read_d;
+        write_q <= write_d;
+      end
+    end
+
+    // Payload is not reset
+    always_ff @(posedge clk_i) begin
+      if (push) begin
+        entry_q[write_q] <= pipe_q;
+      end
+    end
+
+    `CHR_ASSERT(push_has_room, push |-> (32'(count_q) < Depth))
+    `CHR_ASSERT(presented_is_head,
+                sel_q[c] |-> (count_q != '0) && (out_q == entry_read[read_q]))
   end
 
-  // PORT
-  // A context is offered only while the port has room for it, and that room
-  // falls only when the port takes one of its requests, so an offered request
-  // stays offered until it is taken and the arbiter's grant holds it stable.
+  // NEXT PRESENTED REQUEST
+  // A request that is offered and not taken stays. Otherwise the next one is
+  // chosen among the contexts whose room holds in the next clock. Room falls
+  // only when the port takes a request of the context, so the context taken
+  // now is chosen on the chance that its room stays, and is offered only if
+  // it does. A context without room is presented while no other has work.
+  logic [NumContexts-1:0] roomy;
+  logic [NumContexts-1:0] candidates;
   logic [NumContexts-1:0] grant;
+
+  assign roomy = next_valid & (rd_room_i | pop);
+  assign candidates = hold ? '0 : ((roomy != '0) ? roomy : next_valid);
 
   chr_rr_arb #(
       .N(NumContexts)
   ) u_arb (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .req_i    (offer),
-      .accept_i (rd_req_valid_o && rd_req_ready_i),
+      .req_i    (candidates),
+      .accept_i (candidates != '0),
       .gnt_o    (grant),
       .gnt_idx_o()
   );
 
   always_comb begin
-    rd_req_o = '0;
-    for (int unsigned c = 0; c < NumContexts; c++) begin
-      rd_req_o = rd_req_o | ({$bits(mem_rd_req_t){grant[c]}} & head[c]);
+    sel_d = hold ? sel_q : grant;
+    out_d = out_q;
+    if (!hold) begin
+      out_d = '0;
+      for (int unsigned c = 0; c < NumContexts; c++) begin
+        out_d = out_d | ({$bits(mem_rd_req_t){grant[c]}} & next_head[c]);
+      end
     end
   end
 
-  assign rd_req_valid_o = |grant;
-  assign head_pop = grant & {NumContexts{rd_req_ready_i}};
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sel_q <= '0;
+    end else begin
+      sel_q <= sel_d;
+    end
+  end
+
+  // Payload is qualified by the select and not reset
+  always_ff @(posedge clk_i) begin
+    out_q <= out_d;
+  end
 
   // ASSERTIONS
-  `CHR_ASSERT(grant_onehot, $onehot0(grant))
+  `CHR_ASSERT(select_onehot, $onehot0(sel_q))
+  `CHR_ASSERT(select_matches_request, (sel_q != '0) |-> sel_q[out_q.ctx])
   `CHR_ASSERT(request_stable, rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable
                               (rd_req_o))
   `CHR_ASSERT(request_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
