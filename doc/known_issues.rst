@@ -19,11 +19,15 @@ Missed targets
     been re-pipelined twice.
   - The path from tile fetch's request queue count into the memory port's accept register,
     -147 ps on the large build. It runs between two units, so unit synthesis does not see it.
+    The queue now presents its request from a register, so the path starts at a flop next to
+    tile fetch's outputs. No whole-block run has been made since.
   - chr_setup -136 ps (plane constant product into its sum), chr_order -128 ps (retired tag
     into the issue stage's ready store) and the texture cache's tag stage -82 ps on the large
     build, chr_raster -107 ps on the small build (edge step into the coverage stage), and
     chr_zs -21 ps and chr_tile_buf -2 ps on the large build. Each meets the clock in unit
-    synthesis, with 300 ps at its ports.
+    synthesis, with 300 ps at its ports. The setup, scoreboard and rasterizer paths were
+    restructured afterwards and have at least 320 ps in unit synthesis on both builds
+    (``doc/results.rst``), but a whole-block run has not confirmed them.
 
   Unit synthesis of the block's units (``make synth-unit UNIT=<module>``, ``BUILD=small``)
   meets 2.6 ns on both builds. A whole-block run needs about 12 GB of memory, and three earlier

@@ -341,25 +341,25 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - worst path, large build
      - cells, large build
    * - chr_setup
-     - +131.0
-     - +99.7
+     - +131.5
+     - +131.5
      - 1/w product into the facing stage
-     - 174,842
+     - 171,952
    * - chr_raster
-     - +124.2
-     - +121.0
+     - +140.4
+     - +129.4
      - intake read pointer into the preparation stage
-     - 167,251
+     - 165,236
    * - chr_hiz
      - +476.6
      - +605.8
      - query port to the rejection output
      - 22,475
    * - chr_order
-     - +122.4
-     - +33.3 (-26.8 before a registered nonzero flag per pending-late count)
-     - early write pointer into the free count
-     - 228,806
+     - +208.6
+     - +176.7
+     - early write pointer into a head flag
+     - 229,815
    * - chr_zs
      - +58.1
      - +245.1
@@ -376,10 +376,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - FP16 source inverse, stage 2 to 3
      - 288,483
    * - chr_tile_fetch
-     - +13.7
      - +126.0
+     - +215.5
      - slot input into the chunk count
-     - 37,853
+     - 38,524
    * - chr_cmd
      - +429.9
      - +682.5
@@ -414,6 +414,41 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
 
 The synthesis tool spends spare time on area, so every path lands near zero, and the same
 logic was seen to move by up to about 200 ps between runs.
+
+The paths of setup, the scoreboard, the rasterizer and tile fetch's request queue that missed
+in the whole-block run were restructured after it. On these paths a stage now holds at most
+a 24-bit add, and the request that tile fetch's queue presents to the memory port comes from a
+register. Slack at the worst endpoint of each path in unit synthesis (``make synth-unit
+UNIT=<module>``, ``BUILD=small``), before and after, large and small build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - unit
+     - before (ps)
+     - after (ps)
+   * - plane constant, slope products to the constant register
+     - chr_setup
+     - +254.2 and +254.3
+     - +879.9 and +880.0
+   * - retired or no-op tag into the issue stage's ready queue
+     - chr_order
+     - +71.4 and +351.2
+     - no worst path starts at the tags. The ready queue's worst endpoints are at +351.5 and
+       +324.0
+   * - edge step into coverage stage 1
+     - chr_raster
+     - +485.7 and +403.4
+     - +378.8 and +469.7
+   * - coverage stage 1 into stage 2
+     - chr_raster
+     - +183.5 and +70.5
+     - +1,015.5 and +985.2 (stage 2 into stage 3: +537.8 and +529.6)
+   * - request queue to the memory port's read client, at tile fetch's outputs
+     - chr_tile_fetch
+     - +1,110.0 (large only)
+     - +1,851.2 and +1,895.3
 
 Layout
 ======
