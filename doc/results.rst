@@ -376,10 +376,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - FP16 source inverse, stage 2 to 3
      - 288,483
    * - chr_tile_fetch
-     - +126.0
-     - +215.5
-     - slot input into the chunk count
-     - 38,524
+     - +121.7
+     - +170.6
+     - tile table head into the chunk count
+     - 38,840
    * - chr_cmd
      - +429.9
      - +682.5
@@ -448,7 +448,7 @@ UNIT=<module>``, ``BUILD=small``), before and after, large and small build:
    * - request queue to the memory port's read client, at tile fetch's outputs
      - chr_tile_fetch
      - +1,110.0 (large only)
-     - +1,851.2 and +1,895.3
+     - +1,865.1 and +1,895.3
 
 Layout
 ======
