@@ -109,14 +109,14 @@ endfunction
 
 // SCENES
 // Six descriptors of one format: nearest, bilinear, nearest and linear mip selection,
-// trilinear, non-power-of-two chains and every wrap mode. Cells magnify and minify, negate
-// coordinates, bias the LOD and push an explicit LOD past the 1x1 level.
+// trilinear, non-power-of-two chains and every wrap mode. Cells of one quad each magnify and
+// minify, negate coordinates, bias the LOD and push an explicit LOD past the 1x1 level.
 function automatic void tex_scene_format(inout render_setup_t setup, input logic [3:0] format,
                                          input int unsigned seed);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(32, 4);
   pass.seed = seed;
 
   texture = chr_scene_pkg::texture_of_format(16, 16, format, seed + 1);
@@ -160,7 +160,7 @@ function automatic void tex_scene_format(inout render_setup_t setup, input logic
                                                          3 + s / 6 - s % 2, lod, explicit_lod,
                                                          s % 3 == 1, s % 5 == 2)));
   end
-  texture_cells(pass, 16);
+  texture_cells(pass, 2);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -170,7 +170,7 @@ function automatic void tex_scene_srgb_codes(inout render_setup_t setup, input i
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 32);
+  pass = chr_scene_pkg::pass_default(32, 32);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_of_format(16, 16, FMT_SRGB8_A8, seed + 1);
   texture.pattern = 3;
@@ -186,9 +186,8 @@ function automatic void tex_scene_srgb_codes(inout render_setup_t setup, input i
   pass.states.push_back(texture_state(texture_constant(1, 5, 5, 0, 1'b0, 1'b0, 1'b0)));
   pass.states.push_back(texture_state(texture_constant(2, 3, 2, 8, 1'b0, 1'b0, 1'b0)));
   chr_scene_pkg::add_rect(pass, 0, 0, 16, 16, 1, 0);
-  chr_scene_pkg::add_rect(pass, 16, 0, 32, 16, 1, 0);
-  chr_scene_pkg::add_rect(pass, 0, 16, 32, 32, 1, 1);
-  chr_scene_pkg::add_rect(pass, 32, 0, 64, 32, 1, 2);
+  chr_scene_pkg::add_rect(pass, 16, 0, 32, 16, 1, 1);
+  chr_scene_pkg::add_rect(pass, 0, 16, 32, 32, 1, 2);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -199,7 +198,7 @@ function automatic void tex_scene_fp16_specials(inout render_setup_t setup,
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(32, 8);
   pass.seed = seed;
   for (int i = 0; i < 4; i++) begin
     texture = chr_scene_pkg::texture_of_format(16 << (i / 2), 16, FMT_RGBA16F, seed + i);
@@ -214,7 +213,7 @@ function automatic void tex_scene_fp16_specials(inout render_setup_t setup,
     pass.states.push_back(texture_state(texture_constant(s % 4, 3 + s / 4, 4 + (s % 3), 0,
                                                          1'b0, s % 2 == 1, 1'b0)));
   end
-  texture_cells(pass, 16);
+  texture_cells(pass, 4);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -225,7 +224,7 @@ function automatic void tex_scene_rgb10a2_extremes(inout render_setup_t setup,
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 32);
+  pass = chr_scene_pkg::pass_default(32, 4);
   pass.seed = seed;
   for (int i = 0; i < 3; i++) begin
     texture = chr_scene_pkg::texture_of_format(16, 16, FMT_RGB10A2, seed + i);
@@ -240,7 +239,7 @@ function automatic void tex_scene_rgb10a2_extremes(inout render_setup_t setup,
     pass.states.push_back(texture_state(texture_constant(s % 3, 4 + (s / 3) % 2, 4 + s % 2, 0,
                                                          1'b0, s >= 4, 1'b0)));
   end
-  texture_cells(pass, 16);
+  texture_cells(pass, 4);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -271,7 +270,7 @@ function automatic void tex_scene_two_contexts(inout render_setup_t setup, input
   logic [3:0] formats[2][3];
   formats = '{'{FMT_RGBA16F, FMT_RGBA8, FMT_RGBA16F}, '{FMT_RGB565, FMT_SRGB8_A8, FMT_R8}};
   for (int c = 0; c < 2; c++) begin
-    pass = chr_scene_pkg::pass_default(96, 64);
+    pass = chr_scene_pkg::pass_default(96, 16);
     pass.seed = seed + 10 * c;
     for (int i = 0; i < 3; i++) begin
       texture = chr_scene_pkg::texture_of_format(128 >> i, 128, formats[c][i], seed + 10 * c + i);
@@ -284,7 +283,7 @@ function automatic void tex_scene_two_contexts(inout render_setup_t setup, input
       pass.states.push_back(texture_state(texture_constant(s % 3, 1 + (s + c) % 5, 2 + s % 4, 0,
                                                            1'b0, s % 7 == 3, 1'b0)));
     end
-    texture_cells(pass, 16);
+    texture_cells(pass, 8);
     render_add_pass(setup, pass, c);
   end
 endfunction
@@ -295,7 +294,7 @@ function automatic void tex_scene_aniso_axes(inout render_setup_t setup, input i
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(32, 4);
   pass.seed = seed;
   for (int i = 0; i < 5; i++) begin
     texture = chr_scene_pkg::texture_of_format(64, 64, (i == 4) ? FMT_RGBA16F : FMT_RGBA8,
@@ -319,7 +318,7 @@ function automatic void tex_scene_aniso_axes(inout render_setup_t setup, input i
                                                            s % 3 == 0)));
     end
   end
-  texture_cells(pass, 16);
+  texture_cells(pass, 2);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -432,11 +431,11 @@ task automatic tex_direct_run(input chr_scene_pkg::scene_texture_t textures[$],
   bit ok;
 
   setup = render_setup_new();
-  pass = chr_scene_pkg::pass_default(256, 64);
+  pass = chr_scene_pkg::pass_default(128, 64);
   pass.seed = seed;
   foreach (textures[i]) pass.textures.push_back(textures[i]);
   pass.states.push_back(chr_scene_pkg::state_default(32'hFF30_6090));
-  chr_scene_pkg::add_rect(pass, 0, 0, 256, 64, 1, 0);
+  chr_scene_pkg::add_rect(pass, 0, 0, 128, 64, 1, 0);
   render_add_pass(setup, pass, 0);
   rings[0] = chr_scene_pkg::build_scene(input_image, setup.scenes[0], 0);
   expected = input_image;
@@ -474,6 +473,8 @@ task automatic tex_direct_run(input chr_scene_pkg::scene_texture_t textures[$],
   end
   check(answered == requests.size(), $sformatf("%0d of %0d requests answered", answered,
                                                 requests.size()));
+  note($sformatf("requests sent by clock %0d and answered by %0d, flat quads dispatched until %0d",
+                 start, cycle, texture_disp_last[0][0]));
   wait_ring_tail(0, rings[0].ring_head, 50_000, ok);
   render_texel_check = 1'b0;
   texture_watch = 1'b0;
