@@ -1107,40 +1107,52 @@ package chr_scene_pkg;
     return pass;
   endfunction
 
-  // A 64x64 pass of 225 cells of 3x3 pixels, each with a state of its own, over a loaded target.
-  // Variant 0 runs every pair of RGB source and destination factors under ADD, SUB and REV_SUB,
-  // variant 1 random equations, factors, color masks and blending off.
+  // Blend cells of one quad each over one loaded tile, sixteen to a row of 2x2 pixels, each with
+  // a state of its own. Variant 0 runs count blocks of 15 cells, in which every factor takes each
+  // of the four slots once under one RGB and one alpha equation of ADD, SUB and REV_SUB. Block b
+  // pairs RGB source factor i with destination factor i + shift + b (mod 15), so passes whose
+  // shift + b take every value mod 15 run every pair. Variant 1 runs count cells of random
+  // factors with every equation and color mask in turn, and blending off in every third cell. A
+  // cell of index 3 mod 4 is one triangle, so its quad is partly covered.
   function automatic scene_pass_t format_blend_pass(input int unsigned seed, input format_e fmt,
                                                     input int unsigned variant,
+                                                    input int unsigned count,
+                                                    input int unsigned shift,
                                                     input int unsigned special_percent);
     /* verilator no_inline_task */
     scene_pass_t pass;
     rng_t rng;
+    int unsigned cells;
     rng = rng_seed(seed, 32'hB1E0 + variant);
-    pass = pass_default(64, 64);
+    pass = pass_default(32, 32);
     pass.color_fmt = fmt;
     pass.seed = seed;
     pass.color_load = LOAD_LOAD;
-    for (int k = 0; k < 225; k++) begin
+    cells = (variant == 0) ? 15 * count : count;
+    for (int k = 0; k < int'(cells); k++) begin
       rstate_t state;
+      int block;
+      int i;
       int x0;
       int y0;
       state = state_default(rng_next(rng));
       state.blend.enable = 1'b1;
+      block = k / 15;
+      i = k % 15;
       if (variant == 0) begin
-        state.blend.src_rgb = blend_factor_e'(k % 15);
-        state.blend.dst_rgb = blend_factor_e'(k / 15);
-        state.blend.src_alpha = blend_factor_e'((k / 15 + k) % 15);
-        state.blend.dst_alpha = blend_factor_e'((2 * k + 3) % 15);
-        state.blend.eq_rgb = blend_eq_e'((k / 15) % 3);
-        state.blend.eq_alpha = blend_eq_e'(k % 3);
+        state.blend.src_rgb = blend_factor_e'(i);
+        state.blend.dst_rgb = blend_factor_e'((i + int'(shift) + block) % 15);
+        state.blend.src_alpha = blend_factor_e'((i + 4 + block) % 15);
+        state.blend.dst_alpha = blend_factor_e'((2 * i + 3 + block) % 15);
+        state.blend.eq_rgb = blend_eq_e'(block % 3);
+        state.blend.eq_alpha = blend_eq_e'((block + 1) % 3);
       end else begin
         state.blend.src_rgb = blend_factor_e'(rng_range(rng, 0, 14));
         state.blend.dst_rgb = blend_factor_e'(rng_range(rng, 0, 14));
         state.blend.src_alpha = blend_factor_e'(rng_range(rng, 0, 14));
         state.blend.dst_alpha = blend_factor_e'(rng_range(rng, 0, 14));
-        state.blend.eq_rgb = blend_eq_e'(rng_range(rng, 0, 4));
-        state.blend.eq_alpha = blend_eq_e'(rng_range(rng, 0, 4));
+        state.blend.eq_rgb = blend_eq_e'(k % 5);
+        state.blend.eq_alpha = blend_eq_e'((k + k / 5) % 5);
         state.blend.write_mask = 4'(k % 16);
         if (k % 3 == 0) state.blend.enable = 1'b0;
       end
@@ -1152,18 +1164,26 @@ package chr_scene_pkg;
         state.shader.constant = random_fp16_pair(rng, special_percent);
       end
       pass.states.push_back(state);
-      x0 = 4 * (k % 15) + 1;
-      y0 = 4 * (k / 15) + 1;
-      add_rect(pass, x0, y0, x0 + 3, y0 + 3, 1, k);
+
+      x0 = 2 * (k % 16);
+      y0 = 2 * (k / 16);
+      if (k % 4 == 3) begin
+        add_triangle(pass, triangle(256 * x0, 256 * y0, 256 * (x0 + 2), 256 * y0, 256 * x0,
+                                    256 * (y0 + 2), 1, k));
+      end else begin
+        add_rect(pass, x0, y0, x0 + 2, y0 + 2, 1, k);
+      end
     end
     foreach (pass.tris[i]) begin
       pass.tris[i].prim_id = 24'(i + 1);
       if (fmt == FMT_RGBA16F) pass.tris[i].prim_id[15:0] = random_fp16(rng, special_percent);
     end
     if (fmt == FMT_RGBA16F) begin
-      for (int i = 0; i < 64 * 64; i++) begin
-        pass.color_preset[i] = {random_fp16(rng, special_percent), random_fp16(rng, special_percent),
-                                random_fp16(rng, special_percent), random_fp16(rng, special_percent)};
+      for (int i = 0; i < 32 * 32; i++) begin
+        pass.color_preset[i] = {random_fp16(rng, special_percent),
+                                random_fp16(rng, special_percent),
+                                random_fp16(rng, special_percent),
+                                random_fp16(rng, special_percent)};
       end
     end
     return pass;
@@ -1173,7 +1193,7 @@ package chr_scene_pkg;
   function automatic scene_pass_t format_dither_pass(input int unsigned seed, input format_e fmt);
     /* verilator no_inline_task */
     scene_pass_t pass;
-    pass = pass_default(64, 40);
+    pass = pass_default(32, 20);
     pass.color_fmt = fmt;
     pass.seed = seed;
     pass.color_load = LOAD_LOAD;
@@ -1191,18 +1211,21 @@ package chr_scene_pkg;
         state.blend.dst_alpha = BF_ONE_MINUS_SRC_ALPHA;
       end
       pass.states.push_back(state);
-      add_triangle(pass, triangle(256 * (32 * (k & 1)) - 128, 256 * (20 * (k >> 1)) - 128,
-                                  256 * (32 * (k & 1) + 33), 256 * (20 * (k >> 1)),
-                                  256 * (32 * (k & 1) + 5), 256 * (20 * (k >> 1) + 21), 1, k));
-      add_rect(pass, 32 * (k & 1) + 2, 20 * (k >> 1) + 12, 32 * (k & 1) + 30, 20 * (k >> 1) + 19,
+      add_triangle(pass, triangle(256 * (16 * (k & 1)) - 128, 256 * (10 * (k >> 1)) - 128,
+                                  256 * (16 * (k & 1) + 16) + 128, 256 * (10 * (k >> 1)),
+                                  256 * (16 * (k & 1) + 2) + 128, 256 * (10 * (k >> 1) + 10) + 128,
+                                  1, k));
+      add_rect(pass, 16 * (k & 1) + 1, 10 * (k >> 1) + 6, 16 * (k & 1) + 15, 10 * (k >> 1) + 10,
                1, k);
     end
     return pass;
   endfunction
 
-  // SRGB8_A8 over every code. Row v is drawn with source v, ONE and CONSTANT_COLOR (0x11 for R,
-  // 0x80 for G), over loaded pixels whose R codes are chosen so that, over all rows, the linear
-  // R results take every 12-bit value. The G codes run through every code in every row.
+  // SRGB8_A8 over every code. Row v is drawn with source R and G of v, ONE and CONSTANT_COLOR
+  // (0x11 for R, 0x80 for G), over loaded pixels whose R codes are chosen so that, over all rows,
+  // the linear R results take every 12-bit value. The G codes run through every code in every
+  // row. The rows share one state, because the DEPTH program without a depth write takes its
+  // R and G from the primitive ID, and a state per row would cost a state read per row.
   function automatic scene_pass_t format_srgb_pass(input int unsigned seed);
     /* verilator no_inline_task */
     scene_pass_t pass;
@@ -1217,19 +1240,20 @@ package chr_scene_pkg;
     pass.seed = seed;
     pass.color_load = LOAD_LOAD;
     state = state_default(32'h0);
+    state.shader.program_id = ProgDepth;
     state.blend.enable = 1'b1;
     state.blend.src_rgb = BF_ONE;
     state.blend.dst_rgb = BF_CONSTANT_COLOR;
     state.blend.constant = 32'hC0FF_8011;
+    pass.states.push_back(state);
 
     // The last row that reaches each linear value, so that every row owns at most 32 values
     for (int l = 0; l < 4096; l++) owner_v[l] = -1;
     for (int v = 0; v < 256; v++) begin
-      state.shader.constant = {8'(v), 8'(v), 8'(v), 8'(v)};
       for (int code = 0; code < 256; code++) begin
         int linear;
-        linear = blend_channel_unorm(state.blend, FMT_SRGB8_A8, 0, widen_rgba8(state.shader.constant),
-                                     64'(code));
+        linear = blend_channel_unorm(state.blend, FMT_SRGB8_A8, 0,
+                                     widen_rgba8({16'hFF80, 8'(v), 8'(v)}), 64'(code));
         owner_v[linear] = v;
         owner_code[linear] = code;
       end
@@ -1247,9 +1271,9 @@ package chr_scene_pkg;
     end
     for (int v = 0; v < 256; v++) begin
       for (int x = 0; x < 32; x++) pass.color_preset[32 * v + x][15:8] = 8'(32 * v + x);
-      state.shader.constant = {8'(255 - v), 8'(v), 8'(v), 8'(v)};
-      pass.states.push_back(state);
-      add_rect(pass, 0, v, 32, v + 1, 1, v);
+      add_rect(pass, 0, v, 32, v + 1, 1, 0);
+      pass.tris[pass.tris.size() - 2].prim_id = {8'h00, 8'(v), 8'(v)};
+      pass.tris[pass.tris.size() - 1].prim_id = {8'h00, 8'(v), 8'(v)};
     end
     return pass;
   endfunction

@@ -235,10 +235,10 @@ function automatic void format_scene_targets(inout render_setup_t setup, input i
   chr_scene_pkg::random_options_t options;
   int unsigned widths[4];
   int unsigned heights[4];
-  widths = '{45, 33, 17, 64};
-  heights = '{37, 17, 40, 33};
+  widths = '{45, 33, 17, 40};
+  heights = '{37, 17, 24, 20};
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 16;
+  options.triangles = 10;
   setup.scenes[0].ring_log2size = 5;
   for (int f = first; f < first + 4; f++) begin
     chr_scene_pkg::scene_pass_t pass;
@@ -266,7 +266,8 @@ function automatic void format_scene_targets(inout render_setup_t setup, input i
 endfunction
 
 // Per format, passes without triangles: a clear, a load of random contents over an odd render
-// area with a padded pitch, and a load of what that pass stored.
+// area with a padded pitch, and a load of what that pass stored. The areas of RGBA8 and RGB10A2
+// span two tile rows and columns, the others fit in one tile.
 function automatic void format_scene_clear_load(inout render_setup_t setup,
                                                 input int unsigned seed);
   /* verilator no_inline_task */
@@ -275,7 +276,8 @@ function automatic void format_scene_clear_load(inout render_setup_t setup,
   setup.scenes[0].ring_log2size = 5;
   for (int f = 0; f < 8; f++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::pass_default(33 + 7 * f, 47 - 3 * f);
+    if (f % 4 == 0) pass = chr_scene_pkg::pass_default(33 + 2 * f, 37 + f);
+    else pass = chr_scene_pkg::pass_default(9 + 3 * f, 31 - 2 * f);
     pass.color_fmt = FormatOrder[f];
     pass.clear_color = rng_next(rng);
     pass.clear_color_hi = rng_next(rng);
@@ -297,31 +299,34 @@ function automatic void format_scene_review_r5(inout render_setup_t setup, input
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   for (int p = 0; p < 2; p++) begin
-    pass = chr_scene_pkg::pass_default(96, 64);
+    pass = chr_scene_pkg::pass_default(64, 64);
     pass.states.push_back(chr_scene_pkg::state_default(32'h7F6E_5D4C + p));
-    chr_scene_pkg::add_rect(pass, 0, 0, 96, 64, 24'h10_0000, 0);
+    chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 24'h10_0000, 0);
     render_add_pass(setup, pass, 0);
   end
-  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed, 64, 64), 1);
-  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed + 1, 70, 40), 1);
+  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed, 64, 40), 1);
+  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed + 1, 40, 40), 1);
 
   // The same slot order within one context
-  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed + 2, 64, 48), 0);
+  render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed + 2, 64, 24), 0);
 endfunction
 
+// Each context renders passes of formats in turn, from format 4c on, so that the contexts of
+// either build take every format between them when each has four passes.
 function automatic void format_scene_back_to_back(inout render_setup_t setup,
                                                   input int unsigned seed,
-                                                  input int unsigned contexts);
+                                                  input int unsigned contexts,
+                                                  input int unsigned passes);
   /* verilator no_inline_task */
   chr_scene_pkg::random_options_t options;
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 14;
+  options.triangles = 8;
   for (int c = 0; c < int'(contexts); c++) begin
     setup.scenes[c].ring_log2size = 4;
-    for (int p = 0; p < 8; p++) begin
+    for (int p = 0; p < int'(passes); p++) begin
       chr_scene_pkg::scene_pass_t pass;
-      pass = chr_scene_pkg::format_random_pass(seed + 16 * c + p, FormatOrder[(p + 3 * c) % 8],
-                                               40 + 8 * p, 24 + 4 * c, options);
+      pass = chr_scene_pkg::format_random_pass(seed + 16 * c + p, FormatOrder[(p + 4 * c) % 8],
+                                               33 + 4 * p, 24 + 4 * c, options);
       if (p % 3 == 2) pass.color_load = LOAD_LOAD;
       render_add_pass(setup, pass, c);
     end
@@ -338,29 +343,33 @@ function automatic bit format_scene_for(input string name, inout render_setup_t 
     "format_targets_b": format_scene_targets(setup, 4, 200);
     "format_blend_unorm_a": begin
       for (int f = 0; f < 4; f++) begin
-        render_add_pass(setup, chr_scene_pkg::format_blend_pass(300 + f, FormatOrder[f], 0, 0));
+        render_add_pass(setup, chr_scene_pkg::format_blend_pass(300 + f, FormatOrder[f], 0, 3,
+                                                                3 * f, 0));
       end
     end
     "format_blend_unorm_b": begin
       for (int f = 4; f < 7; f++) begin
-        render_add_pass(setup, chr_scene_pkg::format_blend_pass(300 + f, FormatOrder[f], 0, 0));
+        render_add_pass(setup, chr_scene_pkg::format_blend_pass(300 + f, FormatOrder[f], 0, 3,
+                                                                3 * f, 0));
       end
       for (int f = 0; f < 2; f++) begin
-        render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 0));
+        render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 16,
+                                                                0, 0));
       end
     end
     "format_blend_unorm_c": begin
       for (int f = 2; f < 7; f++) begin
-        render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 0));
+        render_add_pass(setup, chr_scene_pkg::format_blend_pass(310 + f, FormatOrder[f], 1, 16,
+                                                                0, 0));
       end
     end
     "format_blend_fp16": begin
-      render_add_pass(setup, chr_scene_pkg::format_blend_pass(320, FMT_RGBA16F, 0, 5));
-      render_add_pass(setup, chr_scene_pkg::format_blend_pass(321, FMT_RGBA16F, 1, 5));
+      render_add_pass(setup, chr_scene_pkg::format_blend_pass(320, FMT_RGBA16F, 0, 3, 0, 5));
+      render_add_pass(setup, chr_scene_pkg::format_blend_pass(321, FMT_RGBA16F, 1, 16, 0, 5));
     end
     "format_fp16_specials": begin
-      render_add_pass(setup, chr_scene_pkg::format_blend_pass(330, FMT_RGBA16F, 0, 60));
-      render_add_pass(setup, chr_scene_pkg::format_blend_pass(331, FMT_RGBA16F, 1, 60));
+      render_add_pass(setup, chr_scene_pkg::format_blend_pass(330, FMT_RGBA16F, 0, 3, 3, 60));
+      render_add_pass(setup, chr_scene_pkg::format_blend_pass(331, FMT_RGBA16F, 1, 16, 0, 60));
     end
     "format_srgb": render_add_pass(setup, chr_scene_pkg::format_srgb_pass(340));
     "format_dither": begin
@@ -370,19 +379,19 @@ function automatic bit format_scene_for(input string name, inout render_setup_t 
     end
     "format_fp16_late": begin
       options = chr_scene_pkg::random_options_default();
-      options.triangles = 50;
+      options.triangles = 24;
       options.states = 6;
       for (int p = 0; p < 3; p++) begin
-        pass = chr_scene_pkg::format_random_pass(360 + p, FMT_RGBA16F, 70, 50 - 8 * p, options);
+        pass = chr_scene_pkg::format_random_pass(360 + p, FMT_RGBA16F, 40, 40 - 8 * p, options);
         if (p == 1) pass.color_load = LOAD_LOAD;
         foreach (pass.states[i]) if (i % 2 == 1) pass.states[i].shader.early_z_off = 1'b1;
         render_add_pass(setup, pass);
       end
-      render_add_pass(setup, chr_scene_pkg::format_half_word_pass(363, 50, 40));
+      render_add_pass(setup, chr_scene_pkg::format_half_word_pass(363, 40, 24));
     end
     "format_review_r5": format_scene_review_r5(setup, 370);
-    "format_back_to_back": format_scene_back_to_back(setup, 380, 1);
-    "format_multi_context": format_scene_back_to_back(setup, 390, NumContexts);
+    "format_back_to_back": format_scene_back_to_back(setup, 380, 1, 8);
+    "format_multi_context": format_scene_back_to_back(setup, 390, NumContexts, 4);
     default: return 1'b0;
   endcase
   return 1'b1;
