@@ -150,7 +150,8 @@ port's per-context ready, the per-context descriptor fills and the cache's minor
      - 176.7/179 and 176.7/179
      - 183.3/188 and 183.5/188
      - 174.7/177 and 14,896.6/17,615
-   * - ``isolation_tex_age`` (another context's line reads stalled past the age window)
+   * - ``isolation_tex_age`` (another context's line reads stalled for 8,000 clocks, past the
+       age window and the measured requests)
      - 301.3/552 and 299.9/553
      - 272.1/552 and 272.1/552 (the pause is not reached)
      - 284.9/551 and 360.8/551

@@ -111,9 +111,10 @@ Test groups
    * - texture unit isolation
      - texture requests put on unit 0 directly beside a context that floods the request port
        with requests waiting for a slow descriptor, that waits on slow descriptor fills, whose
-       line reads stall for longer than the cache's age window while two other contexts flood
-       the unit with hits, that reads at one byte per clock from an empty bucket and raises 32
-       line misses at once in the cache bank of the measured context's misses, or that sends
+       line reads stall for longer than the cache's age window and the measured requests while
+       two other contexts flood the unit with hits, that reads at one byte per clock from an
+       empty bucket and raises 32 line misses at once in the cache bank of the measured
+       context's misses, or that sends
        16x anisotropic trilinear requests (4x on the small build) on cold lines read in 1,500
        clocks, with its step queue full for at least half of the measured clocks. The contexts
        own disjoint ways in these last two, and half the miss entries each in the line test.

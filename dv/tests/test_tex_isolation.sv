@@ -354,8 +354,9 @@ endtask
 // cold line, read in TexIsoLineRead clocks, then TexIsoWalkRun - 1 requests on warm lines, so
 // those pile up behind the miss and are ready together when it is filled. Contexts 2 and 3,
 // where the build has them, flood the unit with hits. The reference phase runs contexts 1 to
-// 3 without context 0.
-localparam int unsigned TexIsoStuckRead = 30000;
+// 3 without context 0. The stalled reads end about 3,000 clocks after the walk's last request,
+// so the count stays stopped until every measured request is answered.
+localparam int unsigned TexIsoStuckRead = 8000;
 localparam int unsigned TexIsoStuck = 8;  // requests of context 0, one miss entry each
 localparam int unsigned TexIsoLineRead = 480;
 localparam int unsigned TexIsoWalkRun = 96;
