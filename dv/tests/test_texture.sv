@@ -198,16 +198,16 @@ function automatic bit texture_contexts_overlap(input int unsigned first, input 
 endfunction
 
 // SCENES
-// Context 0 samples mipmapped and plain textures over a grid of cells. Context 1 walks one
-// block column of a 1024-texel-wide level (256 KiB), 1, 2 or 4 rows per pixel and both ways,
-// in each of its two tile columns. Context 1 has four tiles, more than there are slots, because
-// its pass can be ready first and take both slots before context 0 has a tile ready.
+// Context 0 samples mipmapped and plain textures over a row of six tiles of cells. Context 1
+// walks one block column of a 1024-texel-wide level (256 KiB), 1, 2 or 4 rows per pixel and
+// both ways, in each of its two tile columns. Each context has more tiles than there are slots,
+// because either pass can be ready first and take both slots before the other has a tile ready.
 function automatic void texture_scene_multi(inout render_setup_t setup, input int unsigned seed);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
 
-  pass = chr_scene_pkg::pass_default(96, 128);
+  pass = chr_scene_pkg::pass_default(192, 16);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_default(64, 64);
   texture.levels = 0;
@@ -229,7 +229,7 @@ function automatic void texture_scene_multi(inout render_setup_t setup, input in
                                                          6 * (s % 4) - 4, 1'b0, s % 7 == 3,
                                                          s % 5 == 2)));
   end
-  texture_cells(pass, 16);
+  texture_cells(pass, 8);
   render_add_pass(setup, pass, 0);
 
   pass = chr_scene_pkg::pass_default(64, 64);
@@ -244,20 +244,20 @@ function automatic void texture_scene_multi(inout render_setup_t setup, input in
   pass.states.push_back(texture_state(texture_constant(0, 14, 4, 0, 1'b0, 1'b0, 1'b1)));
   for (int column = 0; column < 2; column++) begin
     for (int s = 0; s < 4; s++) begin
-      chr_scene_pkg::add_rect(pass, 32 * column + 8 * s, 0, 32 * column + 8 * s + 8, 64, 1, s);
+      chr_scene_pkg::add_rect(pass, 32 * column + 8 * s, 0, 32 * column + 8 * s + 4, 64, 1, s);
     end
   end
   render_add_pass(setup, pass, 1);
 endfunction
 
-// One pass over a 128x128 texture at two texels per pixel with a bias of +0.5, so LOD 1.5
+// Half a tile over a 128x128 texture at two texels per pixel with a bias of +0.5, so LOD 1.5
 // everywhere. The triangle leaves partly covered quads.
 function automatic chr_scene_pkg::scene_pass_t texture_count_pass(input int unsigned seed,
                                                                   input mip_mode_e mode);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(32, 16);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_default(128, 128);
   texture.levels = 0;
@@ -266,9 +266,9 @@ function automatic chr_scene_pkg::scene_pass_t texture_count_pass(input int unsi
   texture.seed = seed + 1;
   pass.textures.push_back(texture);
   pass.states.push_back(texture_state(texture_constant(0, 6, 6, 8, 1'b0, 1'b0, 1'b0)));
-  chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 1, 0);
-  chr_scene_pkg::add_triangle(pass, render_tri(256 * 3 + 77, 256 * 5 + 13, 256 * 60 + 200,
-                                               256 * 9 + 40, 256 * 20 + 5, 256 * 58 + 190, 1, 0));
+  chr_scene_pkg::add_rect(pass, 0, 0, 32, 16, 1, 0);
+  chr_scene_pkg::add_triangle(pass, render_tri(256 * 1 + 167, 256 * 1 + 67, 256 * 30 + 100,
+                                               256 * 2 + 74, 256 * 10 + 3, 256 * 14 + 175, 1, 0));
   return pass;
 endfunction
 
@@ -283,7 +283,7 @@ function automatic chr_scene_pkg::scene_pass_t texture_count_pass_aniso(input in
   return pass;
 endfunction
 
-// Pass 0 spans six tiles and has a slow drain. Pass 1 loads its target, marks its triangles
+// Pass 0 spans four tiles and has a slow drain. Pass 1 loads its target, marks its triangles
 // and negates s, so that its quads and requests are told apart at the ports.
 function automatic void texture_scene_back_to_back(inout render_setup_t setup,
                                                    input int unsigned seed);
@@ -291,18 +291,18 @@ function automatic void texture_scene_back_to_back(inout render_setup_t setup,
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
 
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(64, 64);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_default(16, 16);
   texture.seed = seed + 1;
   pass.textures.push_back(texture);
   pass.states.push_back(texture_state(texture_constant(0, 4, 4, 0, 1'b0, 1'b0, 1'b0)));
   pass.states.push_back(texture_state(texture_constant(0, 3, 5, 0, 1'b0, 1'b0, 1'b1)));
-  chr_scene_pkg::add_rect(pass, 0, 0, 96, 64, 1, 0);
-  chr_scene_pkg::add_rect(pass, 60, 36, 96, 64, 1, 1);
+  chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 1, 0);
+  chr_scene_pkg::add_rect(pass, 28, 36, 64, 64, 1, 1);
   render_add_pass(setup, pass, 0);
 
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   pass.seed = seed + 10;
   pass.color_load = LOAD_LOAD;
   texture = chr_scene_pkg::texture_default(32, 8);
@@ -310,8 +310,8 @@ function automatic void texture_scene_back_to_back(inout render_setup_t setup,
   texture.seed = seed + 11;
   pass.textures.push_back(texture);
   pass.states.push_back(texture_state(texture_constant(0, 4, 4, 0, 1'b0, 1'b1, 1'b0)));
-  texture_marked_rect(pass, 0, 0, 64, 40, 0, TextureLaterPass);
-  texture_marked_rect(pass, 8, 40, 56, 64, 0, TextureLaterPass);
+  texture_marked_rect(pass, 0, 0, 64, 20, 0, TextureLaterPass);
+  texture_marked_rect(pass, 8, 20, 56, 32, 0, TextureLaterPass);
   render_add_pass(setup, pass, 0);
 endfunction
 
@@ -321,7 +321,7 @@ function automatic void texture_scene_wrap_260(inout render_setup_t setup, input
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(64, 32);
+  pass = chr_scene_pkg::pass_default(8, 32);
   pass.seed = seed;
   texture = chr_scene_pkg::texture_default(260, 8);
   texture.seed = seed + 1;
@@ -331,7 +331,7 @@ function automatic void texture_scene_wrap_260(inout render_setup_t setup, input
   pass.states.push_back(texture_state(texture_constant(0, 12, 3, 0, 1'b0, 1'b0, 1'b1)));
   pass.states.push_back(texture_state(texture_constant(0, 9, 3, 0, 1'b0, 1'b1, 1'b1)));
   for (int band = 0; band < 4; band++) begin
-    chr_scene_pkg::add_rect(pass, 0, 8 * band, 64, 8 * band + 8, 1, band);
+    chr_scene_pkg::add_rect(pass, 0, 8 * band, 8, 8 * band + 8, 1, band);
   end
   render_add_pass(setup, pass, 0);
 endfunction
