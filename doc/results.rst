@@ -142,16 +142,18 @@ port's per-context ready, the per-context descriptor fills and the cache's minor
      - large build, without and beside
      - small build, without and beside
      - before the change (large)
-   * - ``isolation_tex_port`` (16 waiting requests of another context)
+   * - ``isolation_tex_port`` (16 waiting requests of another context, whose reads take 1,500
+       clocks, and 3,000 before the change)
      - 56.0/56 and 56.0/56
      - 56.0/56 and 56.0/56
      - 55.0/55 and 2,696.7/2,787
-   * - ``isolation_tex_fills`` (slow descriptor fills of another context)
+   * - ``isolation_tex_fills`` (slow descriptor fills of another context, 1,500 clocks each,
+       and 3,000 before the change)
      - 176.7/179 and 176.7/179
-     - 183.3/188 and 183.5/188
+     - 183.3/188 and 183.3/188
      - 174.7/177 and 14,896.6/17,615
    * - ``isolation_tex_age`` (another context's line reads stalled for 8,000 clocks, past the
-       age window and the measured requests)
+       age window and the measured requests, and for 30,000 before the change)
      - 301.3/552 and 299.9/553
      - 272.1/552 and 272.1/552 (the pause is not reached)
      - 284.9/551 and 360.8/551

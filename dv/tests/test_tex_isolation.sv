@@ -263,8 +263,9 @@ endtask
 // PORT
 // Context 0 floods the port with requests of one cold descriptor, each read of its ID taking
 // TexIsoSlowRead clocks, so that well over 16 of them wait for the descriptor and then for
-// their lines. Context 1 samples a texture that stays in the cache.
-localparam int unsigned TexIsoSlowRead = 3000;
+// their lines. Context 1 samples a texture that stays in the cache, and its measured requests
+// end before the descriptor read alone.
+localparam int unsigned TexIsoSlowRead = 1500;
 localparam int unsigned TexIsoFlood = 96;
 localparam int unsigned TexIsoMeasured = 160;
 
@@ -302,7 +303,8 @@ endtask
 // DESCRIPTOR FILLS
 // Context 0 sends one request on each of TexIsoDescSlow cold descriptors, each read of its ID
 // taking TexIsoSlowRead clocks. Context 1 cycles over 16 descriptors, more than the four
-// entries it owns, so every request of it waits for a fill of its own.
+// entries it owns, so every request of it waits for a fill of its own. Its measured requests
+// end before context 0's six fills in turn.
 localparam int unsigned TexIsoDescSlow = 6;
 localparam int unsigned TexIsoDescs = 16;
 localparam int unsigned TexIsoDescMeasured = 48;
