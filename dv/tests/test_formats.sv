@@ -299,9 +299,9 @@ function automatic void format_scene_review_r5(inout render_setup_t setup, input
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   for (int p = 0; p < 2; p++) begin
-    pass = chr_scene_pkg::pass_default(64, 64);
+    pass = chr_scene_pkg::pass_default(64, 32);
     pass.states.push_back(chr_scene_pkg::state_default(32'h7F6E_5D4C + p));
-    chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 24'h10_0000, 0);
+    chr_scene_pkg::add_rect(pass, 0, 0, 64, 32, 24'h10_0000, 0);
     render_add_pass(setup, pass, 0);
   end
   render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed, 64, 40), 1);
@@ -311,8 +311,8 @@ function automatic void format_scene_review_r5(inout render_setup_t setup, input
   render_add_pass(setup, chr_scene_pkg::format_half_word_pass(seed + 2, 64, 24), 0);
 endfunction
 
-// Each context renders passes of formats in turn, from format 4c on, so that the contexts of
-// either build take every format between them when each has four passes.
+// Each context renders passes of formats in turn, from format c times the passes on, so that
+// the contexts take every format between them when they have eight passes in all.
 function automatic void format_scene_back_to_back(inout render_setup_t setup,
                                                   input int unsigned seed,
                                                   input int unsigned contexts,
@@ -325,8 +325,9 @@ function automatic void format_scene_back_to_back(inout render_setup_t setup,
     setup.scenes[c].ring_log2size = 4;
     for (int p = 0; p < int'(passes); p++) begin
       chr_scene_pkg::scene_pass_t pass;
-      pass = chr_scene_pkg::format_random_pass(seed + 16 * c + p, FormatOrder[(p + 4 * c) % 8],
-                                               33 + 4 * p, 24 + 4 * c, options);
+      pass = chr_scene_pkg::format_random_pass(seed + 16 * c + p,
+                                               FormatOrder[(p + c * passes) % 8], 33 + 4 * p,
+                                               24 + 4 * c, options);
       if (p % 3 == 2) pass.color_load = LOAD_LOAD;
       render_add_pass(setup, pass, c);
     end
@@ -391,7 +392,7 @@ function automatic bit format_scene_for(input string name, inout render_setup_t 
     end
     "format_review_r5": format_scene_review_r5(setup, 370);
     "format_back_to_back": format_scene_back_to_back(setup, 380, 1, 8);
-    "format_multi_context": format_scene_back_to_back(setup, 390, NumContexts, 4);
+    "format_multi_context": format_scene_back_to_back(setup, 390, NumContexts, 8 / NumContexts);
     default: return 1'b0;
   endcase
   return 1'b1;
