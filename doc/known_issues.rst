@@ -107,7 +107,7 @@ CI time
   so the suite is bound by the design's simulation. The preemption tests were not shortened.
 - The target format, texture format, texture and texture isolation runs (86 on both builds)
   were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
-  and after fell from 1,814 s to 936 s of CPU, and all 86 took 2,269 s after (``make test``
+  and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``
   runs, two at a time on a loaded machine). Their cost now lies in passes and state records
   rather than pixels, because each pass waits on memory for its ring, tile table, loads and
   stores, and each blend cell reads its own state record. About 5 s of every run is the
