@@ -263,8 +263,9 @@ endtask
 // PORT
 // Context 0 floods the port with requests of one cold descriptor, each read of its ID taking
 // TexIsoSlowRead clocks, so that well over 16 of them wait for the descriptor and then for
-// their lines. Context 1 samples a texture that stays in the cache.
-localparam int unsigned TexIsoSlowRead = 3000;
+// their lines. Context 1 samples a texture that stays in the cache, and its measured requests
+// end before the descriptor read alone.
+localparam int unsigned TexIsoSlowRead = 1500;
 localparam int unsigned TexIsoFlood = 96;
 localparam int unsigned TexIsoMeasured = 160;
 
@@ -302,7 +303,8 @@ endtask
 // DESCRIPTOR FILLS
 // Context 0 sends one request on each of TexIsoDescSlow cold descriptors, each read of its ID
 // taking TexIsoSlowRead clocks. Context 1 cycles over 16 descriptors, more than the four
-// entries it owns, so every request of it waits for a fill of its own.
+// entries it owns, so every request of it waits for a fill of its own. Its measured requests
+// end before context 0's six fills in turn.
 localparam int unsigned TexIsoDescSlow = 6;
 localparam int unsigned TexIsoDescs = 16;
 localparam int unsigned TexIsoDescMeasured = 48;
@@ -354,8 +356,9 @@ endtask
 // cold line, read in TexIsoLineRead clocks, then TexIsoWalkRun - 1 requests on warm lines, so
 // those pile up behind the miss and are ready together when it is filled. Contexts 2 and 3,
 // where the build has them, flood the unit with hits. The reference phase runs contexts 1 to
-// 3 without context 0.
-localparam int unsigned TexIsoStuckRead = 30000;
+// 3 without context 0. The stalled reads end about 3,000 clocks after the walk's last request,
+// so the count stays stopped until every measured request is answered.
+localparam int unsigned TexIsoStuckRead = 8000;
 localparam int unsigned TexIsoStuck = 8;  // requests of context 0, one miss entry each
 localparam int unsigned TexIsoLineRead = 480;
 localparam int unsigned TexIsoWalkRun = 96;
