@@ -69,9 +69,11 @@ Missed targets
   would take about 80,000 to 170,000 s of CPU. Ten short tests of the large build gave lines
   36.5% and branches 79.6%, with 15 of 50 cover points hit. The four generated tables hold
   7,688 of the 11,948 line points, one point per table entry. Without them lines were 91.8%.
-- ``preempt_frequent`` holds its bound, but the small build now uses 85% of it: the victim
-  pass took 663,631 clocks beside the priority passes against 781,625 (31,128 against 515,019
-  on the large build). Victim tiles without a save area are now restarted from their start.
+- ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
+  slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
+  bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
+  The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
+  without a save area are now restarted from their start.
 
 Failing tests
 =============

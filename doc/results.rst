@@ -59,10 +59,16 @@ Performance
      - 3,831 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
-   * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside
+   * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
+       two victim tiles on the large build and one on the small
      - 3,019 and 31,128 clocks
-     - 5,433 and 663,631 clocks
-     - the bound of Preemption, 515,019 and 781,625 clocks
+     - 3,498 and 236,641 clocks
+     - the bound of Preemption, 515,019 and 391,594 clocks
+     - ``make test`` (``preempt_frequent``)
+   * - victim tiles stopped in RASTER before and after their PRIM_END in that run
+     - 3 and 3
+     - 6 and 3
+     - at least one before
      - ``make test`` (``preempt_frequent``)
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,

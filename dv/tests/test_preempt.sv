@@ -821,6 +821,39 @@ task automatic pre_check_both(const ref pre_setup_t setup);
   pre_compare(setup.expected, setup.targets, test_name);
 endtask
 
+// STOPS AROUND PRIM_END
+// Counted from the scheduler's ports: stops of a victim tile in RASTER before and after its
+// PRIM_END has left tile fetch, and discarding stores of the victim.
+int unsigned pre_early_stops;
+int unsigned pre_late_stops;
+int unsigned pre_discards;
+logic [NumSlots-1:0] pre_end_sent;  // the slot's PRIM_END has left tile fetch
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    pre_early_stops = 0;
+    pre_late_stops = 0;
+    pre_discards = 0;
+    pre_end_sent = '0;
+  end else if (pre_watch) begin
+    for (int slot = 0; slot < NumSlots; slot++) begin
+      if (u_dut.u_ctx_sched.slot_state_o[slot] != SLOT_RASTER) pre_end_sent[slot] = 1'b0;
+    end
+    if (u_dut.u_ctx_sched.preempt_valid_o &&
+        u_dut.u_ctx_sched.slot_state_o[u_dut.u_ctx_sched.preempt_slot_o] == SLOT_RASTER &&
+        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.preempt_slot_o].pass.ctx == PreVictim) begin
+      if (pre_end_sent[u_dut.u_ctx_sched.preempt_slot_o]) pre_late_stops++;
+      else pre_early_stops++;
+    end
+    if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
+        u_dut.u_ctx_sched.store_discard_o &&
+        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].pass.ctx == PreVictim) begin
+      pre_discards++;
+    end
+    if (u_dut.u_ctx_sched.fetch_done_i) pre_end_sent[u_dut.u_ctx_sched.fetch_done_slot_i] = 1'b1;
+  end
+end
+
 // TESTS
 // Four random victim passes over one 128x64 target, the later three loading it, and 18
 // priority passes of one or two tiles rung at random points of the victim's tiles, with random
@@ -1092,8 +1125,9 @@ task automatic preempt_restore_held(output bit passed);
 endtask
 
 // The victim's pass alone, then beside one-tile priority passes rung every 1,000 clocks. The
-// victim must end within its time alone plus C clocks per block of its triangles, and be
-// stopped in RASTER, saved and restored at least once. Memory and shader latencies are 50
+// victim must end within its time alone plus C clocks per block of its triangles, and have a
+// tile stopped in RASTER before its PRIM_END, saved and restored at least once. Memory and
+// shader latencies are 50
 // clocks and the priority pass stores no depth, so that it can end within the period.
 // Otherwise the priority context keeps a backlog of passes, holds both slots and the victim
 // waits for as long as the doorbells go on. A doorbell that would let the ring fill up is
@@ -1102,7 +1136,10 @@ endtask
 // Each victim triangle is followed by back faces that setup culls. They keep tile fetch
 // sending a tile for most of its time in RASTER, so that a doorbell finds its PRIM_END still
 // unsent and stops it. Without them the large build sent every stream whole before the next
-// doorbell and was never stopped.
+// doorbell and was never stopped. The victim is one tile on the small build and two on the
+// large one. On the small build the priority passes hold both slots for most of the run, and
+// a second victim tile nearly tripled its length. A single tile on the large build ended
+// before the second doorbell and was never stopped.
 task automatic preempt_frequent(output bit passed);
   pre_setup_t setup;
   chr_ref_pkg::image_t expected_victim;
@@ -1121,7 +1158,7 @@ task automatic preempt_frequent(output bit passed);
   int unsigned skipped;
   bit ok;
 
-  pass = chr_scene_pkg::pass_default(64, 32);
+  pass = chr_scene_pkg::pass_default((NumLanes == 1) ? 32 : 64, 32);
   pass.seed = test_seed;
   state = chr_scene_pkg::state_depth(32'h0, CMP_LEQUAL, 1'b1);
   state.shader.program_id = ProgBary;
@@ -1201,8 +1238,9 @@ task automatic preempt_frequent(output bit passed);
   pre_watch = 1'b0;
 
   pre_summary(test_name);
-  $display("preempt_frequent: build=%s alone=%0d shared=%0d blocks=%0d bound=%0d bells=%0d skipped=%0d",
-           (NumLanes == 1) ? "small" : "large", alone, shared, blocks, bound, bells, skipped);
+  $display("preempt_frequent: build=%s alone=%0d shared=%0d blocks=%0d bound=%0d bells=%0d skipped=%0d stops before PRIM_END=%0d after=%0d",
+           (NumLanes == 1) ? "small" : "large", alone, shared, blocks, bound, bells, skipped,
+           pre_early_stops, pre_late_stops);
   check(pass_done_count[PreVictim] != 0, "the victim's pass did not end");
   check(shared <= bound, $sformatf("the victim's pass took %0d clocks beside the priority context, the bound is %0d",
                                    shared, bound));
@@ -1212,6 +1250,7 @@ task automatic preempt_frequent(output bit passed);
   check(pre_count(pre_drops, PreVictim, 0) + pre_raster_preempts(PreVictim) + pre_takebacks != 0,
         "the victim was never dropped, taken back or preempted");
   check(pre_raster_preempts(PreVictim) != 0, "no victim tile was stopped in RASTER");
+  check(pre_early_stops != 0, "no victim tile was stopped before its PRIM_END had been sent");
   check(pre_saves != 0 && pre_restores != 0,
         $sformatf("%0d saves and %0d restores of the victim, at least one of each expected",
                   pre_saves, pre_restores));
@@ -1327,35 +1366,7 @@ endtask
 // RESTART
 // The victim has no save area, so its stopped tiles are restarted from their start. Its pass
 // covers a tile with many triangles, and each priority doorbell is rung once the rasterizer
-// holds a victim tile's PRIM_END. Counted from the scheduler's ports: stops of a victim tile
-// in RASTER after its PRIM_END, and discarding stores of the victim.
-int unsigned pre_late_stops;
-int unsigned pre_discards;
-logic [NumSlots-1:0] pre_end_sent;  // the slot's PRIM_END has left tile fetch
-
-always @(posedge clk) begin
-  if (!rst_n) begin
-    pre_late_stops = 0;
-    pre_discards = 0;
-    pre_end_sent = '0;
-  end else if (pre_watch) begin
-    for (int slot = 0; slot < NumSlots; slot++) begin
-      if (u_dut.u_ctx_sched.slot_state_o[slot] != SLOT_RASTER) pre_end_sent[slot] = 1'b0;
-    end
-    if (u_dut.u_ctx_sched.preempt_valid_o &&
-        pre_end_sent[u_dut.u_ctx_sched.preempt_slot_o] &&
-        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.preempt_slot_o].pass.ctx == PreVictim) begin
-      pre_late_stops++;
-    end
-    if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
-        u_dut.u_ctx_sched.store_discard_o &&
-        u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].pass.ctx == PreVictim) begin
-      pre_discards++;
-    end
-    if (u_dut.u_ctx_sched.fetch_done_i) pre_end_sent[u_dut.u_ctx_sched.fetch_done_slot_i] = 1'b1;
-  end
-end
-
+// holds a victim tile's PRIM_END.
 task automatic preempt_restart(output bit passed);
   render_setup_t fill;
   pre_setup_t setup;
