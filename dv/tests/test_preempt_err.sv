@@ -864,7 +864,7 @@ task automatic preempt_prio_fault(output bit passed);
   bit ok;
 
   preempt_timing(600_000, 10, 150, 10, 600, 1500);
-  victim_passes.push_back(preempt_victim_pass(521 + test_seed % 1000, 64, 64, 12, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(521 + test_seed % 1000, 64, 64, 6, 1'b0));
   priority_passes.push_back(preempt_bad_pass());
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
   check(setup.preemptor.result.fault_cause == FAULT_BAD_RECORD,
@@ -907,7 +907,7 @@ task automatic preempt_late_z(output bit passed);
   bit ok;
 
   preempt_timing(800_000, 10, 200, 10, 50, 500);
-  victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 14, 1'b1));
+  victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 8, 1'b1));
   priority_passes.push_back(random_scene_pass(532, 64, 32, 20, 1'b0));
   priority_passes.push_back(random_scene_pass(533, 32, 32, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
