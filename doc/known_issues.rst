@@ -185,7 +185,6 @@ Weaknesses
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
-- ``closure_reset_busy`` needs only one of its two rounds to reach its reset state.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not

@@ -513,10 +513,8 @@ task automatic closure_reset_busy(output bit passed);
   bit misses;
   bit half_sent;
   bit saving;
-  int unsigned reached;
 
   set_budget(3_000_000);
-  reached = 0;
   for (int round = 0; round < 3; round++) begin
     check_ports_in_reset = 1'b1;
     quads = 1'b0;
@@ -570,7 +568,11 @@ task automatic closure_reset_busy(output bit passed);
     end
     note($sformatf("round %0d: reset at clock %0d with quads in flight %0b, texture reads %0b, a burst half sent %0b, a save in progress %0b",
                    round, cycle, quads, misses, half_sent, saving));
-    if (round < 2 && quads && misses && half_sent) reached++;
+    if (round < 2) begin
+      check(quads && misses && half_sent,
+            $sformatf("round %0d: the reset found no quads in flight, texture misses and a burst half sent at once",
+                      round));
+    end
 
     hw_reset_assert();
     u_mem.hold_write_data(1'b0);
@@ -600,7 +602,6 @@ task automatic closure_reset_busy(output bit passed);
     reg_compare(expected, targets, $sformatf("%s round %0d after the reset", test_name, round));
     hw_reset(tb_random(3, 20));
   end
-  check(reached != 0, "no reset found quads in flight, texture misses and a burst half sent at once");
   passed = (test_failures == 0);
 endtask
 
@@ -803,7 +804,7 @@ task automatic closure_prio_window_fault(output bit passed);
   bit ok;
 
   preempt_timing(1_500_000, 10, 150, 10, 300, 900);
-  victim_passes.push_back(preempt_victim_pass(1101 + test_seed % 1000, 64, 64, 12, 1'b0));
+  victim_passes.push_back(preempt_victim_pass(1101 + test_seed % 1000, 64, 64, 6, 1'b0));
   priority_passes.push_back(closure_long_tile_pass(1102));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
