@@ -878,7 +878,7 @@ task automatic regulator_reset(output bit passed);
   bucket_reset();
   options = chr_scene_pkg::random_options_default();
   options.triangles = 60;
-  passes.push_back(chr_scene_pkg::random_pass(341, 96, 96, options));
+  passes.push_back(chr_scene_pkg::random_pass(341, 64, 64, options));
   reg_build(0, passes, RenderHeapOffset, image, expected, other);
   passes.delete();
   passes.push_back(chr_scene_iso_pkg::store_pass(64, 64, 342));
