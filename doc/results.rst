@@ -27,8 +27,8 @@ Performance
      - reported only
      - ``make test`` (``fill_rate``)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
-     - 32, 16, 8 and 8 in each of 133 windows
-     - 48 and 16 in each of 133 windows
+     - 32, 16, 8 and 8 in each of 53 windows
+     - 48 and 16 in each of 60 windows
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
@@ -36,7 +36,8 @@ Performance
      - 0.902 (229,033 and 253,919 clocks)
      - 0.90
      - ``make test`` (``isolation``)
-   * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
+   * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
+       upper half of the fill scene
      - 0
      - 0
      - 0

@@ -185,7 +185,8 @@ Test groups
      - ``closure_*``
    * - fill rate and hand-over
      - the benchmark of the architecture's budget table, both builds, and no clock without a
-       quad at the scoreboard at a tile boundary when the next tile is in RASTER
+       quad at the scoreboard at a tile boundary when the next tile is in RASTER, over the
+       upper half of the benchmark scene
      - ``fill_rate``, ``handover_no_bubble``
 
 Proofs

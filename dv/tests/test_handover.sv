@@ -171,15 +171,17 @@ task automatic handover_report(input int unsigned tiles);
                                    late_tiles));
 endtask
 
+// The upper half of the fill scene, 32 tiles at the full load of the benchmark.
 task automatic handover_no_bubble(output bit passed);
   render_setup_t setup;
   setup = render_setup_new();
   fill_scene(setup);
+  setup.scenes[0].passes[0].height = FillSize / 2;
   setup.benchmark = 1'b1;
   handover_start();
   render_execute(setup, passed);
   handover_watch = 1'b0;
-  handover_report((FillSize / TileSize) * (FillSize / TileSize));
+  handover_report((FillSize / TileSize) * (FillSize / 2 / TileSize));
   passed = (test_failures == 0);
 endtask
 

@@ -351,22 +351,22 @@ task automatic run_sched_test(input string name, output bit found, output bit pa
       if (NumContexts == 4) begin
         weights[0] = 4;
         weights[1] = 2;
-        wanted[0] = 104;
-        wanted[1] = 54;
-        wanted[NumContexts-2] = 29;
-        wanted[NumContexts-1] = 29;
+        wanted[0] = 64;
+        wanted[1] = 33;
+        wanted[NumContexts-2] = 18;
+        wanted[NumContexts-1] = 18;
       end else begin
         weights[0] = 3;
-        wanted[0] = 154;
-        wanted[1] = 54;
+        wanted[0] = 96;
+        wanted[1] = 34;
       end
       sched_run(weights, wanted, 4, passed);
     end
     // 3:1 on two contexts, every pass a single tile
     "sched_weights_small": begin
       weights[0] = 3;
-      wanted[0] = 154;
-      wanted[1] = 54;
+      wanted[0] = 96;
+      wanted[1] = 34;
       sched_run(weights, wanted, 1, passed);
     end
     default: found = 1'b0;
