@@ -108,9 +108,9 @@ by 8,818 clocks a pass, which was not traced.
 Regulators
 ==========
 
-Bytes per clock that a context received at its regulator rate over a long window with
-requests always waiting (``make test``, ``regulator_rates``). The first row includes the initial
-1,024-byte bucket.
+Bytes per clock that a context received at its regulator rate with requests always waiting,
+over windows of 32,000, 16,000, 8,000 and 4,000 clocks (``make test``, ``regulator_rates``).
+The first row includes the initial 1,024-byte bucket.
 
 .. list-table::
    :header-rows: 1
@@ -119,17 +119,17 @@ requests always waiting (``make test``, ``regulator_rates``). The first row incl
      - large build
      - small build
    * - 0.0625
-     - 0.0760
-     - 0.0760
+     - 0.0920
+     - 0.0920
    * - 0.25
-     - 0.2521
-     - 0.2521
+     - 0.2481
+     - 0.2481
    * - 0.75
-     - 0.7443
-     - 0.7523
+     - 0.7527
+     - 0.7527
    * - 1.5
-     - 1.4973
-     - 1.4973
+     - 1.5066
+     - 1.5066
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
 of context 1 was 131 clocks against 131 alone on the large build and 123 against 121 on the

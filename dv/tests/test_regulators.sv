@@ -472,7 +472,7 @@ task automatic regulator_rates(output bit passed);
 
   rates = '{32'h0010, 32'h0040, 32'h00C0, 32'h0180};
   bursts = '{1024, 1024, 256, 256};
-  clocks = '{64_000, 32_000, 16_000, 8_000};
+  clocks = '{32_000, 16_000, 8_000, 4_000};
   set_budget(400_000);
   bucket_reset();
   reg_store_scene(128, 128, 301, image, expected, work, targets);
