@@ -245,6 +245,11 @@ Verification
        assertion in the simulations, and each fired on a copy of the RTL with its fault planted
      - ``make formal`` (about 3 minutes in ``.ci/run`` on 8 cores: 29 s and 107 s for the
        ordering proof's two tasks, 21 s and 4 s for the miss tracker's)
+   * - hardware reset in mid-traffic
+     - both rounds of quads in flight, texture misses outstanding and a write burst half sent
+       reached that state on both builds (reset in clocks 1,917 and 10,573 on the large build,
+       1,870 and 10,241 on the small), and the third round reset during a save
+     - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
      - 30 rows. On the RTL before the closure tests' last changes, 26 were killed, m03 is
        proved equivalent by eqy, m16 and m33 survived and are waived with their reasons, and
