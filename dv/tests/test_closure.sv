@@ -625,8 +625,12 @@ task automatic closure_reset_ctx_busy(output bit passed);
     if (victim > 0) hw_reset(tb_random(3, 20));
     for (int c = 0; c < NumContexts; c++) begin
       passes[c].delete();
-      passes[c].push_back(random_scene_pass(900 + 10 * victim + c, 64, 32, 30, 1'b1));
-      if (c == victim) passes[c].push_back(random_scene_pass(905 + 10 * victim, 32, 32, 30, 1'b1));
+      if (c == victim) begin
+        passes[c].push_back(random_scene_pass(900 + 10 * victim + c, 64, 32, 30, 1'b1));
+        passes[c].push_back(random_scene_pass(905 + 10 * victim, 32, 32, 30, 1'b1));
+      end else begin
+        passes[c].push_back(random_scene_pass(900 + 10 * victim + c, 32, 32, 30, 1'b1));
+      end
     end
     closure_build(passes, RenderHeapOffset, image, expected, built, targets);
     closure_forget(expected, built[victim]);
