@@ -405,7 +405,7 @@ task automatic test_reset_ctx_mid_traffic(output bit passed);
   victim = tb_random(0, NumContexts - 1);
   for (int c = 0; c < NumContexts; c++) begin
     setup_context(c, 4);
-    queue_empty_passes(c, (c == int'(victim)) ? 6 : 3, 160, passes[c]);
+    queue_empty_passes(c, (c == int'(victim)) ? 6 : 3, 96, passes[c]);
   end
   wait_cycles(tb_random(200, 6000));
   write_reg(ctx_reg(victim, CTRL), 32'h4);
