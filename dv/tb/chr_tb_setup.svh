@@ -29,6 +29,16 @@ function automatic chr_scene_pkg::scene_pass_t miss_texture_pass(input int unsig
   return pass;
 endfunction
 
+// MODEL TIMING
+// Short memory and shader latencies without stalls, for the rest of a victim's passes once the
+// part of a test that is measured or provoked is over. Checks at the end are unchanged.
+task automatic models_fast_finish();
+  u_mem.set_latency(1, 20, 1, 20);
+  u_mem.set_backpressure(0, 0, 0, 0, 0);
+  u_shader.set_latency(0, 20);
+  u_shader.set_handshakes(100, 0, 0, 100);
+endtask
+
 // MEMORY LOG
 // The first read burst of a context in the log that got an error response.
 function automatic bit first_error_read(input int unsigned ctx, output addr_t first,
@@ -132,6 +142,7 @@ task automatic pre_random_bells(const ref pre_setup_t setup, output int unsigned
     bells++;
     if (!ok) break;
   end
+  models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 1_500_000);
   render_texel_check = 1'b0;
   pre_summary(test_name);
