@@ -909,7 +909,6 @@ task automatic preempt_tex_miss(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
   with_misses = 0;
@@ -985,7 +984,6 @@ task automatic preempt_drop_prepare(output bit passed);
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
   end
-  models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
   // Load requests for a dropped tile's target between its drop and its next grant. Only a
@@ -1114,7 +1112,6 @@ task automatic preempt_restore_held(output bit passed);
     end
   end
   u_mem.release_write_responses();
-  models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 1_500_000);
 
   pre_summary(test_name);
