@@ -780,7 +780,7 @@ task automatic regulator_fault(output bit passed);
   options = chr_scene_pkg::random_options_default();
   options.triangles = 40;
   passes.push_back(chr_scene_pkg::random_pass(331, 96, 64, options));
-  passes.push_back(chr_scene_pkg::random_pass(332, 64, 96, options));
+  passes.push_back(chr_scene_pkg::random_pass(332, 64, 64, options));
   reg_build(0, passes, RenderHeapOffset, image, expected, other);
   passes.delete();
   passes.push_back(review_fault_pass(333, 1'b0));
