@@ -108,11 +108,11 @@ CI time
   ``format_blend_unorm_a`` the testbench took about 2.4% of the simulating thread's samples,
   so the suite is bound by the design's simulation.
 - The preemption, closure, regulator, reset, scheduling and hand-over runs were shortened with
-  their doorbell counts and checks kept. Over the 32 runs that changed, the simulated clocks
-  fell by 34% (3.66 to 2.40 million), but their CPU time on the loaded shared machine fell by
-  16% only (2,184 to 1,838 s), and a repeated run there varied by up to 40%. With the unchanged
+  their doorbell counts and checks kept. Over the 34 runs that changed, the simulated clocks
+  fell by 33% (3.81 to 2.54 million), but their CPU time on the loaded shared machine fell by
+  15% only (2,348 to 1,987 s), and a repeated run there varied by up to 40%. With the unchanged
   runs of these groups (``fault_*``, ``axi_*``, ``drain_regulated`` and others) at their last
-  full-run times, 2,429 s, they need about 4,300 s together, against the 2,000 s we aimed at.
+  full-run times, 2,244 s, they need about 4,200 s together, against the 2,000 s we aimed at.
   ``preempt_grant_order``, ``preempt_random``, ``preempt_latency`` and ``preempt_restart`` take
   85 to 155 s a run, because each keeps its doorbells and its victim must outlast the last of
   them. The short model latencies after the last doorbell left ``preempt_grant_order`` on the
