@@ -110,7 +110,7 @@ CI time
 - The preemption, closure, regulator, reset, scheduling and hand-over runs were shortened with
   their doorbell counts and checks kept. Over the 34 runs that changed, the simulated clocks
   fell by 33% (3.81 to 2.54 million), but their CPU time on the loaded shared machine fell by
-  15% only (2,348 to 1,987 s), and a repeated run there varied by up to 40%. With the unchanged
+  16% only (2,348 to 1,976 s), and a repeated run there varied by up to 40%. With the unchanged
   runs of these groups (``fault_*``, ``axi_*``, ``drain_regulated`` and others) at their last
   full-run times, 2,244 s, they need about 4,200 s together, against the 2,000 s we aimed at.
   ``preempt_grant_order``, ``preempt_random``, ``preempt_latency`` and ``preempt_restart`` take
