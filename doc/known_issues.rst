@@ -73,9 +73,11 @@ Missed targets
   would take about 80,000 to 170,000 s of CPU. Ten short tests of the large build gave lines
   36.5% and branches 79.6%, with 15 of 50 cover points hit. The four generated tables hold
   7,688 of the 11,948 line points, one point per table entry. Without them lines were 91.8%.
-- ``preempt_frequent`` holds its bound, but the small build now uses 85% of it: the victim
-  pass took 663,631 clocks beside the priority passes against 781,625 (31,128 against 515,019
-  on the large build). Victim tiles without a save area are now restarted from their start.
+- ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
+  slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
+  bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
+  The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
+  without a save area are now restarted from their start.
 
 Failing tests
 =============
@@ -108,7 +110,7 @@ CI time
   CI's 120-minute limit on a 2-core machine. The simulator's batch mode shares the compile but
   ran the tests about 2.5 times slower (``tools/README.rst``), and in
   ``format_blend_unorm_a`` the testbench took about 2.4% of the simulating thread's samples,
-  so the suite is bound by the design's simulation. The preemption tests were not shortened.
+  so the suite is bound by the design's simulation.
 - The target format, texture format, texture and texture isolation runs (86 on both builds)
   were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
   and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``
@@ -116,6 +118,16 @@ CI time
   rather than pixels, because each pass waits on memory for its ring, tile table, loads and
   stores, and each blend cell reads its own state record. About 5 s of every run is the
   simulator's start.
+- The preemption, closure, regulator, reset, scheduling and hand-over runs were shortened with
+  their doorbell counts and checks kept. Over the 34 runs that changed, the simulated clocks
+  fell by 33% (3.81 to 2.54 million), but their CPU time on the loaded shared machine fell by
+  16% only (2,348 to 1,976 s), and a repeated run there varied by up to 40%. With the unchanged
+  runs of these groups (``fault_*``, ``axi_*``, ``drain_regulated`` and others) at their last
+  full-run times, 2,244 s, they need about 4,200 s together, against the 2,000 s we aimed at.
+  ``preempt_grant_order``, ``preempt_random``, ``preempt_latency`` and ``preempt_restart`` take
+  85 to 155 s a run, because each keeps its doorbells and its victim must outlast the last of
+  them. The short model latencies after the last doorbell left ``preempt_grant_order`` on the
+  small build in the same clock, for a reason not found.
 
 Weaknesses
 ==========
@@ -194,7 +206,6 @@ Weaknesses
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
-- ``closure_reset_busy`` needs only one of its two rounds to reach its reset state.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not

@@ -27,8 +27,8 @@ Performance
      - reported only
      - ``make test`` (``fill_rate``)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
-     - 32, 16, 8 and 8 in each of 133 windows
-     - 48 and 16 in each of 133 windows
+     - 32, 16, 8 and 8 in each of 53 windows
+     - 48 and 16 in each of 60 windows
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
@@ -36,7 +36,8 @@ Performance
      - 0.902 (229,033 and 253,919 clocks)
      - 0.90
      - ``make test`` (``isolation``)
-   * - clocks without a quad at the scoreboard at a tile boundary, over 62 hand-overs
+   * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
+       upper half of the fill scene
      - 0
      - 0
      - 0
@@ -59,10 +60,16 @@ Performance
      - 3,831 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
-   * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside
+   * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
+       two victim tiles on the large build and one on the small
      - 3,019 and 31,128 clocks
-     - 5,433 and 663,631 clocks
-     - the bound of Preemption, 515,019 and 781,625 clocks
+     - 3,498 and 236,641 clocks
+     - the bound of Preemption, 515,019 and 391,594 clocks
+     - ``make test`` (``preempt_frequent``)
+   * - victim tiles stopped in RASTER before and after their PRIM_END in that run
+     - 3 and 3
+     - 6 and 3
+     - at least one before
      - ``make test`` (``preempt_frequent``)
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,
@@ -101,9 +108,9 @@ by 8,818 clocks a pass, which was not traced.
 Regulators
 ==========
 
-Bytes per clock that a context received at its regulator rate over a long window with
-requests always waiting (``make test``, ``regulator_rates``). The first row includes the initial
-1,024-byte bucket.
+Bytes per clock that a context received at its regulator rate with requests always waiting,
+over windows of 32,000, 16,000, 8,000 and 4,000 clocks (``make test``, ``regulator_rates``).
+The first row includes the initial 1,024-byte bucket.
 
 .. list-table::
    :header-rows: 1
@@ -112,17 +119,17 @@ requests always waiting (``make test``, ``regulator_rates``). The first row incl
      - large build
      - small build
    * - 0.0625
-     - 0.0760
-     - 0.0760
+     - 0.0920
+     - 0.0920
    * - 0.25
-     - 0.2521
-     - 0.2521
+     - 0.2481
+     - 0.2481
    * - 0.75
-     - 0.7443
-     - 0.7523
+     - 0.7527
+     - 0.7527
    * - 1.5
-     - 1.4973
-     - 1.4973
+     - 1.5066
+     - 1.5066
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
 of context 1 was 131 clocks against 131 alone on the large build and 123 against 121 on the
@@ -241,6 +248,11 @@ Verification
        assertion in the simulations, and each fired on a copy of the RTL with its fault planted
      - ``make formal`` (about 3 minutes in ``.ci/run`` on 8 cores: 29 s and 107 s for the
        ordering proof's two tasks, 21 s and 4 s for the miss tracker's)
+   * - hardware reset in mid-traffic
+     - both rounds of quads in flight, texture misses outstanding and a write burst half sent
+       reached that state on both builds (reset in clocks 1,917 and 10,573 on the large build,
+       1,870 and 10,241 on the small), and the third round reset during a save
+     - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
      - 30 rows. On the RTL before the closure tests' last changes, 26 were killed, m03 is
        proved equivalent by eqy, m16 and m33 survived and are waived with their reasons, and

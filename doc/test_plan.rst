@@ -155,7 +155,8 @@ Test groups
        against the depths its blocks held since their clear (as the model draws the tile up
        to the cut, compared sorted because the record numbers its blocks by ``quad_block``),
        a restore while the save's write responses are held back, doorbells every 1,000
-       clocks, the delay from doorbell to the priority tile's RASTER, the victim faulting or
+       clocks that stop a victim tile before its PRIM_END on both builds, the delay from
+       doorbell to the priority tile's RASTER, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older
@@ -185,7 +186,8 @@ Test groups
      - ``closure_*``
    * - fill rate and hand-over
      - the benchmark of the architecture's budget table, both builds, and no clock without a
-       quad at the scoreboard at a tile boundary when the next tile is in RASTER
+       quad at the scoreboard at a tile boundary when the next tile is in RASTER, over the
+       upper half of the benchmark scene
      - ``fill_rate``, ``handover_no_bubble``
 
 Proofs
