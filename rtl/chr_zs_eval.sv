@@ -139,22 +139,15 @@ module chr_zs_eval
 
   // CORNER PRODUCTS AND GRADIENT MULTIPLES
   // Every odd multiple of the gradients is formed here, so the offsets of the
-  // next clock are only selected.
-  sum_t       corner_d;
-  sum_t       corner_q;
+  // next clock are only selected. The corner term stays in carry-save form
+  // until the base sum, so this stage holds no adder behind the rows.
+  sum_t [1:0] corner_q;
   sum_t       c_q;
   sum_t [7:0] multiple_x_q;  // gradient times 1, 3, 5 up to 15
   sum_t [7:0] multiple_y_q;
 
-  sum_t [1:0] corner_pair;
-
-  assign corner_pair = corner_rows(
-      sum_t'($signed(plane_i.x)), sum_t'($signed(plane_i.y)), qx_i, qy_i
-  );
-  assign corner_d = add_fast(corner_pair[0], corner_pair[1], 1'b0);
-
   always_ff @(posedge clk_i) begin
-    corner_q <= corner_d;
+    corner_q <= corner_rows(sum_t'($signed(plane_i.x)), sum_t'($signed(plane_i.y)), qx_i, qy_i);
     c_q      <= sum_t'($signed(plane_i.c));
     for (int unsigned index = 0; index < 8; index++) begin
       multiple_x_q[index] <= odd_multiple(sum_t'($signed(plane_i.x)), 2 * index + 1);
@@ -171,9 +164,11 @@ module chr_zs_eval
   sum_t [7:0] offset_y_d;
   sum_t [7:0] offset_y_q;
 
+  sum_t [1:0] corner_pair;
   sum_t [1:0] base_pair;
 
-  assign base_pair = compress(c_q, corner_q <<< 5, sum_t'(32768));
+  assign corner_pair = compress(c_q, corner_q[0] <<< 5, corner_q[1] <<< 5);
+  assign base_pair = compress(corner_pair[0], corner_pair[1], sum_t'(32768));
   assign base_d = add_fast(base_pair[0], base_pair[1], 1'b0);
 
   // Every offset is even, so the odd half is scaled and then doubled.
