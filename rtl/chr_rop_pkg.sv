@@ -2,6 +2,7 @@
 package chr_rop_pkg;
 
   import chr_pkg::*;
+  import chr_prefix_pkg::*;
 
   // These helpers read a few fields of wide arguments.
   /* verilator lint_off UNUSEDSIGNAL */
@@ -81,6 +82,17 @@ package chr_rop_pkg;
   localparam half_t HalfNan = 16'h7E00;
   localparam half_t HalfInf = 16'h7C00;
 
+  // The sums of the FP16 datapath go through the prefix adder, because the adders that
+  // synthesis infers come out as ripple chains. Callers truncate the result to their width.
+  function automatic logic [15:0] half_field_add(input logic [15:0] a, input logic [15:0] b,
+                                                 input logic carry_in);
+    return 16'(prefix_add(prefix_t'(a), prefix_t'(b), carry_in));
+  endfunction
+
+  function automatic logic [15:0] half_field_sub(input logic [15:0] a, input logic [15:0] b);
+    return half_field_add(a, ~b, 1'b1);
+  endfunction
+
   // Aligned sum of two FP16 values, before normalization and rounding.
   typedef struct packed {
     logic        fixed;        // result known: a NaN, an infinity, a zero or an exact operand
@@ -117,21 +129,31 @@ package chr_rop_pkg;
   endfunction
 
   // Rounds 1.f * 2^(exponent - 15), with 11 significand bits, guard and sticky, to nearest
-  // even, then flushes tiny results and overflows to infinity.
+  // even, then flushes tiny results and overflows to infinity. The carry out of the rounding
+  // only moves the exponent up by one, so both range checks are made on the unrounded exponent
+  // beside the increment. A carry leaves a zero fraction, as rounded[9:0] is then zero.
   function automatic half_t half_round(input logic sign, input logic signed [7:0] exponent,
                                        input logic [10:0] significand, input logic guard,
                                        input logic sticky);
-    logic [11:0] rounded;
-    logic signed [7:0] final_exponent;
-    rounded = 12'(significand) + 12'(guard && (sticky || significand[0]));
-    final_exponent = exponent + 8'(rounded[11]);
-    if (final_exponent >= 8'sd31) begin
+    logic        round_up;
+    logic        carry;
+    logic [10:0] rounded;
+    logic signed [7:0] exponent_up;
+    logic        overflow;
+    logic        underflow;
+    round_up = guard && (sticky || significand[0]);
+    rounded = 11'(half_field_add(16'(significand), 16'(round_up), 1'b0));
+    carry = round_up && (significand == '1);
+    exponent_up = 8'(half_field_add(16'(exponent), 16'd1, 1'b0));
+    overflow = carry ? (exponent >= 8'sd30) : (exponent >= 8'sd31);
+    underflow = carry ? (exponent <= -8'sd1) : (exponent <= 8'sd0);
+    if (overflow) begin
       return {sign, HalfInf[14:0]};
     end
-    if (final_exponent <= 8'sd0) begin
+    if (underflow) begin
       return {sign, 15'd0};
     end
-    return {sign, final_exponent[4:0], rounded[11] ? rounded[10:1] : rounded[9:0]};
+    return {sign, carry ? exponent_up[4:0] : exponent[4:0], rounded[9:0]};
   endfunction
 
   // Nearest FP16 value of k/255. Its binary fraction repeats k every 8 bits, so it is never
@@ -198,25 +220,27 @@ package chr_rop_pkg;
     a_zero = (a[14:10] == '0);
     b_zero = (b[14:10] == '0);
     subtract = (a[15] != b[15]);
-    a_over_b = {1'b0, a[14:10]} - {1'b0, b[14:10]};
-    b_over_a = {1'b0, b[14:10]} - {1'b0, a[14:10]};
+    a_over_b = 6'(half_field_sub(16'(a[14:10]), 16'(b[14:10])));
+    b_over_a = 6'(half_field_sub(16'(b[14:10]), 16'(a[14:10])));
     swap = a_over_b[5];
     larger = swap ? b : a;
     a_wide = {2'b01, a[9:0], 3'd0};
     b_wide = {2'b01, b[9:0], 3'd0};
     a_aligned = half_align(a[9:0], b_over_a[4:0]);
     b_aligned = half_align(b[9:0], a_over_b[4:0]);
-    a_larger_sum = subtract ? (a_wide - b_aligned) : (a_wide + b_aligned);
-    b_larger_sum = subtract ? (b_wide - a_aligned) : (b_wide + a_aligned);
-    a_minus_b = {2'b00, a[9:0], 3'd0} - {2'b00, b[9:0], 3'd0};
-    b_minus_a = {2'b00, b[9:0], 3'd0} - {2'b00, a[9:0], 3'd0};
+    a_larger_sum = 15'(half_field_add(16'(a_wide), subtract ? ~16'(b_aligned) : 16'(b_aligned),
+                                      subtract));
+    b_larger_sum = 15'(half_field_add(16'(b_wide), subtract ? ~16'(a_aligned) : 16'(a_aligned),
+                                      subtract));
+    a_minus_b = 15'(half_field_sub(16'({a[9:0], 3'd0}), 16'({b[9:0], 3'd0})));
+    b_minus_a = 15'(half_field_sub(16'({b[9:0], 3'd0}), 16'({a[9:0], 3'd0})));
     result.exponent = larger[14:10];
     if (a[14:10] != b[14:10]) begin
       result.sign = larger[15];
       result.sum = swap ? b_larger_sum : a_larger_sum;
     end else if (!subtract) begin
       result.sign = a[15];
-      result.sum = a_wide + b_wide;
+      result.sum = 15'(half_field_add(16'(a_wide), 16'(b_wide), 1'b0));
     end else if (b_minus_a[14]) begin
       result.sign = a[15];
       result.sum = a_minus_b;
@@ -243,8 +267,9 @@ package chr_rop_pkg;
 
   // Second half of an addition: normalization and rounding. Exact cancellation gives +0.
   function automatic half_t half_add_round(input half_sum_t value);
-    logic [3:0] lead;
+    logic [3:0] zeros;  // above the leading one
     logic [14:0] normal;
+    logic [7:0] exponent_up;
     logic signed [7:0] exponent;
     if (value.fixed) begin
       return value.fixed_value;
@@ -252,15 +277,54 @@ package chr_rop_pkg;
     if (value.sum == '0) begin
       return 16'h0000;
     end
-    lead = '0;
+    zeros = '0;
     for (int unsigned bit_index = 0; bit_index < 15; bit_index++) begin
       if (value.sum[bit_index]) begin
-        lead = 4'(bit_index);
+        zeros = 4'(14 - bit_index);
       end
     end
-    normal = value.sum << (4'd14 - lead);
-    exponent = $signed({3'd0, value.exponent}) + $signed({4'd0, lead}) - 8'sd13;
+    normal = value.sum << zeros;
+    exponent_up = 8'(half_field_add(16'(value.exponent), 16'd1, 1'b0));
+    exponent = $signed(8'(half_field_sub(16'(exponent_up), 16'(zeros))));
     return half_round(value.sign, exponent, normal[14:4], normal[3], normal[2:0] != '0);
+  endfunction
+
+  // Three rows to two, the carries one bit up
+  function automatic logic [1:0][21:0] half_compress(input logic [21:0] a, input logic [21:0] b,
+                                                     input logic [21:0] c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // Product of two significands with their leading ones. The eleven rows are reduced to two in
+  // five levels of carry-save adders and summed by the prefix adder, because the multiplier
+  // that synthesis infers ends in a ripple chain.
+  function automatic logic [21:0] half_significand_product(input logic [10:0] a,
+                                                           input logic [10:0] b);
+    logic [10:0][21:0] rows;
+    logic [1:0][21:0]  first;
+    logic [1:0][21:0]  second;
+    logic [1:0][21:0]  third;
+    logic [1:0][21:0]  fourth;
+    logic [1:0][21:0]  fifth;
+    logic [1:0][21:0]  sixth;
+    logic [1:0][21:0]  seventh;
+    logic [1:0][21:0]  eighth;
+    logic [1:0][21:0]  last;
+    for (int unsigned row = 0; row < 11; row++) begin
+      rows[row] = b[row] ? (22'(a) << row) : '0;
+    end
+
+    // Levels 1 to 5: 11, 8, 6, 4, 3 and 2 rows
+    first   = half_compress(rows[0], rows[1], rows[2]);
+    second  = half_compress(rows[3], rows[4], rows[5]);
+    third   = half_compress(rows[6], rows[7], rows[8]);
+    fourth  = half_compress(first[0], first[1], second[0]);
+    fifth   = half_compress(second[1], third[0], third[1]);
+    sixth   = half_compress(fourth[0], fourth[1], fifth[0]);
+    seventh = half_compress(fifth[1], rows[9], rows[10]);
+    eighth  = half_compress(sixth[0], sixth[1], seventh[0]);
+    last    = half_compress(eighth[0], eighth[1], seventh[1]);
+    return 22'(prefix_add(prefix_t'(last[0]), prefix_t'(last[1]), 1'b0));
   endfunction
 
   // First half of a multiplication of flushed operands: special cases and the product.
@@ -273,7 +337,7 @@ package chr_rop_pkg;
     b_zero = (b[14:10] == '0);
     result.sign = a[15] ^ b[15];
     result.exponent = $signed({3'd0, a[14:10]}) + $signed({3'd0, b[14:10]}) - 8'sd15;
-    result.product = {1'b1, a[9:0]} * {1'b1, b[9:0]};
+    result.product = half_significand_product({1'b1, a[9:0]}, {1'b1, b[9:0]});
     if (half_is_nan(a) || half_is_nan(b) || (half_is_inf(a) && b_zero) ||
         (half_is_inf(b) && a_zero)) begin
       result.fixed = 1'b1;

@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/chr_pkg.sv
+rtl/chr_prefix_pkg.sv
 rtl/chr_rop_pkg.sv
 dv/tb/chr_tb_pkg.sv
 rtl/common/chr_srgb_dec_table.sv
