@@ -234,15 +234,17 @@ module chr_rop_fp16
     s5_dst_pick_q   <= s4_dst_pick_q;
   end
 
-  // STAGE 5: 1 - d ROUNDING
+  // STAGE 5: 1 - d ROUNDING AND FACTOR PICK
+  // The factors that wait for 1 - d are picked here, after its rounding, so the pick codes
+  // do not fan out in front of the multipliers.
   pixel_t [SamplesPerWideWord-1:0] s6_raw_q;
   pixel_t [SamplesPerWideWord-1:0] s6_src_q;
   pixel_t [SamplesPerWideWord-1:0] s6_dst_q;
-  pixel_t [SamplesPerWideWord-1:0] s6_dst_inverse_q;
+  half_t  [SamplesPerWideWord-1:0] s6_alpha_inverse_q;  // 1 - d.a for the saturate compare
   pixel_t [SamplesPerWideWord-1:0] s6_src_factor_q;
   pixel_t [SamplesPerWideWord-1:0] s6_dst_factor_q;
-  pick_e  [NumChannels-1:0]        s6_src_pick_q;
-  pick_e  [NumChannels-1:0]        s6_dst_pick_q;
+  pick_e  [2:0]                    s6_src_pick_q;  // only the saturate channels
+  pick_e  [2:0]                    s6_dst_pick_q;
 
   // The saturate multipliers take 1 - d.a from two registers of their own, one for the
   // source side and one for the destination side. Each is cleared unless its side saturates,
@@ -251,15 +253,33 @@ module chr_rop_fp16
   half_t [SamplesPerWideWord-1:0] s6_src_alpha_inverse_q;
   half_t [SamplesPerWideWord-1:0] s6_dst_alpha_inverse_q;
 
+  function automatic half_t pick_factor(input pick_e pick, input int unsigned channel,
+                                        input half_t early, input pixel_t dst_inverse);
+    case (pick)
+      PICK_ONE_MINUS_DST:       return dst_inverse[channel];
+      PICK_ONE_MINUS_DST_ALPHA: return dst_inverse[3];
+      default:                  return early;
+    endcase
+  endfunction
+
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_late
     pixel_t inverse;
 
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       assign inverse[channel] = half_add_round(s5_dst_inverse_q[sample][channel]);
+
+      always_ff @(posedge clk_i) begin
+        s6_src_factor_q[sample][channel] <= pick_factor(s5_src_pick_q[channel], channel,
+                                                        s5_src_factor_q[sample][channel],
+                                                        inverse);
+        s6_dst_factor_q[sample][channel] <= pick_factor(s5_dst_pick_q[channel], channel,
+                                                        s5_dst_factor_q[sample][channel],
+                                                        inverse);
+      end
     end
 
     always_ff @(posedge clk_i) begin
-      s6_dst_inverse_q[sample] <= inverse;
+      s6_alpha_inverse_q[sample] <= inverse[3];
       s6_src_alpha_inverse_q[sample] <= (s5_src_pick_q[0] == PICK_SATURATE) ? inverse[3] : '0;
       s6_dst_alpha_inverse_q[sample] <= (s5_dst_pick_q[0] == PICK_SATURATE) ? inverse[3] : '0;
     end
@@ -269,13 +289,11 @@ module chr_rop_fp16
     s6_raw_q        <= s5_raw_q;
     s6_src_q        <= s5_src_q;
     s6_dst_q        <= s5_dst_q;
-    s6_src_factor_q <= s5_src_factor_q;
-    s6_dst_factor_q <= s5_dst_factor_q;
-    s6_src_pick_q   <= s5_src_pick_q;
-    s6_dst_pick_q   <= s5_dst_pick_q;
+    s6_src_pick_q   <= s5_src_pick_q[2:0];
+    s6_dst_pick_q   <= s5_dst_pick_q[2:0];
   end
 
-  // STAGE 6: FACTOR PICK AND PRODUCTS
+  // STAGE 6: PRODUCTS
   // A saturate factor holds s.a from stage 3. The product with 1 - d.a is formed beside it,
   // and stage 7 picks one by min(s.a, 1 - d.a), so the compare runs beside the multipliers
   // and its wide fanout starts from a flop.
@@ -290,21 +308,12 @@ module chr_rop_fp16
   pixel_t     [SamplesPerWideWord-1:0]                  s7_src_q;
   pixel_t     [SamplesPerWideWord-1:0]                  s7_dst_q;
 
-  function automatic half_t pick_factor(input pick_e pick, input int unsigned channel,
-                                        input half_t early, input pixel_t dst_inverse);
-    case (pick)
-      PICK_ONE_MINUS_DST:       return dst_inverse[channel];
-      PICK_ONE_MINUS_DST_ALPHA: return dst_inverse[3];
-      default:                  return early;
-    endcase
-  endfunction
-
   for (genvar sample = 0; sample < SamplesPerWideWord; sample++) begin : g_product
     half_t src_alpha;
     half_t alpha_inverse;
 
     assign src_alpha = s6_src_q[sample][3];
-    assign alpha_inverse = s6_dst_inverse_q[sample][3];
+    assign alpha_inverse = s6_alpha_inverse_q[sample];
 
     // min(s.a, 1 - d.a) is 1 - d.a, NaN included
     always_ff @(posedge clk_i) begin
@@ -315,11 +324,9 @@ module chr_rop_fp16
     for (genvar channel = 0; channel < NumChannels; channel++) begin : g_channel
       always_ff @(posedge clk_i) begin
         s7_src_product_q[sample][channel] <= half_mul_start(s6_src_q[sample][channel],
-            pick_factor(s6_src_pick_q[channel], channel, s6_src_factor_q[sample][channel],
-                        s6_dst_inverse_q[sample]));
+                                                            s6_src_factor_q[sample][channel]);
         s7_dst_product_q[sample][channel] <= half_mul_start(s6_dst_q[sample][channel],
-            pick_factor(s6_dst_pick_q[channel], channel, s6_dst_factor_q[sample][channel],
-                        s6_dst_inverse_q[sample]));
+                                                            s6_dst_factor_q[sample][channel]);
       end
 
       if (channel < 3) begin : g_saturate
