@@ -29,9 +29,13 @@ Missed targets
     restructured afterwards and have at least 320 ps in unit synthesis on both builds
     (``doc/results.rst``), but a whole-block run has not confirmed them.
 
+  The paths of chr_rop and chr_zs named above have been
+  restructured since and have wide margins in unit synthesis (``doc/results.rst``), but the
+  whole block has not been synthesized again.
+
   Unit synthesis of the block's units (``make synth-unit UNIT=<module>``, ``BUILD=small``)
-  meets 2.6 ns on both builds. A whole-block run needs about 12 GB of memory, and three earlier
-  runs were stopped when the shared machine ran out of it.
+  meets 2.6 ns on both builds, except chr_tex_unit (below). A whole-block run needs about 12 GB
+  of memory, and three earlier runs were stopped when the shared machine ran out of it.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz
   and chr_dispatch meet setup and hold at both corners with no router DRC fault, no unrouted
   net and a proof of equivalence (``make pnr-unit``). The others miss:
@@ -174,10 +178,18 @@ Weaknesses
   context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
   4 that add up to 64 or less. The descriptor client's room check is never exercised at the
   top, because each context has at most one descriptor read outstanding.
-- The texture cache's tag stage meets the clock by 0.34 ps in unit synthesis, chr_tile_fetch by
-  13.7 ps, chr_rop by about 25 ps and chr_order's small build by 33 ps. Unit synthesis results
-  move by up to about 200 ps between runs of nearly the same RTL, because the synthesis tool
-  spends spare time on area, so these margins are not a guarantee.
+- The probe products of the texture unit's texel address stage met the clock by 13.1 ps in a
+  unit synthesis of the small build (of a version that was not merged). Unit synthesis
+  results move by up to about 200 ps between runs of nearly the same RTL, because the
+  synthesis tool spends spare time on area, so small margins are not a guarantee.
+- chr_tex_unit misses the clock by 21.3 ps in unit synthesis of the large build
+  (``make synth-unit UNIT=chr_tex_unit``) on the descriptor fill address, where the request
+  arbiter's pick selects the address sum. A version that summed each context's address from its
+  own registers and read the tag stage's pinned flags before the grant took both paths out of
+  the worst endpoints, but then missed by 106.9 ps on the tag stage's lookup through the
+  allocation into the lines' pin counts, and was not merged. Moving the pin-count update a
+  clock after the lookup, patched into the next read like the other line updates, would take
+  the increment off that path.
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of

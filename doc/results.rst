@@ -376,20 +376,22 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - early write pointer into a head flag
      - 229,815
    * - chr_zs
-     - +58.1
-     - +245.1
-     - late queue pending flag into its count
-     - 55,378
+     - +288.8 (+144.0 before the corner term was kept in carry-save form, which has +710.4
+       now)
+     - +293.5
+     - stage 4 hit flag into the changed flag
+     - 55,546
    * - chr_dispatch
      - +140.8
      - +125.9
      - reciprocal into the piece stage
      - 62,283
    * - chr_rop
-     - +24.7
-     - +26.3
-     - FP16 source inverse, stage 2 to 3
-     - 288,483
+     - +317.8 (-20.8 before the FP16 sums and products were restructured, with the source
+       inverse at +134.2; it has +1,024.7 now)
+     - +336.8 (-97.2 before, with the source inverse at +100.7; it has +987.7 now)
+     - FP16 equation sum, stage 8 to 9
+     - 308,829
    * - chr_tile_fetch
      - +121.7
      - +170.6
@@ -416,10 +418,9 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - 
      - 126,282
    * - chr_tex_unit
-     - met, +0.34 at the tag stage's pinned flags (-187.3 before the flags were read with the
-       tags)
+     - -21.3 on the descriptor fill address (the tag stage's pinned flags at +85.6)
      - not run
-     - cache tag stage
+     - descriptor fill address
      - area 108,595 um2
    * - chr_ctx_sched
      - met, +95 at the worst endpoint
@@ -464,6 +465,10 @@ UNIT=<module>``, ``BUILD=small``), before and after, large and small build:
      - chr_tile_fetch
      - +1,110.0 (large only)
      - +1,865.1 and +1,895.3
+
+The FP16 blend datapath of chr_rop now sums through the prefix adder and forms its significand
+products from carry-save rows, and its factors that wait for 1 - d are picked in stage 5. This
+raised the unit's area from 38,229 to 40,139 um2 on the large build.
 
 Layout
 ======
