@@ -90,10 +90,11 @@ does not fail on them.
   while another context's tile waits in PREPARE for its tokens. No tile of context 1 reached
   RASTER within the test's limit.
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
-  now stopped and restarted, and their table and stream are read again. Context 0 waits
-  longer at tile fetch beside it (130.2 against 93.0 clocks on the large build, 208.8 against
-  144.3 on the small), and context 1's QUAD_COUNT counts the first attempt too (100 against
-  the model's 80), which Preemption now allows but the test does not.
+  stopped and restarted, and their table and stream are read again. Context 0 waits longer
+  at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of
+  208.8 against 144.3 (worst 346 against 257) on the small. The test now takes context 1's
+  QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
+  tiles, and those checks pass.
 
 CI time
 =======

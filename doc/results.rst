@@ -189,7 +189,7 @@ and worst clocks, or the throughput ratio):
    * - ``shared_port_fetch``
      - 93.0 and 130.2 mean
      - 144.3 and 208.8 mean
-     - known failure since tiles are restarted
+     - known failure (the wait at tile fetch)
    * - ``shared_port_loads``
      - 164.0/608 and 164.7/662
      - 294.2/963 and 294.7/963

@@ -490,6 +490,17 @@ endfunction
 // are compared, and every client keeps the port rules throughout.
 localparam int unsigned ShrRingEntries = 16;
 
+// Context 1 has no save area, so a tile of it that context 0 stops is restarted, and the quads
+// and texels of the first attempt stay counted. Every tile is restarted at most once and its
+// first attempt sends at most what the whole tile sends, so the counts may reach twice the
+// model's (Preemption).
+function automatic chr_ref_pkg::ref_result_t shr_restart_bounds(
+    input chr_ref_pkg::ref_result_t result);
+  result.quad_count_max = 2 * result.quad_count_max;
+  result.texel_count_max = 2 * result.texel_count_max;
+  return result;
+endfunction
+
 task automatic shr_client_run(input int unsigned client,
                               input chr_scene_pkg::scene_pass_t flood_pass,
                               input logic [31:0] rate, input int unsigned bucket,
@@ -564,7 +575,7 @@ task automatic shr_client_run(input int unsigned client,
     end
   end
   shr_port_rules(1'b0);
-  reg_check_context(1, flood.ring, flood.result);
+  reg_check_context(1, flood.ring, shr_restart_bounds(flood.result));
   reg_texel_report();
   reg_compare(expected, targets, test_name);
 
