@@ -302,7 +302,7 @@ task automatic isolation_mem_port(output bit passed);
 
   set_budget(1_500_000);
   names = '{"alone", "beside a tile held in DRAIN", "beside a tile held by its regulator"};
-  passes.push_back(chr_scene_iso_pkg::hit_pass(96, 64, 3, 401));
+  passes.push_back(chr_scene_iso_pkg::hit_pass(64, 64, 3, 401));
   reg_build(1, passes, RenderHeapOffset, image, expected, work);
   passes.delete();
   passes.push_back(chr_scene_iso_pkg::held_tile_pass(402));
@@ -323,18 +323,27 @@ task automatic isolation_mem_port(output bit passed);
     u_mem.clear_log();
     u_shader.clear_stats();
 
-    // Context 0 takes its slot first
+    // Context 0 takes its slot first. Its quad is held until the regulator is set, so that
+    // only its store runs at the low rate and its reads do not lengthen the run.
     if (run > 0) begin
-      if (run == 1) iso_hold_ctx0 = 1'b1;
-      else regulator_change(0, 32'h0010, 64);
+      iso_hold_ctx0 = 1'b1;
       reg_program(0, holder.ring, 32'h1, 1'b1);
       held = 0;
       while (held == 0 && cycle < test_start_cycle + 1_000_000) begin
         wait_cycles(20);
-        if (run == 1) held = (u_shader.dispatched_ctx[0] != 0) ? cycle : 0;
-        else held = u_mem.first_burst_in(0, 1'b1, 32'h0, 32'hFFFF_FFFF, 0);
+        held = (u_shader.dispatched_ctx[0] != 0) ? cycle : 0;
       end
-      check(held != 0, $sformatf("context 0 %s", (run == 1) ? "dispatched no quad" : "issued no store"));
+      check(held != 0, "context 0 dispatched no quad");
+      if (run == 2) begin
+        regulator_change(0, 32'h0010, 64);
+        iso_release_ctx0();
+        held = 0;
+        while (held == 0 && cycle < test_start_cycle + 1_000_000) begin
+          wait_cycles(20);
+          held = u_mem.first_burst_in(0, 1'b1, 32'h0, 32'hFFFF_FFFF, 0);
+        end
+        check(held != 0, "context 0 issued no store");
+      end
     end
 
     reg_program(1, work.ring, 32'h1, 1'b0);
