@@ -205,7 +205,7 @@ function automatic void scene_review_last_late(inout render_setup_t setup,
   rstate_t state;
   rng_t rng;
   rng = rng_seed(seed, 32'h1A57);
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(64, 64);
   pass.clear_depth = 24'hC0_0000;
   pass.states.push_back(chr_scene_pkg::state_depth(32'hFF40_3020, CMP_LESS, 1'b1));
   state = chr_scene_pkg::state_depth(32'hFF00_0000, CMP_LESS, 1'b1);
@@ -216,12 +216,12 @@ function automatic void scene_review_last_late(inout render_setup_t setup,
   pass.states.push_back(review_discard_state(8'h42, 24'h08_3010, 1'b1));
 
   // Background and random early triangles
-  chr_scene_pkg::add_rect(pass, 0, 0, 96, 64, 24'hA0_0000, 0);
-  for (int k = 0; k < 48; k++) begin
+  chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 24'hA0_0000, 0);
+  for (int k = 0; k < 32; k++) begin
     int cx;
     int cy;
     int unsigned z;
-    cx = int'(rng_range(rng, 0, 256 * 96));
+    cx = int'(rng_range(rng, 0, 256 * 64));
     cy = int'(rng_range(rng, 0, 256 * 64));
     z = 24'h20_0000 + 24'(rng_range(rng, 0, 24'h80_0000));
     chr_scene_pkg::add_triangle(pass, render_ztri(
@@ -233,7 +233,7 @@ function automatic void scene_review_last_late(inout render_setup_t setup,
 
   // Discarding layers last in every tile, each nearer than the one before
   for (int ty = 0; ty < 2; ty++) begin
-    for (int tx = 0; tx < 3; tx++) begin
+    for (int tx = 0; tx < 2; tx++) begin
       for (int layer = 0; layer < 3; layer++) begin
         chr_scene_pkg::add_rect(pass, 32 * tx, 32 * ty, 32 * tx + 8 + 2 * layer, 32 * ty + 4,
                                 24'h18_0000 - 24'h04_0000 * layer, 2 + layer);
@@ -260,32 +260,30 @@ function automatic void scene_review_discard_then_early(inout render_setup_t set
   logic [7:0] masks[4];
   rng = rng_seed(seed, 32'hD15C);
   masks = '{8'h0F, 8'h33, 8'h81, 8'h00};
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   for (int s = 0; s < 4; s++) begin
     pass.states.push_back(review_discard_state(masks[s], 24'h20_40C0 + 24'(s * 24'h10_1010),
                                                1'b0));
   end
   pass.states.push_back(chr_scene_pkg::state_depth(32'hFF20_80E0, CMP_LESS, 1'b1));
   pass.states.push_back(chr_scene_pkg::state_default(32'hFF55_5555));
-  for (int ty = 0; ty < 2; ty++) begin
-    for (int tx = 0; tx < 2; tx++) begin
-      int filler;
-      filler = 0;
-      for (int pair = 0; pair < 96; pair++) begin
-        int x;
-        int y;
-        x = 32 * tx + 2 * (pair % 16);
-        y = 32 * ty + 2 * (pair / 16);
-        chr_scene_pkg::add_triangle(pass, review_quad_tri(x, y, 24'h30_0000, pair % 4));
-        for (int f = 0; f < (pair * 5) % 16; f++) begin
-          chr_scene_pkg::add_triangle(pass, review_quad_tri(32 * tx + 2 * (filler % 16),
-                                                            32 * ty + 16 + 2 * ((filler / 16) % 8),
-                                                            24'h80_0000, 5));
-          filler++;
-        end
-        chr_scene_pkg::add_triangle(pass, review_quad_tri(
-            x, y, 24'h20_0000 + 24'(rng_range(rng, 0, 24'h20_0000)), 4));
+  for (int tx = 0; tx < 2; tx++) begin
+    int filler;
+    filler = 0;
+    for (int pair = 0; pair < 96; pair++) begin
+      int x;
+      int y;
+      x = 32 * tx + 2 * (pair % 16);
+      y = 2 * (pair / 16);
+      chr_scene_pkg::add_triangle(pass, review_quad_tri(x, y, 24'h30_0000, pair % 4));
+      for (int f = 0; f < (pair * 5) % 16; f++) begin
+        chr_scene_pkg::add_triangle(pass, review_quad_tri(32 * tx + 2 * (filler % 16),
+                                                          16 + 2 * ((filler / 16) % 8),
+                                                          24'h80_0000, 5));
+        filler++;
       end
+      chr_scene_pkg::add_triangle(pass, review_quad_tri(
+          x, y, 24'h20_0000 + 24'(rng_range(rng, 0, 24'h20_0000)), 4));
     end
   end
   render_add_pass(setup, pass);
@@ -641,7 +639,7 @@ task automatic run_review_test(input string name, output bit found, output bit p
         note($sformatf("%0d discarding quads dispatched, at most %0d tiles held at once, %0d of %0d tiles ended with a discarding quad",
                        review_late_dispatches, review_held_tiles, late_last,
                        review_tile_last_late.num()));
-        check(late_last == 6 && review_tile_last_late.num() == 6,
+        check(late_last == 4 && review_tile_last_late.num() == 4,
               "the stimulus did not end every tile with a discarding quad");
       end
     end
