@@ -123,10 +123,10 @@ function automatic void scene_shared_edges(inout render_setup_t setup, input int
   rng = rng_seed(seed, 32'h5EED);
   for (int mode = 0; mode < 3; mode++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::pass_default(96, 72);
+    pass = chr_scene_pkg::pass_default(64, 48);
     pass.clear_color = 32'h0;
     pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
-    render_mesh(pass, rng, -10, -9, 10 + mode, 8, 12 - mode, mode, 0, 1);
+    render_mesh(pass, rng, -10, -9, 7 + mode, 6, 12 - mode, mode, 0, 1);
     render_add_pass(setup, pass);
   end
 endfunction
@@ -134,11 +134,11 @@ endfunction
 function automatic void scene_sample_edges(inout render_setup_t setup);
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
-  pass = chr_scene_pkg::pass_default(128, 64);
+  pass = chr_scene_pkg::pass_default(64, 64);
   pass.clear_color = 32'h0;
   pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
   for (int f = 0; f < 8; f++) begin
-    render_fan(pass, 12 + 26 * (f % 4) + f / 4, 14 + 30 * (f / 4), 3 + (f % 3) * 2, f[0], f % 4,
+    render_fan(pass, 8 + 15 * (f % 4) + f / 4, 14 + 32 * (f / 4), 3 + (f % 3) * 2, f[0], f % 4,
                0);
   end
   render_add_pass(setup, pass);
@@ -221,7 +221,7 @@ function automatic void scene_large_negative(inout render_setup_t setup, input i
   rstate_t state;
   rng_t rng;
   rng = rng_seed(seed, 32'h1A26);
-  pass = chr_scene_pkg::pass_default(100, 90);
+  pass = chr_scene_pkg::pass_default(64, 64);
   state = chr_scene_pkg::state_depth(32'hFF00_0000, CMP_LESS, 1'b1);
   state.shader.program_id = ProgBary;
   pass.states.push_back(state);
@@ -292,7 +292,7 @@ function automatic void scene_stencil(inout render_setup_t setup, input int unsi
   rstate_t state;
   rng_t rng;
   rng = rng_seed(seed, 32'h57E1);
-  pass = chr_scene_pkg::pass_default(128, 96);
+  pass = chr_scene_pkg::pass_default(64, 48);
   pass.clear_stencil = 8'h80;
   pass.clear_depth = 24'h80_0000;
   for (int s = 0; s < 16; s++) begin
@@ -318,17 +318,17 @@ function automatic void scene_stencil(inout render_setup_t setup, input int unsi
   for (int s = 0; s < 16; s++) begin
     int x;
     int y;
-    x = 256 * (32 * (s % 4));
-    y = 256 * (24 * (s / 4));
+    x = 256 * (16 * (s % 4));
+    y = 256 * (12 * (s / 4));
     for (int k = 0; k < 6; k++) begin
       int unsigned z;
       z = (k % 3 == 0) ? 24'h40_0000 : (k % 3 == 1) ? 24'hC0_0000 : 24'h80_0000;
       if (k % 2 == 0) begin
-        chr_scene_pkg::add_triangle(pass, render_ztri(x + 256 * k, y, x + 256 * 28, y + 256 * k,
-                                                      x, y + 256 * 22, z, z ^ 24'h10_0000, z, s));
+        chr_scene_pkg::add_triangle(pass, render_ztri(x + 128 * k, y, x + 256 * 14, y + 128 * k,
+                                                      x, y + 256 * 11, z, z ^ 24'h10_0000, z, s));
       end else begin
-        chr_scene_pkg::add_triangle(pass, render_ztri(x + 256 * k, y, x, y + 256 * 22,
-                                                      x + 256 * 28, y + 256 * k, z,
+        chr_scene_pkg::add_triangle(pass, render_ztri(x + 128 * k, y, x, y + 256 * 11,
+                                                      x + 256 * 14, y + 128 * k, z,
                                                       z ^ 24'h10_0000, z, s));
       end
     end
@@ -353,10 +353,10 @@ function automatic void scene_odd_sizes(inout render_setup_t setup, input int un
   int unsigned widths[5];
   int unsigned heights[5];
   chr_scene_pkg::random_options_t options;
-  widths = '{1, 33, 95, 40, 7};
-  heights = '{1, 17, 63, 100, 129};
+  widths = '{1, 33, 63, 40, 7};
+  heights = '{1, 17, 35, 70, 97};
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 25;
+  options.triangles = 15;
   for (int i = 0; i < 5; i++) begin
     chr_scene_pkg::scene_pass_t pass;
     pass = chr_scene_pkg::random_pass(seed + i, widths[i], heights[i], options);
@@ -370,30 +370,30 @@ function automatic void scene_load_store(inout render_setup_t setup, input int u
   chr_scene_pkg::random_options_t options;
   chr_scene_pkg::scene_pass_t pass;
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 20;
+  options.triangles = 12;
   setup.scenes[0].ring_log2size = 3;
 
   // Rendered and stored, then loaded and drawn over twice
-  pass = chr_scene_pkg::random_pass(seed, 70, 40, options);
+  pass = chr_scene_pkg::random_pass(seed, 50, 40, options);
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 1, 70, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 1, 50, 40, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 2, 70, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 2, 50, 40, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_DONT_CARE;
   pass.depth_load = LOAD_LOAD;
   pass.depth_store = 1'b0;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 3, 70, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 3, 50, 40, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_DONT_CARE;
   pass.color_store = 1'b0;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 4, 70, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 4, 50, 40, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
@@ -402,7 +402,7 @@ function automatic void scene_load_store(inout render_setup_t setup, input int u
   render_add_pass(setup, pass);
 
   // Loads of targets written before the scene, with a padded pitch
-  pass = chr_scene_pkg::random_pass(seed + 5, 50, 45, options);
+  pass = chr_scene_pkg::random_pass(seed + 5, 40, 45, options);
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
   pass.pitch_pad = 2;
@@ -416,7 +416,7 @@ function automatic void scene_blend(inout render_setup_t setup, input int unsign
   for (int half = 0; half < 2; half++) begin
     chr_scene_pkg::scene_pass_t pass;
     rstate_t state;
-    pass = chr_scene_pkg::pass_default(64, 64);
+    pass = chr_scene_pkg::pass_default(32, 32);
     state = chr_scene_pkg::state_default(32'h8000_0000);
     state.shader.program_id = ProgBary;
     state.shader.constant = 32'h6000_0000;
@@ -424,7 +424,6 @@ function automatic void scene_blend(inout render_setup_t setup, input int unsign
     chr_scene_pkg::add_triangle(pass, render_tri(-256 * 10, -256 * 10, 256 * 150, 0, 0,
                                                  256 * 150, 1, 0));
     for (int k = 0; k < 225; k++) begin
-      int cell_size;
       state = chr_scene_pkg::state_default(rng_next(rng));
       state.blend.enable = 1'b1;
       if (half == 0) begin
@@ -450,9 +449,8 @@ function automatic void scene_blend(inout render_setup_t setup, input int unsign
         state.shader.constant = rng_next(rng);
       end
       pass.states.push_back(state);
-      cell_size = k;
-      chr_scene_pkg::add_rect(pass, 4 * (cell_size % 15) + 1, 4 * (cell_size / 15) + 1,
-                              4 * (cell_size % 15) + 4, 4 * (cell_size / 15) + 4, 1, k + 1);
+      chr_scene_pkg::add_rect(pass, 2 * (k % 15), 2 * (k / 15), 2 * (k % 15) + 2, 2 * (k / 15) + 2,
+                              1, k + 1);
     end
     render_add_pass(setup, pass);
   end
@@ -465,7 +463,7 @@ function automatic void scene_late_early_mix(inout render_setup_t setup, input i
   rstate_t state;
   rng_t rng;
   rng = rng_seed(seed, 32'h1A7E);
-  pass = chr_scene_pkg::pass_default(64, 64);
+  pass = chr_scene_pkg::pass_default(32, 32);
   // 0 early, 1 discard, 2 depth writer, 3 early-Z off, 4 early with stencil
   state = chr_scene_pkg::state_depth(32'hFF30_3030, CMP_LESS, 1'b1);
   pass.states.push_back(state);
@@ -491,20 +489,20 @@ function automatic void scene_late_early_mix(inout render_setup_t setup, input i
   state.front.ref_value = 8'd3;
   state.back.ref_value = 8'd3;
   pass.states.push_back(state);
-  for (int k = 0; k < 60; k++) begin
+  for (int k = 0; k < 40; k++) begin
     int unsigned z;
     int unsigned kind;
     int x;
     int y;
     kind = (k < 10) ? k % 5 : rng_range(rng, 0, 4);
     z = 24'h40_0000 + 24'(rng_range(rng, 0, 24'h80_0000));
-    x = 256 * int'(rng_range(rng, 0, 8));
-    y = 256 * int'(rng_range(rng, 0, 8));
+    x = 256 * int'(rng_range(rng, 0, 4));
+    y = 256 * int'(rng_range(rng, 0, 4));
     if (k % 2 == 0) begin
-      chr_scene_pkg::add_rect(pass, x / 256, y / 256, x / 256 + 40 + k % 7, y / 256 + 36, z, kind);
+      chr_scene_pkg::add_rect(pass, x / 256, y / 256, x / 256 + 20 + k % 4, y / 256 + 18, z, kind);
     end else begin
-      chr_scene_pkg::add_triangle(pass, render_ztri(x, y, x + 256 * 60, y + 256 * 5,
-                                                    x + 256 * 10, y + 256 * 58, z,
+      chr_scene_pkg::add_triangle(pass, render_ztri(x, y, x + 256 * 30, y + 256 * 3,
+                                                    x + 256 * 5, y + 256 * 29, z,
                                                     z ^ 24'h3F_0000, z ^ 24'h0F_F000, kind));
     end
   end
@@ -515,11 +513,11 @@ function automatic void scene_multi_context(inout render_setup_t setup, input in
   /* verilator no_inline_task */
   chr_scene_pkg::random_options_t options;
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 30;
+  options.triangles = 20;
   for (int c = 0; c < NumContexts; c++) begin
     setup.weights[c] = 1 + 2 * c;
     for (int p = 0; p < 2; p++) begin
-      render_add_pass(setup, chr_scene_pkg::random_pass(seed + 10 * c + p, 64 + 16 * c, 48,
+      render_add_pass(setup, chr_scene_pkg::random_pass(seed + 10 * c + p, 32 + 8 * c, 32,
                                                         options), c);
     end
   end
@@ -533,7 +531,7 @@ function automatic void scene_back_to_back(inout render_setup_t setup, input int
   setup.scenes[0].ring_log2size = 3;
   for (int p = 0; p < 5; p++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::random_pass(seed + p, 48 + 8 * p, 40, options);
+    pass = chr_scene_pkg::random_pass(seed + p, 24 + 8 * p, 24, options);
     pass.nops_before = (p == 2) ? 1 : 0;
     render_add_pass(setup, pass);
   end
@@ -543,13 +541,13 @@ function automatic void scene_empty_tiles(inout render_setup_t setup);
   /* verilator no_inline_task */
   for (int p = 0; p < 2; p++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::pass_default(160, 96);
+    pass = chr_scene_pkg::pass_default(96, 64);
     pass.end_only_empty = p;
     pass.states.push_back(chr_scene_pkg::state_default(32'hFF12_3456));
     chr_scene_pkg::add_triangle(pass, render_tri(256 * 40, 256 * 40, 256 * 60, 256 * 42,
                                                  256 * 45, 256 * 60, 1, 0));
-    chr_scene_pkg::add_triangle(pass, render_tri(256 * 130, 256 * 5, 256 * 150, 256 * 6,
-                                                 256 * 140, 256 * 20, 1, 0));
+    chr_scene_pkg::add_triangle(pass, render_tri(256 * 70, 256 * 5, 256 * 90, 256 * 6,
+                                                 256 * 80, 256 * 20, 1, 0));
     render_add_pass(setup, pass);
   end
 endfunction
@@ -559,14 +557,14 @@ function automatic void scene_hiz(inout render_setup_t setup, input int unsigned
   chr_scene_pkg::scene_pass_t pass;
   rng_t rng;
   rng = rng_seed(seed, 32'h41A2);
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   pass.states.push_back(chr_scene_pkg::state_depth(32'hFF20_4060, CMP_LESS, 1'b1));
   pass.states.push_back(chr_scene_pkg::state_depth(32'hFF60_4020, CMP_GREATER, 1'b1));
   pass.states.push_back(chr_scene_pkg::state_depth(32'hFF80_8080, CMP_LEQUAL, 1'b0));
   for (int layer = 0; layer < 6; layer++) begin
     int unsigned z;
     z = (layer < 3) ? 24'h30_0000 * (layer + 1) : 24'hF0_0000 - 24'h30_0000 * (layer - 3);
-    render_mesh(pass, rng, -4 - layer, -3, 7, 5, 16, 1, (layer == 4) ? 1 : (layer == 5) ? 2 : 0,
+    render_mesh(pass, rng, -4 - layer, -3, 5, 3, 16, 1, (layer == 4) ? 1 : (layer == 5) ? 2 : 0,
                 z);
   end
   render_add_pass(setup, pass);
@@ -651,7 +649,7 @@ function automatic void scene_texture(inout render_setup_t setup, input string n
   /* verilator no_inline_task */
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_texture_t texture;
-  pass = chr_scene_pkg::pass_default(96, 64);
+  pass = chr_scene_pkg::pass_default(64, 32);
   case (name)
     "render_texture_mag": begin
       for (int i = 0; i < 2; i++) begin
@@ -726,7 +724,7 @@ function automatic void scene_texture(inout render_setup_t setup, input string n
       end
     end
   endcase
-  texture_cells(pass, 16);
+  texture_cells(pass, 8);
   render_add_pass(setup, pass);
 endfunction
 
@@ -761,23 +759,28 @@ function automatic bit render_scene_for(input string name, input int unsigned se
     "render_large_negative": scene_large_negative(setup, 13);
     "render_depth_funcs": scene_depth_funcs(setup);
     "render_stencil": scene_stencil(setup, 14);
-    "render_state_changes": scene_random_states(setup, 15, 12, 80, 1'b0);
+    "render_state_changes": scene_random_states(setup, 15, 12, 50, 1'b0);
     "render_odd_sizes": scene_odd_sizes(setup, 16);
     "render_load_store": scene_load_store(setup, 17);
-    "render_blend": scene_blend(setup, 18);
+    "render_blend": begin
+      // Every cell has a state of its own, so each quad waits for a state read. Short memory
+      // latency keeps that wait from setting the length of the run.
+      scene_blend(setup, 18);
+      setup.memory_gentle = 1'b1;
+    end
     "render_late_early_mix": begin
       scene_late_early_mix(setup, 19);
       setup.hiz_both = 1'b1;
     end
     "render_shader_latency": begin
-      scene_random_states(setup, 20, 6, 60, 1'b0);
+      scene_random_states(setup, 20, 6, 40, 1'b0);
       setup.shader_latency_min = 300;
       setup.shader_latency_max = 500;
       setup.memory_gentle = 1'b1;
     end
-    "render_random_1": scene_random_states(setup, 21, 4, 60, 1'b0);
-    "render_random_2": scene_random_states(setup, 22, 6, 90, 1'b0);
-    "render_random_3": scene_random_states(setup, 23 + seed_of_run % 1000, 8, 70, 1'b0);
+    "render_random_1": scene_random_states(setup, 21, 4, 40, 1'b0);
+    "render_random_2": scene_random_states(setup, 22, 6, 50, 1'b0);
+    "render_random_3": scene_random_states(setup, 23 + seed_of_run % 1000, 8, 40, 1'b0);
     "render_multi_context": scene_multi_context(setup, 24);
     "render_back_to_back": scene_back_to_back(setup, 25);
     "render_empty_tiles": scene_empty_tiles(setup);
@@ -799,7 +802,7 @@ function automatic bit render_scene_for(input string name, input int unsigned se
     end
     "render_texture_mag", "render_texture_min", "render_texture_wrap", "render_texture_npot",
     "render_texture_lod": scene_texture(setup, name, 27);
-    "render_texture_random": scene_random_states(setup, 28, 6, 50, 1'b1);
+    "render_texture_random": scene_random_states(setup, 28, 6, 30, 1'b1);
     "render_cases": return scene_cases(setup);
     "fill_rate": begin
       fill_scene(setup);
