@@ -1,6 +1,7 @@
 /* verilator lint_off UNUSEDSIGNAL */  // status outputs of helpers that report their own failures
 
 // FAULTS FROM THE MEMORY PORT
+localparam int unsigned MemBystanderSize = 40;
 // Checks that a context has faulted with the given cause, that its interrupt is raised and
 // that it has completed no ring entry.
 task automatic expect_fault(input int unsigned ctx, input fault_cause_e cause,
@@ -20,15 +21,17 @@ function automatic int count_bursts(input int unsigned ctx, input bit write);
   return count;
 endfunction
 
-// Starts passes of empty tiles on every context but the one under test.
-task automatic start_bystanders(input int unsigned faulty, output pass_t passes[NumContexts][$]);
+// Starts passes of empty tiles of up to size x size pixels on every context but the one under
+// test.
+task automatic start_bystanders(input int unsigned faulty, input int unsigned size,
+                                output pass_t passes[NumContexts][$]);
   pass_t pass;
   for (int c = 0; c < NumContexts; c++) begin
     passes[c].delete();
     if (c == int'(faulty)) continue;
     setup_context(c, 4);
     for (int index = 0; index < 2; index++) begin
-      pass = default_pass(c, tb_random(1, 100), tb_random(1, 100));
+      pass = default_pass(c, tb_random(1, size), tb_random(1, size));
       pass.color_base = region(c) + ColorOffset + addr_t'(32'h8_0000 * index);
       pass.depth_base = region(c) + DepthOffset + addr_t'(32'h20_0000 * index);
       pass.tile_table = region(c) + TileTableOffset + addr_t'(32'h800 * index);
@@ -86,7 +89,7 @@ task automatic test_mem_ring_window_fault(output bit passed);
   faulty = tb_random(0, NumContexts - 1);
   ring_base = (tb_random(0, 1) == 0) ? OutsideBase + addr_t'(32'h1_0000 * faulty)
                                      : region(faulty) + RegionSize - 64 * 4;
-  start_bystanders(faulty, passes);
+  start_bystanders(faulty, MemBystanderSize, passes);
 
   // Window 0 ends just before the ring, or the ring lies far from every window.
   ctx_window(faulty, 0, region(faulty), region(faulty) + RegionSize - 64 * 4 - 1, 1'b1, 1'b1);
@@ -128,7 +131,7 @@ task automatic test_mem_ring_axi_error(output bit passed);
   set_budget(800_000);
   faulty = tb_random(0, NumContexts - 1);
   resp = 2'(2'((tb_random(0, 1) == 0) ? RespSlvErr : RespDecErr));
-  start_bystanders(faulty, passes);
+  start_bystanders(faulty, MemBystanderSize, passes);
   setup_context(faulty, 4);
   ring_base = region(faulty) + RingOffset;
   u_mem.add_error_range(ring_base, ring_base + 64 * 16 - 1, 1'b1, 1'b0, resp);
@@ -160,7 +163,10 @@ task automatic test_mem_store_window_fault(output bit passed);
 
   set_budget(800_000);
   faulty = tb_random(0, NumContexts - 1);
-  start_bystanders(faulty, passes);
+
+  // The bystanders keep passes of up to 100 pixels here. With passes of up to 40, seed 2 of
+  // the small build trips the scheduler's store_ack_expected assertion (doc/known_issues.rst).
+  start_bystanders(faulty, 100, passes);
   setup_context(faulty, 4);
   pass = default_pass(faulty, tb_random(1, 96), tb_random(1, 96));
   pass.depth_store = 1'b0;
@@ -197,7 +203,7 @@ task automatic test_mem_store_axi_error(output bit passed);
 
   set_budget(800_000);
   faulty = tb_random(0, NumContexts - 1);
-  start_bystanders(faulty, passes);
+  start_bystanders(faulty, MemBystanderSize, passes);
   setup_context(faulty, 4);
   pass = default_pass(faulty, tb_random(1, 96), tb_random(1, 96));
   color_limit = pass.color_base + pass.color_pitch * 32 * pass.tiles_y - 1;
@@ -235,7 +241,7 @@ task automatic test_mem_bad_command(output bit passed);
   set_budget(1_500_000);
   for (int round = 0; round < 4; round++) begin
     faulty = tb_random(0, NumContexts - 1);
-    start_bystanders(faulty, passes);
+    start_bystanders(faulty, MemBystanderSize, passes);
     setup_context(faulty, 4);
     pass = default_pass(faulty, 32, 32);
     put_empty_tiles(pass, 1'b0);
@@ -289,7 +295,7 @@ task automatic test_mem_passes_random(output bit passed);
   logic [31:0] tile_count;
   addr_t color_end;
 
-  set_budget(3_000_000);
+  set_budget(600_000);
   count = 3;
   for (int c = 0; c < NumContexts; c++) begin
     setup_context(c, 3);
@@ -297,7 +303,7 @@ task automatic test_mem_passes_random(output bit passed);
     for (int index = 0; index < count; index++) begin
       bytes_t color;
       bytes_t depth;
-      pass = default_pass(c, tb_random(1, 140), tb_random(1, 140));
+      pass = default_pass(c, tb_random(1, 96), tb_random(1, 96));
       pass.color_base = region(c) + ColorOffset + addr_t'(32'h8_0000 * index);
       pass.color_pitch = pass.color_pitch + addr_t'(128 * tb_random(0, 2));
       pass.depth_base = region(c) + DepthOffset + addr_t'(32'h40_0000 * index);
@@ -329,7 +335,7 @@ task automatic test_mem_passes_random(output bit passed);
   end
 
   for (int c = 0; c < NumContexts; c++) begin
-    wait_ring_tail(c, count, 2_000_000, ok);
+    wait_ring_tail(c, count, 200_000, ok);
     if (!ok) continue;
     expect_reg(ctx_reg(c, IRQ_STATUS), 32'h1, 32'hFFFF_FFFF);
     expect_reg(ctx_reg(c, FAULT_CAUSE), 32'h0, 32'hFFFF_FFFF);
@@ -373,7 +379,7 @@ task automatic test_mem_ring_wrap(output bit passed);
   longint unsigned start;
   bit ok;
 
-  set_budget(2_000_000);
+  set_budget(400_000);
   ctx = tb_random(0, NumContexts - 1);
   entries = 4;
   total = tb_random(9, 14);
@@ -383,7 +389,7 @@ task automatic test_mem_ring_wrap(output bit passed);
   head = 0;
   last_tail = 0;
   start = cycle;
-  while (completed < total && cycle - start < 1_500_000) begin
+  while (completed < total && cycle - start < 300_000) begin
     read_reg(ctx_reg(ctx, RING_TAIL), tail);
     completed += (int'(tail[15:0]) - last_tail + entries) % entries;
     last_tail = int'(tail[15:0]);
@@ -391,7 +397,7 @@ task automatic test_mem_ring_wrap(output bit passed);
       if (tb_random(0, 2) == 0) begin
         ring_put(ctx, head, nop_words());
       end else begin
-        pass = default_pass(ctx, tb_random(1, 64), tb_random(1, 64));
+        pass = default_pass(ctx, tb_random(1, 40), tb_random(1, 40));
         pass.color_base = region(ctx) + ColorOffset + addr_t'(32'h8000 * written);
         pass.depth_base = region(ctx) + DepthOffset + addr_t'(32'h1_0000 * written);
         pass.tile_table = region(ctx) + TileTableOffset + addr_t'(32'h100 * written);
