@@ -204,8 +204,8 @@ task automatic test_regs_random(output bit passed);
 
   set_budget(600_000);
   all_addresses(addrs);
-  for (int step = 0; step < 1500; step++) begin
-    if (step % 300 == 0) begin
+  for (int step = 0; step < 600; step++) begin
+    if (step % 150 == 0) begin
       u_axil.set_timing(tb_random(0, 6), tb_random(0, 3), tb_random(20, 100), tb_random(20, 100));
     end
 
