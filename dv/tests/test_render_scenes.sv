@@ -374,26 +374,26 @@ function automatic void scene_load_store(inout render_setup_t setup, input int u
   setup.scenes[0].ring_log2size = 3;
 
   // Rendered and stored, then loaded and drawn over twice
-  pass = chr_scene_pkg::random_pass(seed, 50, 40, options);
+  pass = chr_scene_pkg::random_pass(seed, 50, 24, options);
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 1, 50, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 1, 50, 24, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 2, 50, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 2, 50, 24, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_DONT_CARE;
   pass.depth_load = LOAD_LOAD;
   pass.depth_store = 1'b0;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 3, 50, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 3, 50, 24, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_DONT_CARE;
   pass.color_store = 1'b0;
   render_add_pass(setup, pass);
-  pass = chr_scene_pkg::random_pass(seed + 4, 50, 40, options);
+  pass = chr_scene_pkg::random_pass(seed + 4, 50, 24, options);
   pass.reuse_targets = 1'b1;
   pass.color_load = LOAD_LOAD;
   pass.depth_load = LOAD_LOAD;
