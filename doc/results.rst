@@ -125,8 +125,8 @@ requests always waiting (``make test``, ``regulator_rates``). The first row incl
      - 1.4973
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
-of context 1 was 131 clocks against 131 alone on the large build and 123 against 121 on the
-small build (``make test``, ``isolation_tex_desc``). A 64x64 pass of context 1 took 2,793
+of context 1 in a 64x64 pass of four layers was 135 clocks against 135 alone on the large build
+and 127 against 125 on the small build (``make test``, ``isolation_tex_desc``). A 64x64 pass of context 1 took 2,793
 clocks alone, 4,369 beside a slot of context 0 held in DRAIN and 4,355 beside context 0's
 store held by its regulator on the large build (4,473, 6,527 and 6,526 on the small build;
 ``make test``, ``isolation_mem_port``).

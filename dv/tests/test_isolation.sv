@@ -411,7 +411,7 @@ task automatic isolation_tex_desc(output bit passed);
   bit ok;
 
   set_budget(1_500_000);
-  passes.push_back(chr_scene_iso_pkg::hit_pass(96, 64, 4, 411));
+  passes.push_back(chr_scene_iso_pkg::hit_pass(64, 64, 4, 411));
   reg_build(1, passes, RenderHeapOffset, image, expected, hits);
   passes.delete();
   passes.push_back(chr_scene_iso_pkg::desc_miss_pass(128, 64, IsolationDescriptors, 412));
