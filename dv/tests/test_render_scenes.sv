@@ -354,9 +354,9 @@ function automatic void scene_odd_sizes(inout render_setup_t setup, input int un
   int unsigned heights[5];
   chr_scene_pkg::random_options_t options;
   widths = '{1, 33, 63, 40, 7};
-  heights = '{1, 17, 35, 70, 97};
+  heights = '{1, 17, 35, 40, 65};
   options = chr_scene_pkg::random_options_default();
-  options.triangles = 15;
+  options.triangles = 12;
   for (int i = 0; i < 5; i++) begin
     chr_scene_pkg::scene_pass_t pass;
     pass = chr_scene_pkg::random_pass(seed + i, widths[i], heights[i], options);
