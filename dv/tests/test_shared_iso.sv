@@ -874,6 +874,7 @@ task automatic shared_prepare_loads(output bit passed);
   shr_client_t shared;
   longint unsigned start;
   longint unsigned finish;
+  longint unsigned solo_time;
   bit ok;
 
   set_budget(1_000_000);
@@ -908,8 +909,10 @@ task automatic shared_prepare_loads(output bit passed);
 
   // Alone
   ring_doorbell(1, 1);
+  start = cycle;
   pass_done_wait(1, 1, 200_000, finish, ok);
   solo = shr_prep[1];
+  solo_time = finish - start;
 
   // Beside context 0's tile in PREPARE
   ring_doorbell(0, crawler.ring.ring_head);
@@ -923,7 +926,10 @@ task automatic shared_prepare_loads(output bit passed);
   wait_cycles(200);
   shr_prep[1] = '{0, 0, 0};
   ring_doorbell(1, 2);
-  pass_done_wait(1, 2, 100_000, finish, ok);
+
+  // Context 1's loads have a path of their own up to the port, so its pass beside the held
+  // tile needs about its time alone. Four times that is given before the pass counts as stuck.
+  pass_done_wait(1, 2, 4 * solo_time + 10_000, finish, ok);
   shared = shr_prep[1];
   for (int s = 0; s < NumSlots; s++) begin
     slot_state_e state;
@@ -1013,6 +1019,13 @@ task automatic shared_restore_unaligned(input bit regulated, output bit passed);
     if (!irq[PreVictim]) wait_cycles(tb_random(50, 300));
     pre_priority_pass_run(k, 16, 400_000, answered, ok);
     if (!ok) break;
+  end
+
+  // Once the last restore has put its tile back in RASTER, the victim runs unregulated, so that
+  // its remaining stores at 1 byte per clock do not set the length of the run.
+  if (regulated) begin
+    pre_wait_victim_raster(100_000, 1'b1);
+    regulator_change(PreVictim, 0, 4096);
   end
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
   shr_watch = 1'b0;
