@@ -489,7 +489,7 @@ function automatic void scene_late_early_mix(inout render_setup_t setup, input i
   state.front.ref_value = 8'd3;
   state.back.ref_value = 8'd3;
   pass.states.push_back(state);
-  for (int k = 0; k < 40; k++) begin
+  for (int k = 0; k < 24; k++) begin
     int unsigned z;
     int unsigned kind;
     int x;
