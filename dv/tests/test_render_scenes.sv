@@ -123,10 +123,10 @@ function automatic void scene_shared_edges(inout render_setup_t setup, input int
   rng = rng_seed(seed, 32'h5EED);
   for (int mode = 0; mode < 3; mode++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::pass_default(64, 48);
+    pass = chr_scene_pkg::pass_default(64, 32);
     pass.clear_color = 32'h0;
     pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
-    render_mesh(pass, rng, -10, -9, 7 + mode, 6, 12 - mode, mode, 0, 1);
+    render_mesh(pass, rng, -10, -9, 7 + mode, 5, 12 - mode, mode, 0, 1);
     render_add_pass(setup, pass);
   end
 endfunction
@@ -541,13 +541,13 @@ function automatic void scene_empty_tiles(inout render_setup_t setup);
   /* verilator no_inline_task */
   for (int p = 0; p < 2; p++) begin
     chr_scene_pkg::scene_pass_t pass;
-    pass = chr_scene_pkg::pass_default(96, 64);
+    pass = chr_scene_pkg::pass_default(64, 64);
     pass.end_only_empty = p;
     pass.states.push_back(chr_scene_pkg::state_default(32'hFF12_3456));
     chr_scene_pkg::add_triangle(pass, render_tri(256 * 40, 256 * 40, 256 * 60, 256 * 42,
                                                  256 * 45, 256 * 60, 1, 0));
-    chr_scene_pkg::add_triangle(pass, render_tri(256 * 70, 256 * 5, 256 * 90, 256 * 6,
-                                                 256 * 80, 256 * 20, 1, 0));
+    chr_scene_pkg::add_triangle(pass, render_tri(256 * 40, 256 * 5, 256 * 60, 256 * 6,
+                                                 256 * 50, 256 * 20, 1, 0));
     render_add_pass(setup, pass);
   end
 endfunction
