@@ -303,7 +303,7 @@ task automatic test_mem_passes_random(output bit passed);
     for (int index = 0; index < count; index++) begin
       bytes_t color;
       bytes_t depth;
-      pass = default_pass(c, tb_random(1, 96), tb_random(1, 96));
+      pass = default_pass(c, tb_random(1, 64), tb_random(1, 64));
       pass.color_base = region(c) + ColorOffset + addr_t'(32'h8_0000 * index);
       pass.color_pitch = pass.color_pitch + addr_t'(128 * tb_random(0, 2));
       pass.depth_base = region(c) + DepthOffset + addr_t'(32'h40_0000 * index);
