@@ -112,10 +112,10 @@ CI time
   tighter waits. We measured each changed run of ``make test``'s list alone, with one job at a
   load of 30 to 40 on 8 cores, where the same run varied by up to a quarter between
   measurements. Together with the weights of the runs left as they were, the group now needs
-  about 3,500 s against about 5,200 s, and not the 2,000 s we aimed at. A run's compile takes
+  about 3,400 s against about 5,200 s, and not the 2,000 s we aimed at. A run's compile takes
   only about 3.5 s, so what remains is simulated clocks. The largest are ``shared_restore_regulated`` (175 and 90 s,
-  whose victim stores and restores at 1 byte per clock), ``fill_rate``, ``render_load_store``
-  and ``mem_passes_random``.
+  whose victim stores and restores at 1 byte per clock), ``fill_rate``, ``shared_slot_stream``,
+  ``shared_tex_steps``, ``shared_drop_generation`` and ``render_load_store``.
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
