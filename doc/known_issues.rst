@@ -98,12 +98,14 @@ does not fail on them.
 - ``shared_slot_stream`` on both builds: design review finding T3 (above).
 - ``shared_prepare_loads`` on both builds. A tile stays in PREPARE with no load read offered
   while another context's tile waits in PREPARE for its tokens. No tile of context 1 reached
-  RASTER within the test's limit.
+  RASTER within four times its pass time alone and 10,000 clocks (43,276 clocks on the large
+  build, 66,220 on the small).
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
-  now stopped and restarted, and their table and stream are read again. Context 0 waits
-  longer at tile fetch beside it (130.2 against 93.0 clocks on the large build, 208.8 against
-  144.3 on the small), and context 1's QUAD_COUNT counts the first attempt too (100 against
-  the model's 80), which Preemption now allows but the test does not.
+  stopped and restarted, and their table and stream are read again. Context 0 waits longer
+  at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of
+  208.8 against 144.3 (worst 346 against 257) on the small. The test now takes context 1's
+  QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
+  tiles, and those checks pass.
 
 CI time
 =======
@@ -132,6 +134,18 @@ CI time
   85 to 155 s a run, because each keeps its doorbells and its victim must outlast the last of
   them. The short model latencies after the last doorbell left ``preempt_grant_order`` on the
   small build in the same clock, for a reason not found.
+- The render, memory, review, register, memory-port isolation and shared client runs (119
+  runs, both builds) were shortened with smaller targets and passes, fewer triangles and
+  tighter waits. We measured each changed run of ``make test``'s list alone, with one job at a
+  load of 30 to 40 on 8 cores, where the same run varied by up to a quarter between
+  measurements. Together with the weights of the runs left as they were, the group now needs
+  about 3,400 s against about 5,200 s, and not the 2,000 s we aimed at. A run's compile takes
+  only about 3.5 s, so what remains is simulated clocks. The largest are ``shared_restore_regulated`` (175 and 90 s,
+  whose victim stores and restores at 1 byte per clock), ``fill_rate``, ``shared_slot_stream``,
+  ``shared_tex_steps``, ``shared_drop_generation`` and ``render_load_store``.
+- ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
+  128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
+  because the cold texture lines of the first tiles weigh more in a shorter window.
 
 Weaknesses
 ==========
@@ -218,6 +232,10 @@ Weaknesses
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
+- The scheduler's ``store_ack_expected`` assertion fires in ``mem_store_window_fault`` on the
+  small build at seed 2 when the other context's passes are drawn at up to 40 pixels a side
+  instead of 100, and ``stores_no_wrap`` then fires every clock. The test keeps passes of up
+  to 100 pixels, with which it passes, so this stimulus is not in the test list.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not

@@ -132,10 +132,10 @@ The first row includes the initial 1,024-byte bucket.
      - 1.5066
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
-of context 1 was 131 clocks against 131 alone on the large build and 123 against 121 on the
-small build (``make test``, ``isolation_tex_desc``). A tile store of context 1 took 3,661
-clocks alone, 6,297 beside a slot of context 0 held in DRAIN and 6,280 beside context 0's
-store held by its regulator on the large build (6,090, 9,507 and 9,513 on the small build;
+of context 1 in a 64x64 pass of four layers was 135 clocks against 135 alone on the large build
+and 127 against 125 on the small build (``make test``, ``isolation_tex_desc``). A 64x64 pass of context 1 took 2,793
+clocks alone, 4,369 beside a slot of context 0 held in DRAIN and 4,355 beside context 0's
+store held by its regulator on the large build (4,473, 6,527 and 6,526 on the small build;
 ``make test``, ``isolation_mem_port``).
 
 The texture isolation tests measure context 1's texture latency, mean and worst, without and
@@ -199,7 +199,7 @@ and worst clocks, or the throughput ratio):
    * - ``shared_port_fetch``
      - 93.0 and 130.2 mean
      - 144.3 and 208.8 mean
-     - known failure since tiles are restarted
+     - known failure (the wait at tile fetch)
    * - ``shared_port_loads``
      - 164.0/608 and 164.7/662
      - 294.2/963 and 294.7/963
