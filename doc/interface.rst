@@ -1299,7 +1299,11 @@ chr_tile_buf
 ``RdTileBuf`` and ``WrTileBuf`` clients with ``rd_room_i`` and ``wr_room_i`` from
 chr_mem_port and ``rd_drop_o`` to it; ``hiz_clr_*`` and ``hiz_set_*`` to chr_hiz and
 ``hiz_bounds_i`` from it; ``prep_drop_*``; and ``store_save_i`` with ``store_resume_i``. A
-store, discarding, saving or not, gets exactly one ``store_acked`` pulse. A save writes both
+store, discarding, saving or not, gets exactly one ``store_acked`` pulse, whose
+``store_acked_ctx_o`` is the ``store_ctx_i`` given with the store. The top drives
+``store_ctx_i`` with the context of the slot's job (``slot_job_o[store_o].pass.ctx``), because a
+tile that skipped its preparation leaves the slot described by an earlier tile, which may be of
+another context. A save writes both
 planes and the record to ``tile_job_t.save_base`` with ``exempt`` set, whatever the pass's
 store flags. A restore job reads them back instead of clearing or loading. Load and restore
 reads are at most 4 KiB each: a row of the color plane, the depth plane and the two saved

@@ -164,6 +164,7 @@ module chr_rbe
   logic                              store_valid;
   logic                              store_ready;
   slot_t                             store_slot;
+  ctx_t                              store_ctx;  // context of the slot's job
   logic                              store_discard;
   logic                              store_sent;
   slot_t                             store_sent_slot;
@@ -423,6 +424,8 @@ module chr_rbe
     assign slot_fmt[s] = slot_job[s].pass.color_fmt;
   end
 
+  assign store_ctx = slot_job[store_slot].pass.ctx;
+
   // TILE FETCH
   chr_tile_fetch u_tile_fetch (
     .clk_i         (clk_i),
@@ -636,6 +639,7 @@ module chr_rbe
     .store_valid_i    (store_valid),
     .store_ready_o    (store_ready),
     .store_slot_i     (store_slot),
+    .store_ctx_i      (store_ctx),
     .store_discard_i  (store_discard),
     .store_save_i     (store_save),
     .store_resume_i   (store_resume),

@@ -20,6 +20,7 @@ module chr_tile_buf
     input  logic  store_valid_i,
     output logic  store_ready_o,
     input  slot_t store_slot_i,
+    input  ctx_t  store_ctx_i,  // context of the slot's job, prepared or not
     input  logic  store_discard_i,
     input  logic  store_save_i,
     input  resume_t store_resume_i,
@@ -399,12 +400,15 @@ module chr_tile_buf
 
   assign wr_rsp_ready_o = 1'b1;
 
+  // A store is tracked under the context given with it, not the slot's
+  // description, because a halted context's tile that skipped its preparation
+  // is released from a slot last prepared for another context.
   chr_tile_buf_track u_track (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .open_i        (store_take),
       .open_engine_i (store_slot_i),
-      .open_ctx_i    (engine_ctx[store_slot_i]),
+      .open_ctx_i    (store_ctx_i),
       .open_empty_i  (engine_empty[store_slot_i]),
       .free_o        (track_free),
       .issue_i       (issue_q),
@@ -626,12 +630,15 @@ module chr_tile_buf
   `CHR_ASSERT(read_latency_is_two, PlaneRdLatency == 2)
   `CHR_ASSERT(prep_payload_stable, prep_valid_i && !prep_ready_o |=> prep_valid_i && $stable(prep_i
                                                                                                 ))
-  `CHR_ASSERT(store_payload_stable, store_valid_i && !store_ready_o |=> store_valid_i && $stable
-                                    (store_slot_i) && $stable(store_discard_i))
+  `CHR_ASSERT(store_payload_stable, store_valid_i && !store_ready_o |=> store_valid_i &&
+                                    $stable(store_slot_i) && $stable(store_ctx_i) &&
+                                    $stable(store_discard_i))
   `CHR_ASSERT(prep_of_idle_slot, prep_take |-> !live_q[prep_i.slot])
   // A halted context's tile that skipped its preparation is released by a
   // discarding store, which touches no bank.
   `CHR_ASSERT(store_of_live_slot, store_take && !store_discard_i |-> live_q[store_slot_i])
+  `CHR_ASSERT(store_ctx_of_live_slot,
+              store_take && live_q[store_slot_i] |-> (engine_ctx[store_slot_i] == store_ctx_i))
   `CHR_ASSERT(flags_set_off_line, flag_set |-> !live_q[load_slot])
   `CHR_ASSERT(flags_loaded_off_line, flag_load |-> !live_q[load_slot])
   `CHR_ASSERT(flag_load_after_writes, flag_load |-> (load_wr_valid == '0))

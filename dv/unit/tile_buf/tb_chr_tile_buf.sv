@@ -29,6 +29,7 @@ module tb_chr_tile_buf;
   logic                               store_valid = 1'b0;
   logic                               store_ready;
   slot_t                              store_slot = '0;
+  ctx_t                               store_ctx = '0;
   logic                               store_discard = 1'b0;
   logic                               store_save = 1'b0;
   resume_t                            store_resume = '0;
@@ -84,6 +85,7 @@ module tb_chr_tile_buf;
       .store_valid_i    (store_valid),
       .store_ready_o    (store_ready),
       .store_slot_i     (store_slot),
+      .store_ctx_i      (store_ctx),
       .store_discard_i  (store_discard),
       .store_save_i     (store_save),
       .store_resume_i   (store_resume),
@@ -569,6 +571,7 @@ module tb_chr_tile_buf;
 
   task automatic store(input int index);
     store_slot <= jobs[index].job.slot;
+    store_ctx <= jobs[index].job.pass.ctx;
     store_discard <= 1'b0;
     store_valid <= 1'b1;
     @(posedge clk_i);
@@ -726,6 +729,7 @@ module tb_chr_tile_buf;
     depth_high = '0;
     save_expected = 1'b1;
     store_slot <= jobs[index].job.slot;
+    store_ctx <= jobs[index].job.pass.ctx;
     store_discard <= 1'b0;
     store_save <= 1'b1;
     store_resume <= resume;
@@ -1091,6 +1095,36 @@ module tb_chr_tile_buf;
       check_memory(first);
       $display("two stores, round %0d: %s and %s, first acknowledge after %0d clocks", round,
                jobs[first].job.pass.color_fmt.name(), jobs[second].job.pass.color_fmt.name(), waited);
+    end
+
+    // Release of an unprepared slot
+    // Slot 1 was last prepared for the second job of the round above. A
+    // discarding store of another context's tile, which skipped its
+    // preparation, is acknowledged once and names that other context.
+    begin
+      int   base;
+      ctx_t other;
+      other = jobs[NumJobs + NumSaves + 2 * NumDrops + 3].job.pass.ctx ^ ctx_t'(1);
+      base = acked;
+      acked_ctx.delete();
+      store_slot <= slot_t'(1);
+      store_ctx <= other;
+      store_discard <= 1'b1;
+      store_valid <= 1'b1;
+      @(posedge clk_i);
+      while (!store_ready) begin
+        @(posedge clk_i);
+      end
+      store_valid <= 1'b0;
+      store_discard <= 1'b0;
+      repeat (200) @(posedge clk_i);
+      checks++;
+      if ((acked != base + 1) || (acked_ctx[0] != other)) begin
+        errors++;
+        $error("release of an unprepared slot: %0d acknowledges, first for ctx %0d, not ctx %0d",
+               acked - base, (acked > base) ? int'(acked_ctx[0]) : -1, other);
+      end
+      $display("release of an unprepared slot: store given ctx %0d", other);
     end
 
     // Generation wrap
