@@ -36,8 +36,9 @@ Test groups
        reset
      - ``reset_*``
    * - memory port
-     - window and permission faults on ring reads and stores, AXI error responses, malformed
-       commands, random passes, ring wrap
+     - window and permission faults on ring reads and stores, store faults beside other
+       contexts' passes of one tile each, AXI error responses, malformed commands, random
+       passes, ring wrap
      - ``mem_*``, ``fault_mid_tile``, ``axi_error_mid_tile``
    * - coverage and edges
      - one triangle, shared edges and vertices covered exactly once (additive blending shows
