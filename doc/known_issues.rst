@@ -232,10 +232,6 @@ Weaknesses
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
-- The scheduler's ``store_ack_expected`` assertion fires in ``mem_store_window_fault`` on the
-  small build at seed 2 when the other context's passes are drawn at up to 40 pixels a side
-  instead of 100, and ``stores_no_wrap`` then fires every clock. The test keeps passes of up
-  to 100 pixels, with which it passes, so this stimulus is not in the test list.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not
