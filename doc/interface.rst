@@ -1314,12 +1314,19 @@ clear value while the word's clear flag is set. A write clears the flag. A read 
 of a write to the same word returns the old data, so the writers forward their own writes. A
 lane's plane ports serve both slots, one read and one write per clock in all.
 
+Each slot has its own preparation, so the two slots clear, load and restore at the same time,
+and a slot whose load reads wait for tokens holds back no preparation of the other slot. The
+two take the ``RdTileBuf`` client in turns, one read offered at a time, and share the HiZ
+ports, one clear and one bound a clock. ``prep_ready_o`` is the readiness of the slot that
+``prep_i`` names, and ``prep_done_o`` pulses for one slot a clock.
+
 After a drop the slot can be prepared again in the next clock. A load read that the tile
 buffer has not yet offered to the port when its job is dropped is not offered at all. One
 that it has offered is kept until the port takes it. In the clock after the drop, or after
 that last read is taken, the tile buffer pulses ``rd_drop_o`` for the job's context
 (``[NumContexts]``, chr_mem_port's ``rd_drop_i[RdTileBuf]``), and it offers no read in that
-clock.
+clock. While a read of the other slot is offered, the pulse waits until the clock after the
+port takes it.
 
 Every load read carries the slot's generation, which is 5 bits wide. A drop advances it, so
 up to 31 dropped jobs of a slot can have reads outstanding while a new job uses the slot. A

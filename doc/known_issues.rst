@@ -96,10 +96,6 @@ does not fail on them.
   bank's 16 entries. With MISS_SHARE 32 each the test met its bounds in a trial run. Whether
   isolation of the miss entries is owed without partitioned miss shares is not stated.
 - ``shared_slot_stream`` on both builds: design review finding T3 (above).
-- ``shared_prepare_loads`` on both builds. A tile stays in PREPARE with no load read offered
-  while another context's tile waits in PREPARE for its tokens. No tile of context 1 reached
-  RASTER within four times its pass time alone and 10,000 clocks (43,276 clocks on the large
-  build, 66,220 on the small).
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
   stopped and restarted, and their table and stream are read again. Context 0 waits longer
   at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of

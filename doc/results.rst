@@ -212,6 +212,10 @@ and worst clocks, or the throughput ratio):
      - dropped load reads answered 507 clocks after the drop
      - not run (no third context)
      - pass
+   * - ``shared_prepare_loads`` (context 1's PREPARE to RASTER)
+     - 1,078.2/1,724 alone and 912.0/912 beside
+     - 1,784.2/2,889 alone and 1,528.2/1,712 beside
+     - pass
    * - ``shared_restore_unaligned``, ``shared_restore_regulated``
      - 56 restore reads; priority loads 271.3/462 during restores
      - 72 restore reads; 366.0/779

@@ -76,6 +76,7 @@ rtl/chr_tex_filter_unorm.sv
 rtl/chr_tex_unit.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
+rtl/chr_tile_buf_load_slot.sv
 rtl/chr_tile_buf_load_data.sv
 rtl/chr_tile_buf_load_req.sv
 rtl/chr_tile_buf_resolve.sv

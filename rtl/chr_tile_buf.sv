@@ -102,30 +102,30 @@ module chr_tile_buf
   assign crd_data_o = unit_data_q[PlaneColor];
   assign zrd_data_o = unit_data_q[PlaneDepth];
 
-  // PREPARE ENGINE
-  logic                      load_busy;
-  slot_t                     load_slot;
-  logic                      load_done;
-  logic                      info_valid;
-  ctx_t                      info_ctx;
-  format_e                   info_fmt;
-  logic                      info_half;
-  addr_t                     info_color_row;
-  addr_t                     info_pitch;
-  addr_t                     info_depth_tile;
-  logic       [         5:0] info_rows;
-  logic       [         5:0] info_cols;
-  logic                      info_color_store;
-  logic                      info_depth_store;
-  logic       [        15:0] info_index;
-  addr_t                     info_save_base;
-  logic                      flag_set;
-  logic                      flag_load;
-  flags_t     [NumPlanes-1:0][NumLanes-1:0] flag_value;
-  logic       [NumLanes-1:0] load_wr_valid;
-  logic       [NumLanes-1:0] load_wr_depth;
-  word_addr_t [NumLanes-1:0] load_wr_word;
-  word_t      [NumLanes-1:0] load_wr_data;
+  // PREPARE ENGINES
+  logic       [NumSlots-1:0]               load_busy;
+  logic                                    load_done;
+  slot_t                                   load_done_slot;
+  logic       [NumSlots-1:0]               info_valid;
+  ctx_t       [NumSlots-1:0]               info_ctx;
+  format_e    [NumSlots-1:0]               info_fmt;
+  logic       [NumSlots-1:0]               info_half;
+  addr_t      [NumSlots-1:0]               info_color_row;
+  addr_t      [NumSlots-1:0]               info_pitch;
+  addr_t      [NumSlots-1:0]               info_depth_tile;
+  logic       [NumSlots-1:0][         5:0] info_rows;
+  logic       [NumSlots-1:0][         5:0] info_cols;
+  logic       [NumSlots-1:0]               info_color_store;
+  logic       [NumSlots-1:0]               info_depth_store;
+  logic       [NumSlots-1:0][        15:0] info_index;
+  addr_t      [NumSlots-1:0]               info_save_base;
+  logic       [NumSlots-1:0]               flag_set;
+  logic       [NumSlots-1:0]               flag_load;
+  flags_t     [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_value;
+  logic       [NumSlots-1:0][NumLanes-1:0] load_wr_valid;
+  logic       [NumSlots-1:0][NumLanes-1:0] load_wr_depth;
+  word_addr_t [NumSlots-1:0][NumLanes-1:0] load_wr_word;
+  word_t      [NumSlots-1:0][NumLanes-1:0] load_wr_data;
 
   chr_tile_buf_load u_load (
       .clk_i             (clk_i),
@@ -134,8 +134,8 @@ module chr_tile_buf
       .job_ready_o       (prep_ready_o),
       .job_i             (prep_i),
       .done_o            (load_done),
+      .done_slot_o       (load_done_slot),
       .busy_o            (load_busy),
-      .slot_o            (load_slot),
       .drop_i            (prep_drop_i),
       .drop_slot_i       (prep_drop_slot_i),
       .info_valid_o      (info_valid),
@@ -174,7 +174,7 @@ module chr_tile_buf
   );
 
   assign prep_done_o = load_done;
-  assign prep_done_slot_o = load_slot;
+  assign prep_done_slot_o = load_done_slot;
 
   // SLOT DESCRIPTIONS
   ctx_t    [NumSlots-1:0]       slot_ctx_q;
@@ -208,19 +208,21 @@ module chr_tile_buf
   end
 
   always_ff @(posedge clk_i) begin
-    if (info_valid) begin
-      slot_ctx_q[load_slot]         <= info_ctx;
-      slot_fmt_q[load_slot]         <= info_fmt;
-      slot_half_q[load_slot]        <= info_half;
-      slot_color_row_q[load_slot]   <= info_color_row;
-      slot_pitch_q[load_slot]       <= info_pitch;
-      slot_depth_tile_q[load_slot]  <= info_depth_tile;
-      slot_rows_q[load_slot]        <= info_rows;
-      slot_cols_q[load_slot]        <= info_cols;
-      slot_color_store_q[load_slot] <= info_color_store;
-      slot_depth_store_q[load_slot] <= info_depth_store;
-      slot_index_q[load_slot]       <= info_index;
-      slot_save_base_q[load_slot]   <= info_save_base;
+    for (int s = 0; s < NumSlots; s++) begin
+      if (info_valid[s]) begin
+        slot_ctx_q[s]         <= info_ctx[s];
+        slot_fmt_q[s]         <= info_fmt[s];
+        slot_half_q[s]        <= info_half[s];
+        slot_color_row_q[s]   <= info_color_row[s];
+        slot_pitch_q[s]       <= info_pitch[s];
+        slot_depth_tile_q[s]  <= info_depth_tile[s];
+        slot_rows_q[s]        <= info_rows[s];
+        slot_cols_q[s]        <= info_cols[s];
+        slot_color_store_q[s] <= info_color_store[s];
+        slot_depth_store_q[s] <= info_depth_store[s];
+        slot_index_q[s]       <= info_index[s];
+        slot_save_base_q[s]   <= info_save_base[s];
+      end
     end
     if (prep_take) begin
       clear_color_q[prep_i.slot] <= clear_pattern;
@@ -477,17 +479,17 @@ module chr_tile_buf
             (store_rd_depth[slot] == (plane == PlaneDepth));
         assign unit_read = unit_rd_valid[plane][lane] &&
             (unit_rd[plane][lane].slot == slot_t'(slot));
-        assign load_write = load_wr_valid[lane] && (load_slot == slot_t'(slot)) &&
-            (load_wr_depth[lane] == (plane == PlaneDepth));
+        assign load_write = load_wr_valid[slot][lane] &&
+            (load_wr_depth[slot][lane] == (plane == PlaneDepth));
         assign unit_write = unit_wr_valid[plane][lane] &&
             (unit_wr[plane][lane].slot == slot_t'(slot));
 
         assign re = store_read || unit_read;
         assign raddr = store_read ? store_rd_word[slot][lane] : unit_rd[plane][lane].word;
         assign ram_we[slot][plane][lane] = load_write || unit_write;
-        assign ram_waddr[slot][plane][lane] = load_write ? load_wr_word[lane] :
+        assign ram_waddr[slot][plane][lane] = load_write ? load_wr_word[slot][lane] :
             unit_wr[plane][lane].word;
-        assign wdata = load_write ? load_wr_data[lane] : unit_wr[plane][lane].data;
+        assign wdata = load_write ? load_wr_data[slot][lane] : unit_wr[plane][lane].data;
 
         chr_ram_1r1w #(
             .Width(WordBits),
@@ -517,11 +519,13 @@ module chr_tile_buf
 
   always_comb begin
     flag_d = flag_q;
-    if (flag_set) begin
-      flag_d[load_slot] = '1;
-    end
-    if (flag_load) begin
-      flag_d[load_slot] = flag_value;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (flag_set[slot]) begin
+        flag_d[slot] = '1;
+      end
+      if (flag_load[slot]) begin
+        flag_d[slot] = flag_value[slot];
+      end
     end
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
@@ -608,7 +612,7 @@ module chr_tile_buf
   always_comb begin
     live_d = live_q;
     if (load_done) begin
-      live_d[load_slot] = 1'b1;
+      live_d[load_done_slot] = 1'b1;
     end
     if (store_take) begin
       live_d[store_slot_i] = 1'b0;
@@ -639,15 +643,18 @@ module chr_tile_buf
   `CHR_ASSERT(store_of_live_slot, store_take && !store_discard_i |-> live_q[store_slot_i])
   `CHR_ASSERT(store_ctx_of_live_slot,
               store_take && live_q[store_slot_i] |-> (engine_ctx[store_slot_i] == store_ctx_i))
-  `CHR_ASSERT(flags_set_off_line, flag_set |-> !live_q[load_slot])
-  `CHR_ASSERT(flags_loaded_off_line, flag_load |-> !live_q[load_slot])
-  `CHR_ASSERT(flag_load_after_writes, flag_load |-> (load_wr_valid == '0))
+  for (genvar slot = 0; slot < NumSlots; slot++) begin : g_engine_checks
+    `CHR_ASSERT(flags_set_off_line, flag_set[slot] |-> !live_q[slot])
+    `CHR_ASSERT(flags_loaded_off_line, flag_load[slot] |-> !live_q[slot])
+    `CHR_ASSERT(flag_load_after_writes, flag_load[slot] |-> (load_wr_valid[slot] == '0))
+    `CHR_ASSERT(store_keeps_flags, flag_set[slot] |-> !store_busy[slot])
+    `CHR_ASSERT(load_writes_own_slot, (load_wr_valid[slot] != '0) |-> load_busy[slot] &&
+                !live_q[slot])
+    `CHR_ASSERT(engines_on_different_banks, load_busy[slot] |-> !store_busy[slot])
+  end
   `CHR_ASSERT(drop_of_preparing_slot,
               prep_drop_i |-> !store_busy[prep_drop_slot_i])
   `CHR_ASSERT_KNOWN(known_drop, prep_drop_i)
-  `CHR_ASSERT(store_keeps_flags, flag_set |-> !store_busy[load_slot])
-  `CHR_ASSERT(load_writes_own_slot, (load_wr_valid != '0) |-> load_busy && !live_q[load_slot])
-  `CHR_ASSERT(engines_on_different_banks, load_busy |-> !store_busy[load_slot])
   `CHR_ASSERT(write_data_after_request, wr_dat_valid_o |-> write_locked_q)
   `CHR_ASSERT(write_request_stable,
               wr_req_valid_o && !wr_req_ready_i |=> wr_req_valid_o && $stable(wr_req_o))
@@ -660,15 +667,13 @@ module chr_tile_buf
                   unit_rd_valid[plane][lane] |-> live_q[unit_rd[plane][lane].slot])
       `CHR_ASSERT(write_of_live_slot,
                   unit_wr_valid[plane][lane] |-> live_q[unit_wr[plane][lane].slot])
-      `CHR_ASSERT(
-          read_not_loading,
-          unit_rd_valid[plane][lane] && load_busy |-> (unit_rd[plane][lane].slot != load_slot))
+      `CHR_ASSERT(read_not_loading,
+                  unit_rd_valid[plane][lane] |-> !load_busy[unit_rd[plane][lane].slot])
       `CHR_ASSERT(
           read_not_storing,
           unit_rd_valid[plane][lane] |-> !store_busy[unit_rd[plane][lane].slot])
-      `CHR_ASSERT(
-          write_not_loading,
-          unit_wr_valid[plane][lane] && load_busy |-> (unit_wr[plane][lane].slot != load_slot))
+      `CHR_ASSERT(write_not_loading,
+                  unit_wr_valid[plane][lane] |-> !load_busy[unit_wr[plane][lane].slot])
       `CHR_ASSERT(
           write_not_storing,
           unit_wr_valid[plane][lane] |-> !store_busy[unit_wr[plane][lane].slot])

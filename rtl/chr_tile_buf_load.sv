@@ -1,4 +1,4 @@
-// Tile preparation: clear flags, color and depth loads, restores and HiZ bounds of a slot.
+// Tile preparation: one engine per slot, sharing the load read client and the HiZ ports.
 module chr_tile_buf_load
   import chr_pkg::*;
   import chr_tile_buf_load_pkg::*;
@@ -8,51 +8,49 @@ module chr_tile_buf_load
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    // JOB
-    input  logic      job_valid_i,
-    output logic      job_ready_o,
-    input  tile_job_t job_i,
-    output logic      done_o,
-    output logic      busy_o,
-    output slot_t     slot_o,
-    input  logic      drop_i,
-    input  slot_t     drop_slot_i,
+    // JOBS
+    input  logic                job_valid_i,
+    output logic                job_ready_o,
+    input  tile_job_t           job_i,
+    output logic                done_o,
+    output slot_t               done_slot_o,
+    output logic [NumSlots-1:0] busy_o,
+    input  logic                drop_i,
+    input  slot_t               drop_slot_i,
 
-    // SLOT DESCRIPTION FOR THE STORE
-    output logic        info_valid_o,
-    output ctx_t        info_ctx_o,
-    output format_e     info_fmt_o,
-    output logic        info_half_o,
-    output addr_t       info_color_row_o,
-    output addr_t       info_pitch_o,
-    output addr_t       info_depth_tile_o,
-    output logic  [5:0] info_rows_o,
-    output logic  [5:0] info_cols_o,
-    output logic        info_color_store_o,
-    output logic        info_depth_store_o,
-    output logic [15:0] info_index_o,
-    output addr_t       info_save_base_o,
+    // SLOT DESCRIPTIONS FOR THE STORE
+    output logic    [NumSlots-1:0]       info_valid_o,
+    output ctx_t    [NumSlots-1:0]       info_ctx_o,
+    output format_e [NumSlots-1:0]       info_fmt_o,
+    output logic    [NumSlots-1:0]       info_half_o,
+    output addr_t   [NumSlots-1:0]       info_color_row_o,
+    output addr_t   [NumSlots-1:0]       info_pitch_o,
+    output addr_t   [NumSlots-1:0]       info_depth_tile_o,
+    output logic    [NumSlots-1:0][ 5:0] info_rows_o,
+    output logic    [NumSlots-1:0][ 5:0] info_cols_o,
+    output logic    [NumSlots-1:0]       info_color_store_o,
+    output logic    [NumSlots-1:0]       info_depth_store_o,
+    output logic    [NumSlots-1:0][15:0] info_index_o,
+    output addr_t   [NumSlots-1:0]       info_save_base_o,
 
-    // PLANES
-    output logic                      flag_set_o,
-    output logic                      flag_load_o,
-    output logic [1:0][NumLanes-1:0][WordsPerLane-1:0] flag_value_o,
-    output logic       [NumLanes-1:0] wr_valid_o,
-    output logic       [NumLanes-1:0] wr_depth_o,
-    output word_addr_t [NumLanes-1:0] wr_word_o,
-    output word_t      [NumLanes-1:0] wr_data_o,
+    // PLANES, each slot's engine writing its own bank
+    output logic [NumSlots-1:0] flag_set_o,
+    output logic [NumSlots-1:0] flag_load_o,
+    output logic [NumSlots-1:0][1:0][NumLanes-1:0][WordsPerLane-1:0] flag_value_o,
+    output logic       [NumSlots-1:0][NumLanes-1:0] wr_valid_o,
+    output logic       [NumSlots-1:0][NumLanes-1:0] wr_depth_o,
+    output word_addr_t [NumSlots-1:0][NumLanes-1:0] wr_word_o,
+    output word_t      [NumSlots-1:0][NumLanes-1:0] wr_data_o,
 
     // MEMORY READS
-    output logic        rd_req_valid_o,
-    input  logic        rd_req_ready_i,
-    output mem_rd_req_t rd_req_o,
+    output logic                   rd_req_valid_o,
+    input  logic                   rd_req_ready_i,
+    output mem_rd_req_t            rd_req_o,
     input  logic [NumContexts-1:0] rd_room_i,
     output logic [NumContexts-1:0] rd_drop_o,
-    input  logic        rd_rsp_valid_i,
-    output logic        rd_rsp_ready_o,
-    /* verilator lint_off UNUSEDSIGNAL */  // the tag names the beat, errors fault elsewhere
-    input  mem_rd_rsp_t rd_rsp_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                   rd_rsp_valid_i,
+    output logic                   rd_rsp_ready_o,
+    input  mem_rd_rsp_t            rd_rsp_i,
 
     // HIZ
     output logic     hiz_clr_valid_o,
@@ -64,553 +62,215 @@ module chr_tile_buf_load
 
   `include "chr_assert.svh"
 
-  localparam int unsigned BeatPixels = AxiDataWidth / 32;
-  localparam int unsigned RowShift = $clog2(32 / BeatBytes);  // beats per row of 1-byte pixels
-  localparam int unsigned SetupClocks = 4;
-
-  typedef logic [AxiDataWidth-1:0] beat_t;
-
-  typedef enum logic [2:0] {
-    ST_IDLE,
-    ST_SETUP,
-    ST_CLEAR,
-    ST_LOAD,
-    ST_RESTORE,
-    ST_FINISH
-  } state_e;
-
-  // JOB
-  state_e          state_d;
-  state_e          state_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the job carries more of the pass than a load needs
-  tile_job_t       job_q;
+  // ENGINES
+  // Each slot prepares on its own, so a job whose reads wait for tokens
+  // holds back only its own slot.
+  logic        [NumSlots-1:0]                   job_valid;
+  logic        [NumSlots-1:0]                   job_ready;
+  logic        [NumSlots-1:0]                   done;
+  logic        [NumSlots-1:0]                   done_ready;
+  logic        [NumSlots-1:0]                   req_valid;
+  logic        [NumSlots-1:0]                   req_present;
+  logic        [NumSlots-1:0]                   req_ready;
+  mem_rd_req_t [NumSlots-1:0]                   req;
+  logic        [NumSlots-1:0][NumContexts-1:0] drop;
+  logic        [NumSlots-1:0]                   rsp_valid;
+  logic        [NumSlots-1:0]                   rsp_ready;
+  logic        [NumSlots-1:0]                   clr_valid;
+  /* verilator lint_off UNUSEDSIGNAL */  // each engine clears its own slot
+  slot_t       [NumSlots-1:0]                   clr_slot;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic            job_take;
-  logic      [1:0] setup_count_d;
-  logic      [1:0] setup_count_q;
-
-  logic            drop_job;
-  logic            restore;
-
-  assign job_ready_o = (state_q == ST_IDLE);
-  assign job_take = job_valid_i && job_ready_o;
-  assign busy_o = (state_q != ST_IDLE);
-  assign slot_o = job_q.slot;
-  assign drop_job = drop_i && (drop_slot_i == job_q.slot) && (state_q != ST_IDLE);
-  assign restore = job_q.restore;
-
-  always_ff @(posedge clk_i) begin
-    if (job_take) begin
-      job_q <= job_i;
-    end
-  end
-
-  // GENERATIONS
-  // A drop advances the slot's generation. Every read carries the generation
-  // of its job, so beats still returning for a dropped job are recognised
-  // and thrown away.
-  gen_t [NumSlots-1:0] gen_d;
-  gen_t [NumSlots-1:0] gen_q;
-
-  always_comb begin
-    gen_d = gen_q;
-    if (drop_i) begin
-      gen_d[drop_slot_i] = gen_q[drop_slot_i] + 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      gen_q <= '0;
-    end else begin
-      gen_q <= gen_d;
-    end
-  end
-
-  // GENERATION REUSE
-  // Reads of a slot are counted from the port's take to their last beat,
-  // and the drops of the slot since it last had none outstanding. Once the
-  // generation has gone round, a new job of the slot waits in setup for the
-  // old reads, whose beats would otherwise match it.
-  localparam int unsigned InflightWidth = 9;
-  localparam int unsigned SpanWidth = GenWidth + 1;
-  localparam logic [SpanWidth-1:0] SpanFull = SpanWidth'(1 << GenWidth);
-
-  logic [NumSlots-1:0][InflightWidth-1:0] inflight_d;
-  logic [NumSlots-1:0][InflightWidth-1:0] inflight_q;
-  logic [NumSlots-1:0][SpanWidth-1:0] span_d;
-  logic [NumSlots-1:0][SpanWidth-1:0] span_q;
-  logic req_take;
-  logic req_orphan;
-  /* verilator lint_off UNUSEDSIGNAL */  // only the slot is counted
-  read_tag_t req_tag;
-  read_tag_t rsp_tag;
+  depth_t      [NumSlots-1:0]                   clr_z;
+  logic        [NumSlots-1:0]                   set_valid;
+  logic        [NumSlots-1:0]                   set_ready;
+  hiz_set_t    [NumSlots-1:0]                   set;
+  /* verilator lint_off UNUSEDSIGNAL */  // beats go by slot
+  read_tag_t                                    rsp_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic rsp_last;
-  logic reuse_wait;
 
-  assign req_take = rd_req_valid_o && rd_req_ready_i;
-  assign req_tag = read_tag_t'(rd_req_o.tag);
   assign rsp_tag = read_tag_t'(rd_rsp_i.tag);
-  assign rsp_last = rd_rsp_valid_i && rd_rsp_ready_o && rd_rsp_i.last;
-  assign reuse_wait = (span_q[job_q.slot] == SpanFull);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_engine
+    assign job_valid[s] = job_valid_i && (job_i.slot == slot_t'(s));
+    assign rsp_valid[s] = rd_rsp_valid_i && (rsp_tag.slot == slot_t'(s));
+
+    chr_tile_buf_load_slot #(
+        .Slot(slot_t'(s))
+    ) u_slot (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .job_valid_i       (job_valid[s]),
+        .job_ready_o       (job_ready[s]),
+        .job_i             (job_i),
+        .done_o            (done[s]),
+        .done_ready_i      (done_ready[s]),
+        .busy_o            (busy_o[s]),
+        .drop_i            (drop_i),
+        .drop_slot_i       (drop_slot_i),
+        .info_valid_o      (info_valid_o[s]),
+        .info_ctx_o        (info_ctx_o[s]),
+        .info_fmt_o        (info_fmt_o[s]),
+        .info_half_o       (info_half_o[s]),
+        .info_color_row_o  (info_color_row_o[s]),
+        .info_pitch_o      (info_pitch_o[s]),
+        .info_depth_tile_o (info_depth_tile_o[s]),
+        .info_rows_o       (info_rows_o[s]),
+        .info_cols_o       (info_cols_o[s]),
+        .info_color_store_o(info_color_store_o[s]),
+        .info_depth_store_o(info_depth_store_o[s]),
+        .info_index_o      (info_index_o[s]),
+        .info_save_base_o  (info_save_base_o[s]),
+        .flag_set_o        (flag_set_o[s]),
+        .flag_load_o       (flag_load_o[s]),
+        .flag_value_o      (flag_value_o[s]),
+        .wr_valid_o        (wr_valid_o[s]),
+        .wr_depth_o        (wr_depth_o[s]),
+        .wr_word_o         (wr_word_o[s]),
+        .wr_data_o         (wr_data_o[s]),
+        .rd_req_valid_o    (req_valid[s]),
+        .rd_req_present_i  (req_present[s]),
+        .rd_req_ready_i    (req_ready[s]),
+        .rd_req_o          (req[s]),
+        .rd_room_i         (rd_room_i),
+        .rd_drop_o         (drop[s]),
+        .rd_rsp_valid_i    (rsp_valid[s]),
+        .rd_rsp_ready_o    (rsp_ready[s]),
+        .rd_rsp_i          (rd_rsp_i),
+        .hiz_clr_valid_o   (clr_valid[s]),
+        .hiz_clr_slot_o    (clr_slot[s]),
+        .hiz_clr_z_o       (clr_z[s]),
+        .hiz_set_valid_o   (set_valid[s]),
+        .hiz_set_ready_i   (set_ready[s]),
+        .hiz_set_o         (set[s])
+    );
+  end
+
+  assign job_ready_o = job_ready[job_i.slot];
+  assign rd_rsp_ready_o = !rd_rsp_valid_i || rsp_ready[rsp_tag.slot];
+
+  // DONE
+  // One done a clock, the slots taking turns when both finish together
+  slot_t done_turn_d, done_turn_q;
 
   always_comb begin
-    for (int unsigned s = 0; s < NumSlots; s++) begin
-      logic quiet;
-      logic dropped;
-      inflight_d[s] = inflight_q[s] + InflightWidth'(req_take && (req_tag.slot == slot_t'(s))) -
-          InflightWidth'(rsp_last && (rsp_tag.slot == slot_t'(s)));
-      quiet = (inflight_q[s] == '0) && !(req_orphan && (req_tag.slot == slot_t'(s)));
-      dropped = drop_i && (drop_slot_i == slot_t'(s));
-      span_d[s] = quiet ? SpanWidth'(dropped) : span_q[s];
-      if (!quiet && dropped && (span_q[s] != SpanFull)) begin
-        span_d[s] = span_q[s] + 1'b1;
-      end
+    done_slot_o = done_turn_q;
+    if (!done[done_turn_q]) begin
+      done_slot_o = slot_t'(NumSlots - 1) - done_turn_q;
     end
   end
 
+  assign done_o = |done;
+  assign done_ready = done_o ? (NumSlots'(1) << done_slot_o) : '0;
+  assign done_turn_d = done_o ? slot_t'(NumSlots - 1) - done_slot_o : done_turn_q;
+
+  // READ CLIENT
+  // The client offers one slot's read at a time, in turns, and keeps an
+  // offered read before the port until the port takes it. Each engine offers
+  // its read only while its context has room, so a slot whose context waits
+  // for tokens holds none of the other slot's reads. A drop pulse goes out in
+  // a clock with no read offered, and waits while one is offered.
+  logic                   locked_d, locked_q;  // a read offered and not yet taken
+  slot_t                  owner_d, owner_q;
+  slot_t                  req_turn_d, req_turn_q;
+  slot_t                  pick;
+  logic [NumContexts-1:0] drop_due;
+  logic [NumContexts-1:0] drop_pend_d, drop_pend_q;
+
+  always_comb begin
+    drop_due = drop_pend_q;
+    for (int s = 0; s < NumSlots; s++) begin
+      drop_due = drop_due | drop[s];
+    end
+  end
+
+  always_comb begin
+    pick = owner_q;
+    if (!locked_q) begin
+      pick = req_valid[req_turn_q] ? req_turn_q : slot_t'(NumSlots - 1) - req_turn_q;
+    end
+  end
+
+  always_comb begin
+    req_present = '0;
+    rd_drop_o = '0;
+    drop_pend_d = drop_due;
+    if (locked_q) begin
+      req_present[owner_q] = 1'b1;
+    end else if (drop_due != '0) begin
+      rd_drop_o = drop_due;
+      drop_pend_d = '0;
+    end else begin
+      req_present[pick] = 1'b1;
+    end
+  end
+
+  assign rd_req_valid_o = req_valid[pick] && req_present[pick];
+  assign rd_req_o = req[pick];
+  assign req_ready = rd_req_ready_i ? req_present : '0;
+  assign locked_d = rd_req_valid_o && !rd_req_ready_i;
+  assign owner_d = pick;
+  assign req_turn_d = (rd_req_valid_o && rd_req_ready_i) ? slot_t'(NumSlots - 1) - pick :
+      req_turn_q;
+
+  // HIZ PORTS
+  // A clear waits a clock when the other slot clears in the same clock.
+  // Bounds are taken one a clock, the slots taking turns, and an engine
+  // holds its bound until it is taken.
+  logic   clr_pend_d, clr_pend_q;  // the last slot's clear waits
+  depth_t clr_pend_z_q;
+  slot_t  set_turn_d, set_turn_q;
+  slot_t  set_pick;
+
+  assign hiz_clr_valid_o = clr_pend_q || (clr_valid != '0);
+  assign hiz_clr_slot_o = (clr_pend_q || !clr_valid[0]) ? slot_t'(NumSlots - 1) : '0;
+  assign hiz_clr_z_o = clr_pend_q ? clr_pend_z_q : clr_valid[0] ? clr_z[0] : clr_z[NumSlots-1];
+  assign clr_pend_d = &clr_valid;
+
+  always_ff @(posedge clk_i) begin
+    if (clr_pend_d) begin
+      clr_pend_z_q <= clr_z[NumSlots-1];
+    end
+  end
+
+  assign set_pick = set_valid[set_turn_q] ? set_turn_q : slot_t'(NumSlots - 1) - set_turn_q;
+  assign hiz_set_valid_o = |set_valid;
+  assign hiz_set_o = set[set_pick];
+  assign set_ready = hiz_set_valid_o ? (NumSlots'(1) << set_pick) : '0;
+  assign set_turn_d = hiz_set_valid_o ? slot_t'(NumSlots - 1) - set_pick : set_turn_q;
+
+  // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      inflight_q <= '0;
-      span_q <= '0;
+      done_turn_q <= '0;
+      locked_q <= 1'b0;
+      owner_q <= '0;
+      req_turn_q <= '0;
+      drop_pend_q <= '0;
+      clr_pend_q <= 1'b0;
+      set_turn_q <= '0;
     end else begin
-      inflight_q <= inflight_d;
-      span_q <= span_d;
+      done_turn_q <= done_turn_d;
+      locked_q <= locked_d;
+      owner_q <= owner_d;
+      req_turn_q <= req_turn_d;
+      drop_pend_q <= drop_pend_d;
+      clr_pend_q <= clr_pend_d;
+      set_turn_q <= set_turn_d;
     end
   end
-
-  // TILE ADDRESSES
-  // Four clocks: multiplier operands, partial products, their sums, then the
-  // base offsets. The operands are copied from job_q first, because the fanout
-  // of job_q.ty made the products the slowest path of the unit. An RGBA16F job
-  // covers rows 16 * half to 16 * half + 15 of the tile.
-  logic         wide;
-  logic  [ 1:0] size;
-  logic  [23:0] pitch_low_d;
-  logic  [23:0] pitch_low_q;
-  logic  [23:0] pitch_high_d;
-  logic  [23:0] pitch_high_q;
-  logic  [15:0] tile_row_d;
-  logic  [15:0] tile_row_q;
-  logic  [ 5:0] tile_rows_d;
-  logic  [ 5:0] tile_rows_q;
-  logic  [ 5:0] rows_d;
-  logic  [ 5:0] rows_q;
-  logic  [ 5:0] cols_d;
-  logic  [ 5:0] cols_q;
-  addr_t        row_offset_d;
-  addr_t        row_offset_q;
-  addr_t        column_offset_d;
-  addr_t        column_offset_q;
-  logic  [15:0] tile_index_d;
-  logic  [15:0] tile_index_q;
-  addr_t        color_start_d;
-  addr_t        color_start_q;
-  addr_t        depth_tile_d;
-  addr_t        depth_tile_q;
-  logic  [15:0] rows_left;
-  logic  [15:0] cols_left;
-  logic         bottom_half;
-
-  assign wide = (job_q.pass.color_fmt == FMT_RGBA16F);
-  assign size = format_bytes_log(job_q.pass.color_fmt);
-  assign bottom_half = wide && job_q.half;
-
-  logic  [ 7:0] product_ty_q;
-  addr_t        product_pitch_q;
-
-  assign pitch_low_d = 24'(product_ty_q) * 24'(product_pitch_q[15:0]);
-  assign pitch_high_d = 24'(product_ty_q) * 24'(product_pitch_q[31:16]);
-  assign tile_row_d = 16'(job_q.ty) * 16'(job_q.pass.tiles_x);
-  assign rows_left = job_q.pass.height - {3'd0, job_q.ty, 5'd0};
-  assign cols_left = job_q.pass.width - {3'd0, job_q.tx, 5'd0};
-  assign tile_rows_d = (rows_left >= 16'd32) ? 6'd32 : rows_left[5:0];
-  assign cols_d = (cols_left >= 16'd32) ? 6'd32 : cols_left[5:0];
-
-  always_comb begin
-    if (!wide) begin
-      rows_d = tile_rows_q;
-    end else if (bottom_half) begin
-      rows_d = (tile_rows_q > 6'd16) ? tile_rows_q - 6'd16 : 6'd0;
-    end else begin
-      rows_d = (tile_rows_q > 6'd16) ? 6'd16 : tile_rows_q;
-    end
-  end
-
-  assign row_offset_d = addr_t'(pitch_low_q) + (addr_t'(pitch_high_q) << 16);
-  assign column_offset_d = (addr_t'(job_q.tx) << (5 + size)) +
-      (bottom_half ? (job_q.pass.color_pitch << 4) : '0);
-  assign tile_index_d = tile_row_q + 16'(job_q.tx);
-
-  assign color_start_d = job_q.pass.color_base + (row_offset_q << 5) + column_offset_q;
-  assign depth_tile_d = job_q.pass.depth_base + {2'd0, tile_index_q[15:0], bottom_half, 13'd0};
-
-  always_ff @(posedge clk_i) begin
-    product_ty_q    <= job_q.ty;
-    product_pitch_q <= job_q.pass.color_pitch;
-    pitch_low_q     <= pitch_low_d;
-    pitch_high_q    <= pitch_high_d;
-    tile_row_q      <= tile_row_d;
-    tile_rows_q     <= tile_rows_d;
-    rows_q          <= rows_d;
-    cols_q          <= cols_d;
-    row_offset_q    <= row_offset_d;
-    column_offset_q <= column_offset_d;
-    tile_index_q    <= tile_index_d;
-    color_start_q   <= color_start_d;
-    depth_tile_q    <= depth_tile_d;
-  end
-
-  assign info_valid_o = (state_q == ST_CLEAR);
-  assign info_ctx_o = job_q.pass.ctx;
-  assign info_fmt_o = job_q.pass.color_fmt;
-  assign info_half_o = bottom_half;
-  assign info_color_row_o = color_start_q;
-  assign info_pitch_o = job_q.pass.color_pitch;
-  assign info_depth_tile_o = depth_tile_q;
-  assign info_rows_o = rows_q;
-  assign info_cols_o = cols_q;
-  assign info_color_store_o = job_q.pass.color_store;
-  assign info_depth_store_o = job_q.pass.depth_store;
-  assign info_index_o = job_q.index;
-  assign info_save_base_o = job_q.save_base;
-
-  logic                   load_color;
-  logic                   load_depth;
-  logic [RowBeatWidth-1:0] row_mask;  // beats per row minus one
-  logic [ChunkWidth-1:0]   last_chunk;
-  logic [DepthBeatWidth:0]   last_depth_beat;
-
-  assign load_color = !restore && (job_q.pass.color_load == LOAD_LOAD) && (rows_q != '0);
-  assign load_depth = !restore && (job_q.pass.depth_load == LOAD_LOAD);
-  assign row_mask = RowBeatWidth'((1 << (32'(size) + RowShift)) - 1);
-
-  always_comb begin
-    if (restore) begin
-      last_chunk = ChunkWidth'(2 * DepthChunks - 1);
-      last_depth_beat = (DepthBeatWidth + 1)'(2 * DepthBeats - 1);
-    end else if (wide) begin
-      last_chunk = ChunkWidth'(DepthChunks / 2 - 1);
-      last_depth_beat = (DepthBeatWidth + 1)'(DepthBeats / 2 - 1);
-    end else begin
-      last_chunk = ChunkWidth'(DepthChunks - 1);
-      last_depth_beat = (DepthBeatWidth + 1)'(DepthBeats - 1);
-    end
-  end
-
-  // CLEAR
-  // Every prepare sets the flags of both planes, and a load then writes over
-  // the words it reads, so rows below the render area read as the clear value.
-  assign flag_set_o = (state_q == ST_CLEAR);
-  assign hiz_clr_valid_o = (state_q == ST_CLEAR) && !load_depth && !restore;
-  assign hiz_clr_slot_o = job_q.slot;
-  assign hiz_clr_z_o = job_q.pass.clear_depth;
-
-  // REQUESTS
-  logic req_active;
-
-  chr_tile_buf_load_req u_req (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (state_q == ST_CLEAR),
-      .drop_i        (drop_job),
-      .slot_i        (job_q.slot),
-      .ctx_i         (job_q.pass.ctx),
-      .gen_i         (gen_q[job_q.slot]),
-      .load_color_i  (load_color),
-      .load_depth_i  (load_depth),
-      .restore_i     (restore),
-      .save_base_i   (job_q.save_base),
-      .color_start_i (color_start_q),
-      .color_pitch_i (job_q.pass.color_pitch),
-      .depth_tile_i  (depth_tile_q),
-      .rows_i        (rows_q),
-      .row_mask_i    (row_mask),
-      .last_chunk_i  (last_chunk),
-      .active_o      (req_active),
-      .orphan_o      (req_orphan),
-      .drop_o        (rd_drop_o),
-      .rd_req_valid_o(rd_req_valid_o),
-      .rd_req_ready_i(rd_req_ready_i),
-      .rd_req_o      (rd_req_o),
-      .rd_room_i     (rd_room_i)
-  );
-
-  // READ DATA AND PLANE WRITES
-  logic                   data_idle;
-  depth_t                 restore_zmin;
-  depth_t                 restore_zmax;
-  logic                   depth_valid;  // a depth beat was taken
-  /* verilator lint_off UNUSEDSIGNAL */  // the bounds read 24 bits of each sample
-  beat_t                  depth_beat;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic   [          7:0] depth_word;
-  logic   [PartWidth-1:0] depth_part;
-  logic                   depth_form;
-  block_t                 restore_block_d;
-  block_t                 restore_block_q;
-
-  chr_tile_buf_load_data u_data (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_ni),
-      .clear_i          (state_q == ST_CLEAR),
-      .load_i           (state_q == ST_LOAD),
-      .drop_i           (drop_job),
-      .slot_i           (job_q.slot),
-      .gen_i            (gen_q[job_q.slot]),
-      .load_color_i     (load_color),
-      .load_depth_i     (load_depth),
-      .restore_i        (restore),
-      .wide_i           (wide),
-      .bottom_half_i    (bottom_half),
-      .size_i           (size),
-      .rows_i           (rows_q),
-      .row_mask_i       (row_mask),
-      .last_depth_beat_i(last_depth_beat),
-      .clear_color_i    (job_q.pass.clear_color[31:0]),
-      .restore_block_i  (restore_block_q),
-      .idle_o           (data_idle),
-      .restore_zmin_o   (restore_zmin),
-      .restore_zmax_o   (restore_zmax),
-      .depth_valid_o    (depth_valid),
-      .depth_beat_o     (depth_beat),
-      .depth_word_o     (depth_word),
-      .depth_part_o     (depth_part),
-      .depth_form_o     (depth_form),
-      .flag_value_o     (flag_value_o),
-      .wr_valid_o       (wr_valid_o),
-      .wr_depth_o       (wr_depth_o),
-      .wr_word_o        (wr_word_o),
-      .wr_data_o        (wr_data_o),
-      .rd_rsp_valid_i   (rd_rsp_valid_i),
-      .rd_rsp_ready_o   (rd_rsp_ready_o),
-      .rd_rsp_i         (rd_rsp_i)
-  );
-
-  // HIZ BOUNDS OF LOADED DEPTH
-  // Each beat folds to a bound per sample pair, then to one, then into the
-  // accumulator of its block column. The set reads the accumulator a clock
-  // later, which is safe because a column is next written a quad row later.
-  localparam int unsigned NumPairs = BeatPixels / 2;
-
-  logic           fold_valid_d;
-  logic           fold_valid_q;
-  depth_t   [NumPairs-1:0] fold_min_d;
-  depth_t   [NumPairs-1:0] fold_min_q;
-  depth_t   [NumPairs-1:0] fold_max_d;
-  depth_t   [NumPairs-1:0] fold_max_q;
-  logic           fold_first_q;
-  logic           fold_last_q;
-  logic     [1:0] fold_column_q;
-  block_t         fold_block_q;
-  depth_t   [3:0] block_min_q;
-  depth_t   [3:0] block_max_q;
-  depth_t   [3:0] block_min_d;
-  depth_t   [3:0] block_max_d;
-  logic     [3:0] depth_qx;
-  logic     [3:0] depth_qy;
-  depth_t         beat_min;
-  depth_t         beat_max;
-  logic           merge_valid_q;
-  depth_t         merge_min_q;
-  depth_t         merge_max_q;
-  logic           merge_first_q;
-  logic           merge_last_q;
-  logic     [1:0] merge_column_q;
-  block_t         merge_block_q;
-  logic           pend_valid_q;
-  logic     [1:0] pend_column_q;
-  block_t         pend_block_q;
-  logic           set_valid_d;
-  logic           set_valid_q;
-  hiz_set_t       set_d;
-  hiz_set_t       set_q;
-
-  assign depth_qx = depth_word[3:0];
-  assign depth_qy = depth_word[7:4];
-  assign fold_valid_d = depth_valid;
-
-  // Bounds of each sample pair
-  for (genvar pair = 0; pair < NumPairs; pair++) begin : g_fold
-    depth_t first;
-    depth_t second;
-
-    assign first = depth_beat[64*pair+:24];
-    assign second = depth_beat[64*pair+32+:24];
-    assign fold_min_d[pair] = (first < second) ? first : second;
-    assign fold_max_d[pair] = (first > second) ? first : second;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      fold_valid_q  <= 1'b0;
-      merge_valid_q <= 1'b0;
-      pend_valid_q  <= 1'b0;
-      set_valid_q   <= 1'b0;
-    end else begin
-      fold_valid_q  <= fold_valid_d && !drop_job;
-      merge_valid_q <= fold_valid_q && !drop_job;
-      pend_valid_q  <= merge_valid_q && merge_last_q && !drop_job;
-      set_valid_q   <= set_valid_d && !drop_job;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    fold_min_q    <= fold_min_d;
-    fold_max_q    <= fold_max_d;
-    fold_first_q  <= (depth_qx[1:0] == 2'd0) && (depth_qy[1:0] == 2'd0) && (depth_part == '0);
-    fold_last_q   <= (depth_qx[1:0] == 2'd3) && (depth_qy[1:0] == 2'd3) && depth_form;
-    fold_column_q <= depth_qx[3:2];
-    fold_block_q  <= quad_block(depth_qx, depth_qy);
-  end
-
-  // Bounds of the beat as a tree of compares
-  always_comb begin
-    depth_t [NumPairs-1:0] low;
-    depth_t [NumPairs-1:0] high;
-    low  = fold_min_q;
-    high = fold_max_q;
-    for (int unsigned width = NumPairs; width > 1; width = width / 2) begin
-      for (int unsigned index = 0; index < width / 2; index++) begin
-        low[index]  = (low[2*index] < low[2*index+1]) ? low[2*index] : low[2*index+1];
-        high[index] = (high[2*index] > high[2*index+1]) ? high[2*index] : high[2*index+1];
-      end
-    end
-    beat_min = low[0];
-    beat_max = high[0];
-  end
-
-  always_ff @(posedge clk_i) begin
-    merge_min_q    <= beat_min;
-    merge_max_q    <= beat_max;
-    merge_first_q  <= fold_first_q;
-    merge_last_q   <= fold_last_q;
-    merge_column_q <= fold_column_q;
-    merge_block_q  <= fold_block_q;
-    pend_column_q  <= merge_column_q;
-    pend_block_q   <= merge_block_q;
-  end
-
-  always_comb begin
-    block_min_d = block_min_q;
-    block_max_d = block_max_q;
-    if (merge_valid_q) begin
-      if (merge_first_q || (merge_min_q < block_min_q[merge_column_q])) begin
-        block_min_d[merge_column_q] = merge_min_q;
-      end
-      if (merge_first_q || (merge_max_q > block_max_q[merge_column_q])) begin
-        block_max_d[merge_column_q] = merge_max_q;
-      end
-    end
-  end
-
-  // A restore sends the saved bounds of block restore_block_q
-  assign set_valid_d = pend_valid_q || (state_q == ST_RESTORE);
-  assign set_d.slot = job_q.slot;
-
-  always_comb begin
-    if (state_q == ST_RESTORE) begin
-      set_d.block = restore_block_q;
-      set_d.zmin  = restore_zmin;
-      set_d.zmax  = restore_zmax;
-    end else begin
-      set_d.block = pend_block_q;
-      set_d.zmin  = block_min_q[pend_column_q];
-      set_d.zmax  = block_max_q[pend_column_q];
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    block_min_q <= block_min_d;
-    block_max_q <= block_max_d;
-    set_q       <= set_d;
-  end
-
-  assign hiz_set_valid_o = set_valid_q && !(drop_i && (drop_slot_i == set_q.slot));
-  assign hiz_set_o = set_q;
-
-  // SEQUENCE
-  logic drained;
-
-  assign drained = data_idle && !fold_valid_q && !merge_valid_q && !pend_valid_q &&
-      !set_valid_q && !req_active;
-
-  always_comb begin
-    state_d = state_q;
-    setup_count_d = setup_count_q;
-    restore_block_d = restore_block_q;
-    case (state_q)
-      ST_IDLE: begin
-        setup_count_d = '0;
-        if (job_take) begin
-          state_d = ST_SETUP;
-        end
-      end
-      ST_SETUP: begin
-        // A read left over from a dropped job goes out first
-        if (setup_count_q != 2'(SetupClocks - 1)) begin
-          setup_count_d = setup_count_q + 2'd1;
-        end else if (!req_active && !reuse_wait) begin
-          state_d = ST_CLEAR;
-        end
-      end
-      ST_CLEAR: state_d = ST_LOAD;
-      ST_LOAD: begin
-        restore_block_d = '0;
-        if (drained) begin
-          state_d = restore ? ST_RESTORE : ST_FINISH;
-        end
-      end
-      ST_RESTORE: begin
-        restore_block_d = restore_block_q + 1'b1;
-        if (restore_block_q == block_t'(NumBlocks - 1)) begin
-          state_d = ST_FINISH;
-        end
-      end
-      default: state_d = ST_IDLE;
-    endcase
-    if (drop_job) begin
-      state_d = ST_IDLE;
-      setup_count_d = '0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      state_q       <= ST_IDLE;
-      setup_count_q <= '0;
-    end else begin
-      state_q       <= state_d;
-      setup_count_q <= setup_count_d;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    restore_block_q <= restore_block_d;
-  end
-
-  // The scheduler ignores a done in the clock of a drop, so it is not masked
-  // here, which keeps the drop out of the done path.
-  assign done_o = (state_q == ST_FINISH);
-  assign flag_load_o = (state_q == ST_RESTORE) && (restore_block_q == '0) && !drop_job;
 
   // ASSERTIONS
-  `CHR_ASSERT(job_payload_stable, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
-  `CHR_ASSERT(request_payload_stable,
-              rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable(rd_req_o))
-  `CHR_ASSERT(orphan_after_drop, req_orphan |-> (state_q inside {ST_IDLE, ST_SETUP}))
-  `CHR_ASSERT(no_write_before_clear, (wr_valid_o != '0) |-> (state_q == ST_LOAD))
-  `CHR_ASSERT(known_job_valid, !$isunknown(job_valid_i))
-  `CHR_ASSERT_KNOWN(known_response_valid, rd_rsp_valid_i)
-  `CHR_ASSERT_KNOWN(known_request_ready, rd_req_ready_i)
-  `CHR_COVER(orphan_read, req_orphan && req_take)
-  `CHR_COVER(reuse_wait_seen, (state_q == ST_SETUP) && reuse_wait)
-  for (genvar s = 0; s < NumSlots; s++) begin : g_inflight_check
-    `CHR_ASSERT(inflight_no_wrap, !((inflight_q[s] == '0) && rsp_last &&
-                                    (rsp_tag.slot == slot_t'(s)) && !(req_take &&
-                                    (req_tag.slot == slot_t'(s)))))
-    `CHR_ASSERT(inflight_bounded, inflight_q[s] != '1)
-  end
+  `CHR_ASSERT(two_slots, NumSlots == 2)
+  `CHR_ASSERT(offered_read_kept, locked_q |-> req_valid[owner_q])
+  `CHR_ASSERT(offered_read_stable, rd_req_valid_o && !rd_req_ready_i |=>
+              rd_req_valid_o && $stable(rd_req_o))
+  `CHR_ASSERT(no_offer_at_drop_pulse, (rd_drop_o != '0) |-> !rd_req_valid_o)
+  `CHR_ASSERT(offer_has_room, rd_req_valid_o |-> rd_room_i[rd_req_o.ctx])
+  `CHR_ASSERT(clear_waits_once, clr_pend_q |-> (clr_valid == '0))
+  `CHR_COVER(both_slots_loading, &busy_o)
+  `CHR_COVER(drop_pulse_waits, locked_q && (drop_due != '0))
+  `CHR_COVER(both_done, &done)
+  `CHR_COVER(both_bounds, &set_valid)
+  `CHR_COVER(both_clears, &clr_valid)
 
 endmodule

@@ -30,6 +30,7 @@ module chr_tile_buf_load_req
 
     // MEMORY READS
     output logic                   rd_req_valid_o,
+    input  logic                   rd_req_present_i,  // the client offers it to the port
     input  logic                   rd_req_ready_i,
     output mem_rd_req_t            rd_req_o,
     input  logic [NumContexts-1:0] rd_room_i
@@ -42,7 +43,9 @@ module chr_tile_buf_load_req
   // is offered only while the port has room for its context, which falls
   // only when the port takes it, so an offered request is taken within a few
   // clocks. A request not yet offered at a drop is forgotten, and the next
-  // job, which may be of another context, does not wait for it.
+  // job, which may be of another context, does not wait for it. The client
+  // offers one slot's request at a time, so a request that the client has
+  // not put before the port counts as not offered.
   logic                    req_active_d;
   logic                    req_active_q;
   logic                    req_orphan_d;
@@ -61,6 +64,7 @@ module chr_tile_buf_load_req
   gen_t                    req_gen_q;
   slot_t                   req_slot_q;
   logic                    req_take;
+  logic                    req_offered;
 
   assign rd_req_valid_o = req_active_q && rd_room_i[req_ctx_q];
   assign rd_req_o.ctx = req_ctx_q;
@@ -68,6 +72,7 @@ module chr_tile_buf_load_req
   assign rd_req_o.tag = {req_gen_q, req_slot_q, req_kind_q};
   assign rd_req_o.exempt = 1'b0;
   assign req_take = rd_req_valid_o && rd_req_ready_i;
+  assign req_offered = rd_req_valid_o && rd_req_present_i;
   assign active_o = req_active_q;
   assign orphan_o = req_orphan_q;
 
@@ -80,7 +85,7 @@ module chr_tile_buf_load_req
   ctx_t drop_ctx_d;
   ctx_t drop_ctx_q;
 
-  assign drop_valid_d = req_orphan_q ? req_take : (drop_i && !(rd_req_valid_o && !req_take));
+  assign drop_valid_d = req_orphan_q ? req_take : (drop_i && !(req_offered && !req_take));
   assign drop_ctx_d = req_orphan_q ? req_ctx_q : ctx_i;
   assign drop_o = drop_valid_q ? (NumContexts'(1) << drop_ctx_q) : '0;
 
@@ -116,8 +121,8 @@ module chr_tile_buf_load_req
       req_active_d = !req_take;
       req_orphan_d = !req_take;
     end else if (drop_i) begin
-      req_active_d = rd_req_valid_o && !req_take;
-      req_orphan_d = rd_req_valid_o && !req_take;
+      req_active_d = req_offered && !req_take;
+      req_orphan_d = req_offered && !req_take;
     end else if (clear_i) begin
       req_active_d = load_color_i || load_depth_i || restore_i;
       req_kind_d = restore_i ? KIND_PLANE : (load_color_i ? KIND_COLOR : KIND_DEPTH);

@@ -8,6 +8,7 @@ rtl/common/chr_srgb_dec_table.sv
 rtl/common/chr_srgb_enc_table.sv
 rtl/chr_tile_buf.sv
 rtl/chr_tile_buf_load.sv
+rtl/chr_tile_buf_load_slot.sv
 rtl/chr_tile_buf_load_data.sv
 rtl/chr_tile_buf_load_req.sv
 rtl/chr_tile_buf_resolve.sv
