@@ -76,64 +76,46 @@ def check_srgb(decode, encode):
         assert encode[linear] == code, f"sRGB code {code} does not survive decode and encode"
 
 
-def write_case_table(path, module, in_name, in_bits, out_name, out_bits, table):
+def format_values(bits, values, indent=6, limit=100):
+    """Constants of one array, as many to a line as fit."""
+    items = [f"{bits}'d{value}" for value in values]
+    lines = []
+    current = ""
+    for number, item in enumerate(items):
+        item += "," if number + 1 < len(items) else ""
+        if current and len(current) + 1 + len(item) > limit - indent:
+            lines.append(" " * indent + current + "\n")
+            current = item
+        else:
+            current = f"{current} {item}" if current else item
+    lines.append(" " * indent + current + "\n")
+    return lines
+
+
+def write_table(path, module, index_name, index_bits, outputs):
+    """One module whose outputs read constant arrays at the index.
+
+    Each output is (port, bits, array name, values). A constant array, rather than a case item
+    per entry, keeps a table to a few statements in simulation and in the coverage data.
+    """
+    width = max([index_bits] + [bits for _port, bits, _name, _values in outputs])
+    digits = len(str(width - 1))
     lines = [BANNER]
     lines.append(f"module {module} (\n")
-    lines.append(f"    input  logic [{in_bits - 1}:0] {in_name},\n")
-    lines.append(f"    output logic [{out_bits - 1}:0] {out_name}\n")
+    ports = [f"    input  logic [{index_bits - 1:>{digits}}:0] {index_name}"]
+    ports += [f"    output logic [{bits - 1:>{digits}}:0] {port}"
+              for port, bits, _name, _values in outputs]
+    lines.append(",\n".join(ports) + "\n")
     lines.append(");\n\n")
-    lines.append("  always_comb begin\n")
-    lines.append(f"    case ({in_name})\n")
-    width = len(f"{in_bits}'d{len(table) - 1}:") + 1
-    for i, value in enumerate(table):
-        label = f"{in_bits}'d{i}:"
-        lines.append(f"      {label:<{width}}{out_name} = {out_bits}'d{value};\n")
-    lines.append("    endcase\n")
-    lines.append("  end\n\n")
-    lines.append("endmodule\n")
-    with open(path, "w", encoding="ascii") as handle:
-        handle.writelines(lines)
-
-
-def write_recip(path):
-    base, delta = recip_tables()
-    lines = [BANNER]
-    lines.append("module chr_recip_table (\n")
-    lines.append(f"    input  logic [{RECIP_INDEX_BITS - 1:2d}:0] index_i,\n")
-    lines.append(f"    output logic [{RECIP_MANT_BITS - 1}:0] base_o,\n")
-    lines.append(f"    output logic [{RECIP_DELTA_BITS - 1}:0] delta_o\n")
-    lines.append(");\n\n")
-    lines.append("  always_comb begin\n")
-    lines.append("    case (index_i)\n")
-    for i in range(len(base)):
-        lines.append(
-            f"      {RECIP_INDEX_BITS}'d{i}: begin\n"
-            f"        base_o  = {RECIP_MANT_BITS}'d{base[i]};\n"
-            f"        delta_o = {RECIP_DELTA_BITS}'d{delta[i]};\n"
-            "      end\n"
-        )
-    lines.append("    endcase\n")
-    lines.append("  end\n\n")
-    lines.append("endmodule\n")
-    with open(path, "w", encoding="ascii") as handle:
-        handle.writelines(lines)
-
-
-def write_log(path):
-    table = log_table()
-    lines = [BANNER]
-    lines.append("module chr_log2_table (\n")
-    lines.append(f"    input  logic [{LOG_INDEX_BITS - 1}:0] index_i,\n")
-    lines.append(f"    output logic [{LOG_FRAC_BITS - 1}:0] frac_o\n")
-    lines.append(");\n\n")
-    lines.append("  always_comb begin\n")
-    lines.append("    case (index_i)\n")
-    for i, value in enumerate(table):
-        label = f"{LOG_INDEX_BITS}'d{i}:"
-        lines.append(f"      {label:<8}frac_o = {LOG_FRAC_BITS}'d{value};\n")
-    lines.append("    endcase\n")
-    lines.append("  end\n\n")
-    lines.append("endmodule\n")
+    for _port, bits, name, values in outputs:
+        assert len(values) == 1 << index_bits
+        assert all(0 <= value < (1 << bits) for value in values)
+        lines.append(f"  localparam logic [{bits - 1}:0] {name}[{len(values)}] = '{{\n")
+        lines.extend(format_values(bits, values))
+        lines.append("  };\n\n")
+    for port, _bits, name, _values in outputs:
+        lines.append(f"  assign {port} = {name}[{index_name}];\n")
+    lines.append("\nendmodule\n")
     with open(path, "w", encoding="ascii") as handle:
         handle.writelines(lines)
 
@@ -143,15 +125,19 @@ def main(argv):
     parser.add_argument("--out", required=True, help="output folder")
     args = parser.parse_args(argv)
     os.makedirs(args.out, exist_ok=True)
-    write_recip(os.path.join(args.out, "chr_recip_table.sv"))
-    write_log(os.path.join(args.out, "chr_log2_table.sv"))
+    base, delta = recip_tables()
+    write_table(os.path.join(args.out, "chr_recip_table.sv"), "chr_recip_table", "index_i",
+                RECIP_INDEX_BITS, [("base_o", RECIP_MANT_BITS, "Base", base),
+                                   ("delta_o", RECIP_DELTA_BITS, "Delta", delta)])
+    write_table(os.path.join(args.out, "chr_log2_table.sv"), "chr_log2_table", "index_i",
+                LOG_INDEX_BITS, [("frac_o", LOG_FRAC_BITS, "Frac", log_table())])
     decode = srgb_decode_table()
     encode = srgb_encode_table()
     check_srgb(decode, encode)
-    write_case_table(os.path.join(args.out, "chr_srgb_dec_table.sv"), "chr_srgb_dec_table",
-                     "code_i", SRGB_CODE_BITS, "linear_o", SRGB_LINEAR_BITS, decode)
-    write_case_table(os.path.join(args.out, "chr_srgb_enc_table.sv"), "chr_srgb_enc_table",
-                     "linear_i", SRGB_LINEAR_BITS, "code_o", SRGB_CODE_BITS, encode)
+    write_table(os.path.join(args.out, "chr_srgb_dec_table.sv"), "chr_srgb_dec_table", "code_i",
+                SRGB_CODE_BITS, [("linear_o", SRGB_LINEAR_BITS, "Linear", decode)])
+    write_table(os.path.join(args.out, "chr_srgb_enc_table.sv"), "chr_srgb_enc_table",
+                "linear_i", SRGB_LINEAR_BITS, [("code_o", SRGB_CODE_BITS, "Code", encode)])
     return 0
 
 
