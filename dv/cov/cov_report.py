@@ -1,7 +1,6 @@
 #!/usr/bin/env python3
 import argparse
 import collections
-import glob
 import re
 import sys
 
@@ -130,10 +129,12 @@ def cover_name(name, label):
     return f"{name.rsplit('/', 1)[-1][:-3]}.{label}"
 
 
-def covers_by_run(folder, errors):
+def covers_by_run(listing, errors):
     """Runs that hit each cover point, from the coverage file of every run."""
     hits = collections.defaultdict(list)
-    for path in sorted(glob.glob(f"{folder}/*.dat")):
+    with open(listing, encoding="utf-8") as paths:
+        names = [path.strip() for path in paths if path.strip()]
+    for path in sorted(names):
         run = path.rsplit("/", 1)[-1][:-4]
         run_errors = []
         points, _ = parse_points(path, run_errors)
@@ -152,7 +153,7 @@ def main():
     parser.add_argument("--out", required=True)
     parser.add_argument("--plan", required=True, help="test plan with the cover point table")
     parser.add_argument("--tests", required=True, help="test list")
-    parser.add_argument("--runs", help="folder of the runs' coverage files, to list their hits")
+    parser.add_argument("--runs", help="file listing the runs' coverage files, to list their hits")
     args = parser.parse_args()
 
     errors = []
@@ -215,6 +216,30 @@ def main():
         rows.append(format_row(name[len(RTL_PREFIX):], entry))
     rows.append("-" * len(header))
     rows.append(format_row("total", total))
+
+    # UNITS
+    # A file belongs to the unit whose file name is the shortest prefix of its own. The texture
+    # unit's parts have names of their own, and the shared blocks count as one.
+    units = collections.defaultdict(lambda: {"lines": [0, 0], "branches": [0, 0], "excluded": 0})
+    stems = {name[len(RTL_PREFIX):-3] for name in files}
+    for name, entry in files.items():
+        stem = name[len(RTL_PREFIX):-3]
+        if "/" in stem:
+            unit = stem.split("/", 1)[0]
+        elif stem.startswith("chr_tex_"):
+            unit = "chr_tex_unit"
+        else:
+            unit = min((other for other in stems if stem == other or stem.startswith(other + "_")),
+                       key=len)
+        for metric in ("lines", "branches"):
+            units[unit][metric][0] += entry[metric][0]
+            units[unit][metric][1] += entry[metric][1]
+        units[unit]["excluded"] += entry["excluded"]
+    rows.append("")
+    rows.append(f"{'unit':40} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'excl':>5}")
+    rows.append("-" * len(header))
+    for unit in sorted(units):
+        rows.append(format_row(unit, units[unit]))
 
     # COVER POINTS
     # Every point must be in the test plan with the test meant to hit it, and must be hit.

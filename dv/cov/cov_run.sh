@@ -5,7 +5,12 @@ out=$2
 jobs=${JOBS:-$(nproc)}
 here=$(dirname "$0")
 
-rm -rf "$out/dat" "$out/log" "$out/annotated"
+# COV_KEEP=1 keeps the coverage files and logs of runs that passed before and runs the rest
+if [ "${COV_KEEP:-0}" = 1 ]; then
+  rm -rf "$out/annotated"
+else
+  rm -rf "$out/dat" "$out/log" "$out/annotated"
+fi
 mkdir -p "$out/obj" "$out/dat" "$out/log"
 
 # RUNS AND BUILDS
@@ -26,30 +31,45 @@ export -f build_name
 # BUILD
 # One model a build serves all its tests, which pick theirs by +test. Only rtl/ is instrumented,
 # so the testbench, the RAM models and the unit benches add no points. Chip models are built
-# one at a time with COV_BUILD_JOBS compile jobs, because the chip's front end alone takes about
-# 5 GB. Its C++ is about 500 MB, most of it one function per instance of the sRGB encode table,
-# so it is split and compiled in about 40 groups without optimization. By default Verilator
-# joins it into one file per compile job, and two such files took 4 to 5 GB each in the
-# compiler. Verilator stops on the testbench helpers that take arrays by reference and read the
-# models' state (IMPURE), so that warning is off.
+# one at a time with COV_BUILD_JOBS compile jobs. Verilator ends before the compile starts, so
+# that its 2.2 GB (large build) are free by then. The C++ is split into about 40 groups and
+# compiled at COV_OPT (-O1). Without optimization no accessor of a wide signal was inlined and
+# the model ran 5.5 times slower, with the same coverage counts. The testbench's initial block
+# is one coroutine of 50 MB of C++ that cannot be split, so every file over 8 MB is compiled
+# without optimization, which still takes 5 to 6 GB. Verilator stops on the testbench helpers
+# that take arrays by reference and read the models' state (IMPURE), so that warning is off.
 build_one() {
   local flist=$1 top=$2 out=$3 threads=$4 vlt=$5
-  local name log start
+  local name log start dir
   name=$(build_name "$flist" "$top")
   log="$out/log/build-$name.log"
+  dir="$out/obj/$name"
   start=$(date +%s)
   # COV_REUSE=1 keeps a model that was built before, to run more tests on it
-  if [ "${COV_REUSE:-0}" = 1 ] && [ -x "$out/obj/$name/V$top" ]; then
+  if [ "${COV_REUSE:-0}" = 1 ] && [ -x "$dir/V$top" ]; then
     echo "BUILT $name (reused)"
     return
   fi
-  if verilator --binary --timing --assert --coverage-line --coverage-user \
+  rm -f "$dir/V$top"
+  if ! verilator --main --exe --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
        --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
-       --output-groups "${COV_OUTPUT_GROUPS:-40}" \
-       -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_SLOW=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 \
-       --build-jobs "$threads" -f "$flist" "$vlt" --top-module "$top" \
-       -Mdir "$out/obj/$name" >"$log" 2>&1 && [ -x "$out/obj/$name/V$top" ]; then
+       --output-groups "${COV_OUTPUT_GROUPS:-40}" -f "$flist" "$vlt" --top-module "$top" \
+       -Mdir "$dir" >"$log" 2>&1; then
+    echo "FAIL build $name ($log)"
+    return
+  fi
+  # Settings on make's command line would override the per-file ones, so both go in a file.
+  {
+    echo "OPT_FAST = ${COV_OPT:--O1}"
+    echo "OPT_SLOW = -O0"
+    echo "OPT_GLOBAL = ${COV_OPT:--O1}"
+    # The precompiled header must have been built at the same level.
+    find "$dir" -maxdepth 1 -name "V${top}_*.cpp" -size +8M -printf '%f\n' |
+      sed -E "s/(.*)\.cpp$/\1.o: OPT_FAST = -O0\n\1.o: VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)\n\1.o: V${top}__pch.h.slow.gch/"
+  } >"$dir/cov_opt.mk"
+  if make -C "$dir" -f "V$top.mk" -f cov_opt.mk -j "$threads" >>"$log" 2>&1 &&
+     [ -x "$dir/V$top" ]; then
     echo "BUILT $name $(($(date +%s) - start))s"
   else
     echo "FAIL build $name ($log)"
@@ -76,6 +96,11 @@ run_one() {
   id="$name-$test-$seed"
   log="$out/log/$id.log"
   dat="$out/dat/$id.dat"
+  if [ "${COV_KEEP:-0}" = 1 ] && [ -s "$dat" ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
+    echo "PASS $id (kept)"
+    return
+  fi
+  rm -f "$dat"
   if [ ! -x "$out/obj/$name/V$top" ]; then
     echo "FAIL $id (no build)"
     return
@@ -96,8 +121,13 @@ cat "$out/run_results.txt"
 
 # MERGE AND REPORT
 status=0
-shopt -s nullglob
-dats=("$out"/dat/*.dat)
+# Only the runs of this list
+dats=()
+while read -r flist top test seed; do
+  dat="$out/dat/$(build_name "$flist" "$top")-$test-$seed.dat"
+  [ -s "$dat" ] && dats+=("$dat")
+done <"$out/runs.txt"
+printf '%s\n' "${dats[@]}" >"$out/dats.txt"
 if [ ${#dats[@]} -eq 0 ]; then
   echo "coverage: no coverage data"
   exit 1
@@ -112,7 +142,7 @@ verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" \
   >>"$out/log/annotate.log" 2>&1 || { echo "coverage: lcov export failed"; status=1; }
 
 python3 "$here/cov_report.py" --exclusions "$here/exclusions.txt" --plan doc/test_plan.rst \
-  --tests "$list" --runs "$out/dat" --min "${COV_MIN:-90}" --out "$out" "$out/merged.dat" ||
+  --tests "$list" --runs "$out/dats.txt" --min "${COV_MIN:-90}" --out "$out" "$out/merged.dat" ||
   status=1
 [ -s "$out/summary.txt" ] || { echo "coverage: no report"; status=1; }
 
