@@ -252,7 +252,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``mem_bad_command``
    * - ``chr_cmd.nop_seen``
      - a NOP ring entry
-     - ``render_cases``
+     - ``mem_bad_command``
    * - ``chr_ctx_sched.both_slots_busy``
      - both slots hold tiles
      - ``render_multi_context``
@@ -274,6 +274,18 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_ctx_sched.slot_stopped``
      - a tile in RASTER stopped for a priority tile
      - ``preempt_tex_miss``
+   * - ``chr_ctx_sched.unfed_slot_stopped``
+     - a tile stopped after its PRIM_END was sent
+     - ``preempt_restart``
+   * - ``chr_ctx_sched.stop_drops_next_tile``
+     - a stop that takes back the victim slot's next tile
+     - ``preempt_random``
+   * - ``chr_ctx_sched.tile_restarted``
+     - a stopped tile of a context without a save area sent for a restart
+     - ``preempt_restart``
+   * - ``chr_ctx_sched.priority_next_tile_moved``
+     - a priority tile moved to the slot that frees first
+     - ``preempt_restart``
    * - ``chr_ctx_sched.tile_saved``
      - a stopped tile saved
      - ``preempt_tex_miss``
@@ -282,7 +294,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``preempt_tex_miss``
    * - ``chr_hiz.rejected``
      - a block rejected by HiZ
-     - ``render_hiz_both``
+     - ``fault_mid_tile``
    * - ``chr_hiz.skipped_for_pending``
      - a HiZ answer held back by pending writers
      - ``review_hiz_shader_depth``
@@ -297,10 +309,10 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``mem_store_window_fault``
    * - ``chr_order_list.cover_retire_chain``
      - retirement passing down a chain of entries at one position
-     - ``tb_chr_order``
+     - ``fault_mid_tile``
    * - ``chr_order_list.cover_retire_tail_append``
      - an entry appended at the tail of a position as another retires
-     - ``tb_chr_order``
+     - ``fault_mid_tile``
    * - ``chr_order_lane.cover_late_by_position``
      - a quad made late by a pending late quad at its position
      - ``render_late_early_mix``
@@ -315,10 +327,10 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``render_blend``
    * - ``chr_rop.forward_nine_ahead``
      - a bank write forwarded nine stages ahead
-     - ``tb_chr_rop``
+     - ``fault_mid_tile``
    * - ``chr_rop.forward_into_merge``
      - a bank write forwarded into a merge
-     - ``format_blend_fp16``
+     - ``preempt_drop_prepare``
    * - ``chr_setup.culled_triangle``
      - a culled triangle
      - ``render_cull``
@@ -327,7 +339,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``render_random_1``
    * - ``chr_tile_buf_load_data.lone_last_row``
      - a load whose last row stands alone
-     - ``render_odd_sizes``
+     - ``render_load_store``
    * - ``chr_tile_buf_load_data.queue_backpressure``
      - load beats held back by a full queue
      - ``render_load_store``
@@ -337,6 +349,9 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_tile_buf_load.orphan_read``
      - a load read left by a dropped tile
      - ``preempt_drop_prepare``
+   * - ``chr_tile_buf_load.reuse_wait_seen``
+     - a slot's next load waiting for the reads of its dropped jobs
+     - ``tb_chr_tile_buf``
    * - ``chr_tile_buf_store.depth_burst_crosses_page``
      - a depth store request across a 4 KiB page
      - ``render_load_store``
@@ -345,7 +360,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``format_clear_load``
    * - ``chr_tile_buf_store.arrivals_together``
      - store data of both banks arriving in one clock
-     - ``render_load_store``
+     - ``format_blend_fp16``
    * - ``chr_tile_buf_store.save_record_sent``
      - a save record written
      - ``preempt_tex_miss``
@@ -381,19 +396,19 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``render_state_changes``
    * - ``chr_tile_fetch_table.prefetched``
      - a tile table entry read ahead
-     - ``render_random_1``
+     - ``handover_no_bubble``
    * - ``chr_tile_fetch_table.entry_on_chip``
      - a tile table entry found on chip
      - ``render_random_1``
    * - ``chr_zs.forward_one_ahead``
      - a depth read with a write to its word one stage ahead
-     - ``render_depth_funcs``
+     - ``preempt_random``
    * - ``chr_zs.forward_two_ahead``
      - a depth read with a write to its word two stages ahead
-     - ``render_depth_funcs``
+     - ``fault_mid_tile``
    * - ``chr_zs.forward_four_ahead``
      - a depth read with a write to its word four stages ahead
-     - ``render_depth_funcs``
+     - ``fault_mid_tile``
    * - ``chr_zs.early_blocked_by_late``
      - an early quad held behind a late quad
      - ``render_late_early_mix``
