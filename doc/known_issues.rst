@@ -62,13 +62,19 @@ Missed targets
   stream is in and holds the slot. ``shared_slot_stream`` measures 17,708 and 22,382 clocks
   beside context 1 against 3,039 alone on the large build (35,172 and 34,051 before the
   scheduler's stop after PRIM_END).
-- Coverage was not measured over the test list (``make coverage``), so it is not part of CI.
-  The Verilator model of the large build builds in 5.1 GB, with its 487 MB of C++ compiled in
-  about 40 groups without optimization so that the compiler fits in memory. It then runs at
-  70 to 100 clocks a second, roughly 5 to 10 times slower than the simulator, so the list
-  would take about 80,000 to 170,000 s of CPU. Ten short tests of the large build gave lines
-  36.5% and branches 79.6%, with 15 of 50 cover points hit. The four generated tables hold
-  7,688 of the 11,948 line points, one point per table entry. Without them lines were 91.8%.
+- Coverage (``make coverage``) was measured on 54 of the list's 316 runs, the tests meant for
+  the cover points on both builds: lines 95.4% and branches 93.6% against 90%, with 52 of 55
+  cover points hit (``doc/results.rst``). The rest of the list was not run for lack of CPU
+  time, so the target's pass over the whole list is not shown. ``chr_mem_port_rd.contention``
+  and ``chr_tile_buf_load.orphan_read`` were missed by ``mem_passes_random`` and
+  ``preempt_drop_prepare`` on both builds, and no other run hit them.
+- Two unit benches do not run in Verilator 5.052, so ``make coverage`` over the whole list
+  fails on them. ``tb_chr_tile_buf`` (both builds) stops Verilator with an internal error
+  ("Unexpected Call") at the real power ``2.0 ** (...)`` in line 101 of
+  ``dv/unit/tile_buf/tb_chr_tile_buf_model_pkg.sv``, so ``chr_tile_buf_load.reuse_wait_seen``
+  is never counted. ``tb_chr_rop`` stops after 4,265 ns with 390 writes and 399 commits
+  missing, at every random reset value, while it passes in the simulator. The cause was not
+  found.
 - ``preempt_frequent`` holds its bound, but the small build now uses 85% of it: the victim
   pass took 663,631 clocks beside the priority passes against 781,625 (31,128 against 515,019
   on the large build). Victim tiles without a save area are now restarted from their start.
@@ -105,6 +111,15 @@ CI time
   ran the tests about 2.5 times slower (``tools/README.rst``), and in
   ``format_blend_unorm_a`` the testbench took about 2.4% of the simulating thread's samples,
   so the suite is bound by the design's simulation. The preemption tests were not shortened.
+- Coverage is not in ``.ci/run``. Each chip model is built alone: Verilator takes 80 to 115 s
+  of CPU and 1.5 to 2.2 GB, and the C++ (184 and 265 MB) is compiled in 100 to 130 objects.
+  The longest single compile is the testbench's initial block, one coroutine of 50 MB of C++
+  that cannot be split and takes 5 to 6 GB at -O0. On the shared machine a build took 25
+  minutes of wall time or more, against the 10 minutes on 8 cores that coverage may add to
+  CI. The runs take about 0.81 times the simulator's seconds, so the runs of the list with a
+  recorded time would need about 13,500 s of CPU besides the builds, more than CI's 120
+  minutes on 2 cores can hold beside ``make test``. CI can run neither the list nor a smoke
+  run of a few tests, since the two builds alone exceed that budget.
 
 Weaknesses
 ==========
@@ -188,9 +203,9 @@ Weaknesses
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
-- The test named for each cover point in ``doc/test_plan.rst`` was chosen from the point's
-  name and has not been checked against coverage data. Coverage exclusions are by line
-  number, so they drift when the RTL changes.
+- The test named for each cover point in ``doc/test_plan.rst`` hit it in the runs of ``make
+  coverage``, except for the three points missed. Tests outside those 54 runs were not
+  checked. Coverage exclusions are by line number, so they drift when the RTL changes.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,

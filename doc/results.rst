@@ -250,15 +250,84 @@ Verification
        shared client tests and ``preempt_restart`` went in
      - ``.ci/run``
    * - line and branch coverage
-     - ten short tests of the large build: lines 36.5% (91.8% without the four generated
-       tables), branches 79.6%, 15 of 50 cover points (target 90%). The list was not run
-       (``doc/known_issues.rst``)
-     - ``make coverage COV_LIST=<ten tests> COV_REUSE=1``
+     - 54 of the list's 316 runs (25 of the large build, 27 of the small, 2 of
+       ``tb_chr_order``): lines 95.4% (4,150 of 4,350), branches 93.6% (1,756 of 1,876), 52 of
+       55 cover points, against 90% and every point. The rest of the list was not run
+       (``doc/known_issues.rst``). Per unit below
+     - ``make coverage COV_LIST=<54 runs> COV_REUSE=1 COV_KEEP=1``
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass with the netlists of 11 units
        (about 1.73 M cells) inside the RTL of the rest of the block, in 289 s; the memory
        port, the scheduler and the texture units stayed RTL
      - ``make gate GATE_UNITS="..."``
+
+Coverage
+========
+
+Line and branch coverage per unit of the top over the 54 runs above, with the exclusions of
+``dv/cov/exclusions.txt`` (``make coverage``). The runs were chosen to reach the cover points
+of ``doc/test_plan.rst``, on both builds. The models ran at about 1,180 clocks a second on
+average over the 52 runs of the chip, in 0.81 times the seconds of the same runs in
+``dv/tests/tests.weights``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines
+     - branches
+   * - chr_cmd
+     - 100.0% (47 of 47)
+     - 100.0% (58 of 58)
+   * - chr_ctx_sched
+     - 100.0% (248 of 248)
+     - 99.0% (208 of 210)
+   * - chr_dispatch
+     - 97.3% (71 of 73)
+     - 90.0% (9 of 10)
+   * - chr_hiz
+     - 100.0% (97 of 97)
+     - 100.0% (40 of 40)
+   * - chr_mem_port
+     - 97.7% (167 of 171)
+     - 89.9% (160 of 178)
+   * - chr_order
+     - 99.0% (196 of 198)
+     - 90.7% (107 of 118)
+   * - chr_raster
+     - 96.5% (386 of 400)
+     - 96.6% (85 of 88)
+   * - chr_rbe (top)
+     - 100.0% (3 of 3)
+     - 100.0% (0 of 0)
+   * - chr_regs
+     - 74.7% (112 of 150)
+     - 89.1% (41 of 46)
+   * - chr_rop
+     - 89.8% (351 of 391)
+     - 93.8% (75 of 80)
+   * - chr_setup
+     - 98.6% (287 of 291)
+     - 97.3% (107 of 110)
+   * - chr_tex_unit
+     - 95.7% (1,169 of 1,222)
+     - 86.0% (356 of 414)
+   * - chr_tile_buf
+     - 98.4% (485 of 493)
+     - 97.4% (259 of 266)
+   * - chr_tile_fetch
+     - 98.3% (291 of 296)
+     - 96.3% (129 of 134)
+   * - chr_zs
+     - 83.6% (153 of 183)
+     - 96.8% (60 of 62)
+   * - common
+     - 100.0% (87 of 87)
+     - 100.0% (62 of 62)
+
+The cover points missed were ``chr_mem_port_rd.contention`` (``mem_passes_random`` on both
+builds), ``chr_tile_buf_load.orphan_read`` (``preempt_drop_prepare`` on both builds) and
+``chr_tile_buf_load.reuse_wait_seen``, whose unit bench does not build in Verilator.
 
 Synthesis
 =========
@@ -414,6 +483,13 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
 
 The synthesis tool spends spare time on area, so every path lands near zero, and the same
 logic was seen to move by up to about 200 ps between runs.
+
+With the lookup tables written as constant arrays instead of a case item per entry, unit
+synthesis gave the same result as the case tables, in runs made one after the other: chr_dispatch
+(reciprocal) 62,439 cells, 9,462.8 um2 and +246.2 ps in both forms, chr_tile_buf_resolve (sRGB
+decode and encode) 39,577 cells, 4,615.8 um2 and +403.0 ps in both, and chr_tex_addr_lod
+(log2) 10,210 cells, 1,531.1 um2 and +355.0 ps against 10,288 cells, 1,536.8 um2 and
++376.7 ps (``make synth-unit UNIT=<module>``).
 
 Layout
 ======
