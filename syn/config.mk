@@ -31,6 +31,11 @@ export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
 export PLACE_DENSITY     ?= 0.60
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps past the SDC's own hold margin. With no margin, chr_zs ended
+# 3.3 ps short at the fast corner once the routed wires replaced the estimates.
+export HOLD_SLACK_MARGIN ?= 20
+
 # Units have thousands of port bits, so pins take every track of two layers each way.
 export IO_PLACER_H     = M4 M6
 export IO_PLACER_V     = M5 M7
@@ -39,4 +44,5 @@ export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 # HOOKS
 # The reset is timed from the clock tree on, once placement has buffered it.
 export PRE_CTS_TCL           = $(SYN_DIR)pnr_reset.tcl
+export POST_CTS_TCL          = $(SYN_DIR)pnr_hold.tcl
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)pnr_report.tcl
