@@ -28,13 +28,10 @@ Missed targets
   Unit synthesis of the block's units (``make synth-unit UNIT=<module>``, ``BUILD=small``)
   meets 2.6 ns on both builds. A whole-block run needs about 12 GB of memory, and three earlier
   runs were stopped when the shared machine ran out of it.
-- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz
-  and chr_dispatch meet setup and hold at both corners with no router DRC fault, no unrouted
-  net and a proof of equivalence (``make pnr-unit``). The others miss:
+- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
+  chr_dispatch and chr_zs meet setup and hold at both corners with no router DRC fault, no
+  unrouted net and a proof of equivalence (``make pnr-unit``). The others miss:
 
-  - chr_zs misses hold by 202 ps at the slow corner and 140 ps at the fast one, on port to RAM
-    and reset paths. It was laid out before the virtual port clock followed the clock tree's
-    446 ps latency, and has not been laid out again since.
   - chr_tile_fetch does not route clean. About 1,100 to 1,300 router faults stay, mostly M4
     spacing at the pins of its fakeregfile_128x64 RAMs, with 2 and 5 um halos. The cause was
     not found.
@@ -191,6 +188,10 @@ Weaknesses
 - The test named for each cover point in ``doc/test_plan.rst`` was chosen from the point's
   name and has not been checked against coverage data. Coverage exclusions are by line
   number, so they drift when the RTL changes.
+- The port clock of a unit's layout has one latency for both corners, the soonest and the last
+  arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
+  half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells are hold
+  buffers (``make pnr-unit``). A timing mode per corner would give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,

@@ -422,7 +422,10 @@ Each unit of the top laid out alone at 2.6 ns from its synthesized netlist by th
 with 300 ps maximum and 50 ps minimum port delays on a virtual clock that follows the clock
 tree, and 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large
 build). WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
-area includes taps and RAM macros. Slack is in ps.
+area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
+uncertainty, once more behind the clock tree without the flow's cap on hold buffers
+(``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
+padding on nearly every port path at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -494,17 +497,19 @@ area includes taps and RAM macros. Slack is in ps.
      - 0
      - no answer in 45 minutes
    * - chr_zs (48 RAMs)
-     - 98,849
-     - 17,031.7
-     - 59.9%
-     - +535.0
-     - -202.2
-     - +1,454.1
-     - -139.7
+     - 109,251
+     - 17,370.3
+     - 61.1%
+     - +608.8
+     - +29.3
+     - +1,400.5
+     - +17.1
      - 0
      - 0
      - proved
 
-chr_dispatch, chr_ctx_sched and chr_zs were laid out before the port clock followed the clock
-tree's latency. chr_tile_fetch did not route clean, and the other seven units were not laid
-out (``doc/known_issues.rst``).
+chr_zs was laid out from the RTL of commit c314838 with the hold repair above. chr_cmd,
+chr_regs, chr_hiz, chr_dispatch and chr_ctx_sched were laid out from earlier RTL without it, and
+chr_dispatch and chr_ctx_sched also before the port clock followed the clock tree's latency.
+chr_tile_fetch did not route clean, and the other seven units were not laid out
+(``doc/known_issues.rst``).
