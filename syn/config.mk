@@ -17,7 +17,19 @@ export CORNERS = WC BC
 # RAM MACROS
 RAM_NAMES = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef \
                                           $(PLATFORM_DIR)/lef/fakeregfile_*.lef)))
-export ADDITIONAL_LEFS = $(foreach ram,$(RAM_NAMES),$(PLATFORM_DIR)/lef/$(ram).lef)
+
+# The platform's fakeregfile_128x64 draws its M4 supply straps 0.024 um from its signal pins,
+# where M4 wants 0.072 um beside a wide shape, so each wire that lands on a pin next to a strap
+# broke that rule. The layout reads a copy with the straps pulled back as in the other register
+# files, written into the run folder.
+RAM_LEF_DIR   = $(WORK_HOME)/ram_lef
+RAM_LEF_FIXED = fakeregfile_128x64
+# PLATFORM_DIR is not yet set while this file is read.
+$(foreach ram,$(RAM_LEF_FIXED),$(if $(shell python3 $(SYN_DIR)pnr_ram_lef.py \
+  $(FLOW_HOME)/platforms/$(PLATFORM)/lef/$(ram).lef $(RAM_LEF_DIR)/$(ram).lef && echo ok),, \
+  $(error $(ram): no LEF copy)))
+export ADDITIONAL_LEFS = $(foreach ram,$(RAM_NAMES),$(if $(filter $(ram),$(RAM_LEF_FIXED)), \
+                           $(RAM_LEF_DIR)/$(ram).lef,$(PLATFORM_DIR)/lef/$(ram).lef))
 export ADDITIONAL_LIBS = $(foreach ram,$(RAM_NAMES),$(PLATFORM_DIR)/lib/NLDM/$(ram).lib)
 export WC_LIB_FILES    = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
