@@ -32,9 +32,11 @@ Missed targets
   chr_dispatch and chr_zs meet setup and hold at both corners with no router DRC fault, no
   unrouted net and a proof of equivalence (``make pnr-unit``). The others miss:
 
-  - chr_tile_fetch does not route clean. About 1,100 to 1,300 router faults stay, mostly M4
-    spacing at the pins of its fakeregfile_128x64 RAMs, with 2 and 5 um halos. The cause was
-    not found.
+  - chr_tile_fetch meets timing and routes clean, but its equivalence check ends with no
+    answer. Synthesis removes two of its 16 RAMs, the top 64-bit column (in both depth halves)
+    of the buffer that holds each record's second beat, because nothing reads their data. The
+    reference keeps them, so eqcheck finds two RAMs without a partner. Narrowing that buffer to
+    the bits that are read would remove them from the RTL too and save their area.
   - chr_ctx_sched meets timing, but its equivalence check gave no answer in 45 minutes and was
     stopped. That layout was made from the RTL before the scheduler's pass record was read by
     comparing sequence numbers, which removed a read past the end of the record.
@@ -193,6 +195,9 @@ Weaknesses
   half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells are hold
   buffers (``make pnr-unit``). A timing mode per corner would give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
+- RAMs of type fakeregfile_128x64 are routed against a copy of the platform's abstract whose M4
+  supply straps keep 0.072 um from the signal pins (``doc/results.rst``). The platform's own
+  abstract breaks that rule at its pins, so a RAM built to it would need the same change.
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.

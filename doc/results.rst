@@ -496,6 +496,17 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - no answer in 45 minutes
+   * - chr_tile_fetch (14 RAMs)
+     - 47,986
+     - 10,854.3
+     - 49.5%
+     - +716.4
+     - +35.0
+     - +1,418.6
+     - +13.9
+     - 0
+     - 0
+     - no answer (two RAMs without partner)
    * - chr_zs (48 RAMs)
      - 109,251
      - 17,370.3
@@ -508,8 +519,14 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
 
-chr_zs was laid out from the RTL of commit c314838 with the hold repair above. chr_cmd,
-chr_regs, chr_hiz, chr_dispatch and chr_ctx_sched were laid out from earlier RTL without it, and
-chr_dispatch and chr_ctx_sched also before the port clock followed the clock tree's latency.
-chr_tile_fetch did not route clean, and the other seven units were not laid out
-(``doc/known_issues.rst``).
+The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its
+signal pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a
+strap is a fault that no placement avoids. chr_tile_fetch ended with 1,553 router faults with
+that abstract, and chr_order with 8,675 after six router passes, 8,608 of them at its 92 such
+RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um from the edge, as
+in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch then routed clean.
+
+chr_zs and chr_tile_fetch were laid out from the RTL of commit c314838 with the hold repair
+above. chr_cmd, chr_regs, chr_hiz, chr_dispatch and chr_ctx_sched were laid out from earlier RTL
+without it, and chr_dispatch and chr_ctx_sched also before the port clock followed the clock
+tree's latency. The other seven units were not laid out (``doc/known_issues.rst``).
