@@ -521,9 +521,9 @@ padding on nearly every port path at the fast corner.
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its
 signal pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a
-strap is a fault that no placement avoids. chr_tile_fetch ended with 1,553 router faults with
-that abstract, and chr_order with 8,675 after six router passes, 8,608 of them at its 92 such
-RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um from the edge, as
+strap is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router
+faults, even with wires allowed off their tracks, and chr_order had 8,675 after six router passes,
+8,608 of them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um from the edge, as
 in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch then routed clean.
 
 chr_zs and chr_tile_fetch were laid out from the RTL of commit c314838 with the hold repair
