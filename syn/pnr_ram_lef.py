@@ -1,6 +1,4 @@
 #!/usr/bin/env python3
-# Writes a copy of a RAM's LEF whose M4 supply straps keep the wide-metal spacing from the
-# signal pins on the block's edges. Words: SOURCE_LEF TARGET_LEF.
 
 import re
 import sys
