@@ -61,10 +61,11 @@ gate:
 # LAYOUT (outside CI)
 # Each unit of the top is placed and routed alone at both corners and its routed netlist is
 # proved equal to the RTL, in order of size. Most units are far past 40,000 cells and have no
-# parameter that shrinks them, so they are laid out whole. chr_order keeps 78,000 cells even at
-# 16 entries and 16 positions, so it is laid out whole too. The reset synchronizer (two flops)
-# has no layout of its own. PNR_PARAMETERS_<unit> and PNR_SMALL lay a unit out at a reduced
-# size, by its parameters or from the small build. Runs go one at a time on PNR_CORES threads.
+# parameter that shrinks them, so they are laid out whole. chr_order has 228,000 cells and keeps
+# 78,000 even at 16 entries and 16 positions, so it is laid out whole too. The reset
+# synchronizer (two flops) has no layout of its own. PNR_PARAMETERS_<unit> and PNR_SMALL lay a
+# unit out at a reduced size, by its parameters or from the small build. Runs go one at a time
+# on PNR_CORES threads.
 PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_dispatch \
              chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop chr_tex_unit
 PNR_SMALL :=

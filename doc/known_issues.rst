@@ -39,7 +39,10 @@ Missed targets
     the bits that are read would remove them from the RTL too and save their area.
   - chr_ctx_sched meets timing, but its equivalence check gave no answer in 45 minutes and was
     stopped. That layout was made from the RTL before the scheduler's pass record was read by
-    comparing sequence numbers, which removed a read past the end of the record.
+    comparing sequence numbers, which removed a read past the end of the record. On the RTL of
+    commit c314838 the synthesized netlist (37,354 cells) was proved equal to the RTL in 54 s of
+    CPU, by the synthesis and equivalence steps of ``make pnr-unit`` run alone with the same
+    job. The unit was not laid out again, because of the time.
   - chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have
     not been laid out. Each is far past 40,000 cells and no parameter brings it under:
     chr_order keeps 78,453 cells even at 16 entries and 16 positions, and chr_mem_port's route
