@@ -29,24 +29,19 @@ Missed targets
   meets 2.6 ns on both builds. A whole-block run needs about 12 GB of memory, and three earlier
   runs were stopped when the shared machine ran out of it.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_dispatch and chr_zs meet setup and hold at both corners with no router DRC fault, no
-  unrouted net and a proof of equivalence (``make pnr-unit``). The others miss:
+  chr_ctx_sched, chr_dispatch, chr_zs and chr_order meet setup and hold at both corners with no
+  router DRC fault, no unrouted net and a proof of equivalence (``make pnr-unit``). The others
+  miss:
 
   - chr_tile_fetch meets timing and routes clean, but its equivalence check ends with no
     answer. Synthesis removes two of its 16 RAMs, the top 64-bit column (in both depth halves)
     of the buffer that holds each record's second beat, because nothing reads their data. The
     reference keeps them, so eqcheck finds two RAMs without a partner. Narrowing that buffer to
     the bits that are read would remove them from the RTL too and save their area.
-  - chr_ctx_sched meets timing, but its equivalence check gave no answer in 45 minutes and was
-    stopped. That layout was made from the RTL before the scheduler's pass record was read by
-    comparing sequence numbers, which removed a read past the end of the record. On the RTL of
-    commit c314838 the synthesized netlist (37,354 cells) was proved equal to the RTL in 54 s of
-    CPU, by the synthesis and equivalence steps of ``make pnr-unit`` run alone with the same
-    job. The unit was not laid out again, because of the time.
-  - chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have
-    not been laid out. Each is far past 40,000 cells and no parameter brings it under:
-    chr_order keeps 78,453 cells even at 16 entries and 16 positions, and chr_mem_port's route
-    depths do not change its size. The small build was not tried.
+  - chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have not been
+    laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and chr_order
+    (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The small
+    build was not tried.
 - Gate level (``make gate``): the reset check from unknown values and
   ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
   the block. The memory port, the scheduler and the texture units stayed RTL there, and the
@@ -195,8 +190,9 @@ Weaknesses
   number, so they drift when the RTL changes.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
-  half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells are hold
-  buffers (``make pnr-unit``). A timing mode per corner would give each corner its own latency.
+  half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells and 88,341
+  of chr_order's 346,516 are hold buffers (``make pnr-unit``). A timing mode per corner would
+  give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
 - RAMs of type fakeregfile_128x64 are routed against a copy of the platform's abstract whose M4
   supply straps keep 0.072 um from the signal pins (``doc/results.rst``). The platform's own

@@ -485,17 +485,17 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
-   * - chr_ctx_sched (earlier RTL)
-     - 56,586
-     - 7,134.3
-     - 60.5%
-     - +942.7
-     - +35.5
-     - +1,487.5
-     - +5.7
+   * - chr_ctx_sched
+     - 52,001
+     - 6,958.9
+     - 55.6%
+     - +830.3
+     - +31.4
+     - +1,386.1
+     - +18.1
      - 0
      - 0
-     - no answer in 45 minutes
+     - proved
    * - chr_tile_fetch (14 RAMs)
      - 47,986
      - 10,854.3
@@ -518,15 +518,30 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
+   * - chr_order (92 RAMs)
+     - 346,516
+     - 71,193.8
+     - 53.4%
+     - +700.2
+     - +30.2
+     - +1,359.6
+     - +16.3
+     - 0
+     - 0
+     - proved
 
-The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its
-signal pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a
-strap is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router
-faults, even with wires allowed off their tracks, and chr_order had 8,675 after six router passes,
-8,608 of them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um from the edge, as
-in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch then routed clean.
+The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
+pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
+is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router faults,
+even with wires allowed off their tracks, and chr_order had 8,675 after six router passes, 8,608 of
+them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um
+from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
+chr_order then routed clean.
 
-chr_zs and chr_tile_fetch were laid out from the RTL of commit c314838 with the hold repair
-above. chr_cmd, chr_regs, chr_hiz, chr_dispatch and chr_ctx_sched were laid out from earlier RTL
-without it, and chr_dispatch and chr_ctx_sched also before the port clock followed the clock
-tree's latency. The other seven units were not laid out (``doc/known_issues.rst``).
+chr_ctx_sched, chr_tile_fetch, chr_zs and chr_order were laid out from the RTL of commit c314838
+with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid out from
+earlier RTL without it, and chr_dispatch also before the port clock followed the clock tree's
+latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's and 88,341 of
+chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs and 38.7 for chr_order
+on 3 threads of a shared machine. chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and
+chr_tex_unit were not laid out (``doc/known_issues.rst``).
