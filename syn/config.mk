@@ -22,7 +22,7 @@ RAM_NAMES = $(basename $(notdir $(wildcard $(PLATFORM_DIR)/lef/fakeram7_*.lef \
 # where M4 wants 0.072 um beside a wide shape, so each wire that lands on a pin next to a strap
 # broke that rule. The layout reads a copy with the straps pulled back as in the other register
 # files, written into the run folder.
-RAM_LEF_DIR   = $(WORK_HOME)/ram_lef
+RAM_LEF_DIR   = $(or $(WORK_HOME),.)/ram_lef
 RAM_LEF_FIXED = fakeregfile_128x64
 # PLATFORM_DIR is not yet set while this file is read.
 $(foreach ram,$(RAM_LEF_FIXED),$(if $(shell python3 $(SYN_DIR)pnr_ram_lef.py \
