@@ -423,7 +423,7 @@ with 300 ps maximum and 50 ps minimum port delays on a virtual clock that follow
 tree, and 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large
 build). WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
 area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
-uncertainty, once more behind the clock tree without the flow's cap on hold buffers
+uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
 (``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
 padding on nearly every port path at the fast corner.
 
