@@ -518,6 +518,17 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
+   * - chr_mem_port (59 RAMs)
+     - 180,485
+     - 40,340.9
+     - 51.2%
+     - +320.0
+     - +35.4
+     - +1,154.9
+     - +14.5
+     - 0
+     - 0
+     - proved
    * - chr_order (92 RAMs)
      - 346,516
      - 71,193.8
@@ -538,10 +549,11 @@ them at its 92 such RAMs. The layout therefore reads a copy with the straps pull
 from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
 chr_order then routed clean.
 
-chr_ctx_sched, chr_tile_fetch, chr_zs and chr_order were laid out from the RTL of commit c314838
-with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid out from
+chr_ctx_sched, chr_tile_fetch, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
+commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid out from
 earlier RTL without it, and chr_dispatch also before the port clock followed the clock tree's
-latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's and 88,341 of
-chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs and 38.7 for chr_order
-on 3 threads of a shared machine. chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and
-chr_tex_unit were not laid out (``doc/known_issues.rst``).
+latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
+chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for
+chr_zs, 9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine.
+chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out
+(``doc/known_issues.rst``).
