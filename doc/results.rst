@@ -550,10 +550,9 @@ from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_
 chr_order then routed clean.
 
 chr_ctx_sched, chr_tile_fetch, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
-commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid out from
-earlier RTL without it, and chr_dispatch also before the port clock followed the clock tree's
-latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
-chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for
-chr_zs, 9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine.
-chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out
-(``doc/known_issues.rst``).
+commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid
+out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
+tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
+chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
+9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_raster,
+chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
