@@ -553,7 +553,10 @@ Each unit of the top laid out alone at 2.6 ns from its synthesized netlist by th
 with 300 ps maximum and 50 ps minimum port delays on a virtual clock that follows the clock
 tree, and 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large
 build). WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
-area includes taps and RAM macros. Slack is in ps.
+area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
+uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
+(``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
+padding on nearly every port path at the fast corner.
 
 .. list-table::
    :header-rows: 1
@@ -613,29 +616,74 @@ area includes taps and RAM macros. Slack is in ps.
      - 0
      - 0
      - proved
-   * - chr_ctx_sched (earlier RTL)
-     - 56,586
-     - 7,134.3
-     - 60.5%
-     - +942.7
-     - +35.5
-     - +1,487.5
-     - +5.7
+   * - chr_ctx_sched
+     - 52,001
+     - 6,958.9
+     - 55.6%
+     - +830.3
+     - +31.4
+     - +1,386.1
+     - +18.1
      - 0
      - 0
-     - no answer in 45 minutes
+     - proved
+   * - chr_tile_fetch (14 RAMs)
+     - 47,986
+     - 10,854.3
+     - 49.5%
+     - +716.4
+     - +35.0
+     - +1,418.6
+     - +13.9
+     - 0
+     - 0
+     - no answer (two RAMs without partner)
    * - chr_zs (48 RAMs)
-     - 98,849
-     - 17,031.7
-     - 59.9%
-     - +535.0
-     - -202.2
-     - +1,454.1
-     - -139.7
+     - 109,251
+     - 17,370.3
+     - 61.1%
+     - +608.8
+     - +29.3
+     - +1,400.5
+     - +17.1
+     - 0
+     - 0
+     - proved
+   * - chr_mem_port (59 RAMs)
+     - 180,485
+     - 40,340.9
+     - 51.2%
+     - +320.0
+     - +35.4
+     - +1,154.9
+     - +14.5
+     - 0
+     - 0
+     - proved
+   * - chr_order (92 RAMs)
+     - 346,516
+     - 71,193.8
+     - 53.4%
+     - +700.2
+     - +30.2
+     - +1,359.6
+     - +16.3
      - 0
      - 0
      - proved
 
-chr_dispatch, chr_ctx_sched and chr_zs were laid out before the port clock followed the clock
-tree's latency. chr_tile_fetch did not route clean, and the other seven units were not laid
-out (``doc/known_issues.rst``).
+The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
+pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
+is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router faults,
+even with wires allowed off their tracks, and chr_order had 8,675 after six router passes, 8,608 of
+them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um
+from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
+chr_order then routed clean.
+
+chr_ctx_sched, chr_tile_fetch, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
+commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid
+out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
+tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
+chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
+9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_raster,
+chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
