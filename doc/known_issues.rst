@@ -36,23 +36,20 @@ Missed targets
   Unit synthesis of the block's units (``make synth-unit UNIT=<module>``, ``BUILD=small``)
   meets 2.6 ns on both builds, except chr_tex_unit (below). A whole-block run needs about 12 GB
   of memory, and three earlier runs were stopped when the shared machine ran out of it.
-- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz
-  and chr_dispatch meet setup and hold at both corners with no router DRC fault, no unrouted
-  net and a proof of equivalence (``make pnr-unit``). The others miss:
+- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
+  chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup and hold at both
+  corners with no router DRC fault, no unrouted net and a proof of equivalence (``make
+  pnr-unit``). The others miss:
 
-  - chr_zs misses hold by 202 ps at the slow corner and 140 ps at the fast one, on port to RAM
-    and reset paths. It was laid out before the virtual port clock followed the clock tree's
-    446 ps latency, and has not been laid out again since.
-  - chr_tile_fetch does not route clean. About 1,100 to 1,300 router faults stay, mostly M4
-    spacing at the pins of its fakeregfile_128x64 RAMs, with 2 and 5 um halos. The cause was
-    not found.
-  - chr_ctx_sched meets timing, but its equivalence check gave no answer in 45 minutes and was
-    stopped. That layout was made from the RTL before the scheduler's pass record was read by
-    comparing sequence numbers, which removed a read past the end of the record.
-  - chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have
-    not been laid out. Each is far past 40,000 cells and no parameter brings it under:
-    chr_order keeps 78,453 cells even at 16 entries and 16 positions, and chr_mem_port's route
-    depths do not change its size. The small build was not tried.
+  - chr_tile_fetch meets timing and routes clean, but its equivalence check ends with no
+    answer. Synthesis removes two of its 16 RAMs, the top 64-bit column (in both depth halves)
+    of the buffer that holds each record's second beat, because nothing reads their data. The
+    reference keeps them, so eqcheck finds two RAMs without a partner. Narrowing that buffer to
+    the bits that are read would remove them from the RTL too and save their area.
+  - chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have not been
+    laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and chr_order
+    (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The small
+    build was not tried.
 - Gate level (``make gate``): the reset check from unknown values and
   ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
   the block. The memory port, the scheduler and the texture units stayed RTL there, and the
@@ -70,13 +67,19 @@ Missed targets
   stream is in and holds the slot. ``shared_slot_stream`` measures 17,708 and 22,382 clocks
   beside context 1 against 3,039 alone on the large build (35,172 and 34,051 before the
   scheduler's stop after PRIM_END).
-- Coverage was not measured over the test list (``make coverage``), so it is not part of CI.
-  The Verilator model of the large build builds in 5.1 GB, with its 487 MB of C++ compiled in
-  about 40 groups without optimization so that the compiler fits in memory. It then runs at
-  70 to 100 clocks a second, roughly 5 to 10 times slower than the simulator, so the list
-  would take about 80,000 to 170,000 s of CPU. Ten short tests of the large build gave lines
-  36.5% and branches 79.6%, with 15 of 50 cover points hit. The four generated tables hold
-  7,688 of the 11,948 line points, one point per table entry. Without them lines were 91.8%.
+- Coverage (``make coverage``) was measured on 54 of the list's 316 runs, the tests meant for
+  the cover points on both builds: lines 95.4% and branches 93.6% against 90%, with 52 of 55
+  cover points hit (``doc/results.rst``). The rest of the list was not run for lack of CPU
+  time, so the target's pass over the whole list is not shown. ``chr_mem_port_rd.contention``
+  and ``chr_tile_buf_load.orphan_read`` were missed by ``mem_passes_random`` and
+  ``preempt_drop_prepare`` on both builds, and no other run hit them.
+- Two unit benches do not run in Verilator 5.052, so ``make coverage`` over the whole list
+  fails on them. ``tb_chr_tile_buf`` (both builds) stops Verilator with an internal error
+  ("Unexpected Call") at the real power ``2.0 ** (...)`` in line 101 of
+  ``dv/unit/tile_buf/tb_chr_tile_buf_model_pkg.sv``, so ``chr_tile_buf_load.reuse_wait_seen``
+  is never counted. ``tb_chr_rop`` stops after 4,265 ns with 390 writes and 399 commits
+  missing, at every random reset value, while it passes in the simulator. The cause was not
+  found.
 - ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
   slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
   bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
@@ -142,6 +145,15 @@ CI time
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
+- Coverage is not in ``.ci/run``. Each chip model is built alone: Verilator takes 80 to 115 s
+  of CPU and 1.5 to 2.2 GB, and the C++ (184 and 265 MB) is compiled in 100 to 130 objects.
+  The longest single compile is the testbench's initial block, one coroutine of 50 MB of C++
+  that cannot be split and takes 5 to 6 GB at -O0. On the shared machine a build took 25
+  minutes of wall time or more, against the 10 minutes on 8 cores that coverage may add to
+  CI. The runs take about 0.81 times the simulator's seconds, so the runs of the list with a
+  recorded time would need about 13,500 s of CPU besides the builds, more than CI's 120
+  minutes on 2 cores can hold beside ``make test``. CI can run neither the list nor a smoke
+  run of a few tests, since the two builds alone exceed that budget.
 
 Weaknesses
 ==========
@@ -232,10 +244,18 @@ Weaknesses
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
-- The test named for each cover point in ``doc/test_plan.rst`` was chosen from the point's
-  name and has not been checked against coverage data. Coverage exclusions are by line
-  number, so they drift when the RTL changes.
+- The test named for each cover point in ``doc/test_plan.rst`` hit it in the runs of ``make
+  coverage``, except for the three points missed. Tests outside those 54 runs were not
+  checked. Coverage exclusions are by line number, so they drift when the RTL changes.
+- The port clock of a unit's layout has one latency for both corners, the soonest and the last
+  arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
+  half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells and 88,341
+  of chr_order's 346,516 are hold buffers (``make pnr-unit``). A timing mode per corner would
+  give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
+- RAMs of type fakeregfile_128x64 are routed against a copy of the platform's abstract whose M4
+  supply straps keep 0.072 um from the signal pins (``doc/results.rst``). The platform's own
+  abstract breaks that rule at its pins, so a RAM built to it would need the same change.
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.
