@@ -222,8 +222,8 @@ Third review
 
 The per-context texture request port, the per-context descriptor fills, the cache's step order
 in an age pause and the per-context read room of the memory port were reviewed from the
-requirements and the specification alone. T1, T2, T4 and T5 are fixed. T3 is not, and it
-stands in doc/known_issues.rst.
+requirements and the specification alone. T1, T2, T4 and T5 are fixed. T3 is fixed in part,
+and what is left of it stands in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -262,10 +262,14 @@ stands in doc/known_issues.rst.
        and its stream then arrives at its token rate. Context 0's next tile, already prepared,
        waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
      - target missed
-     - A slot enters RASTER only when tile fetch holds enough of its stream, and tile fetch
-       takes jobs of different contexts in the order their slots become ready. Not fixed.
-     - ``shared_slot_stream`` and ``shared_prepare_loads`` (known failures). The loss split of
-       ``isolation`` (``+iso_split``) measures the slot waits.
+     - A slot without priority is fed only once tile fetch holds its stream, and a ready tile
+       is fed ahead of another context's older tile that is not. Each slot has its own
+       preparation engine. Tile fetch closes a dropped job without waiting for its reads.
+       Fixed in part: a regulated context's store still holds its slot at its token rate, and
+       tile fetch still reads table entries in grant order.
+     - ``shared_prepare_loads``, ``sched_stream_feed``, ``tb_chr_tile_buf``.
+       ``shared_slot_stream`` stays a known failure. The loss split of ``isolation``
+       (``+iso_split``) measures the slot waits.
    * - T4
      - Load reads of a dropped tile wait for tokens at the port. After enough later drops of the
        same slot its generation wraps, and the late beats are written into the bank of the tile

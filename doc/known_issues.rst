@@ -11,8 +11,9 @@ Missed targets
 - Clock: the whole block misses 2.6 ns at the ASAP7 slow corner by 159 ps on the large build
   (total negative slack 25,861 ps) and by 228 ps on the small build (2,983 ps), in ``make
   synth`` of the RTL before the memory port's six-burst queues, the tile buffer's registered
-  load addresses and the scheduler's stop after PRIM_END were merged. Those three changes were
-  synthesized as units only. Worst paths per unit (``doc/results.rst``):
+  load addresses, the scheduler's stop after PRIM_END, the preparation engine per slot and the
+  stream-ready feed were merged. Those changes were synthesized as units only. Worst paths per
+  unit (``doc/results.rst``):
 
   - chr_rop, -159 ps large (FP16 source inverse, stage 2 to 3) and -228 ps small (FP16
     equation sum, stage 8 to 9), against +25 and +26 ps in unit synthesis. These paths have
@@ -60,13 +61,20 @@ Missed targets
   rasterizer's lanes (up to 16 per lane), and they and the drain pass chr_order at the victim's
   quota and texture pace. ``preempt_latency`` and ``preempt_restart`` meet the target on both
   builds.
-- Isolation on the small build passes by a small margin: 0.902 against 0.90 (``make test``,
-  ``isolation``). The rest of the loss is the time before context 0's first tile enters
-  RASTER, with context 1 in both slots (14,052 clocks of the 24,886 extra per pass).
-- Design review finding T3 is not fixed: a regulated context's tile enters RASTER before its
-  stream is in and holds the slot. ``shared_slot_stream`` measures 17,708 and 22,382 clocks
-  beside context 1 against 3,039 alone on the large build (35,172 and 34,051 before the
-  scheduler's stop after PRIM_END).
+- Isolation passes by a small margin: 0.918 on the large build and 0.908 on the small against
+  0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
+  time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
+  of the 24,886 extra per pass, ``+iso_split``).
+- Design review finding T3 is fixed in part. A slot is no longer fed before its stream is in,
+  but a regulated context's tile store still holds its slot at the context's token rate, and
+  DRAIN and STORE cannot be preempted. In ``shared_slot_stream`` context 1's tile is fed only
+  once its stream is in, so at context 0's doorbell it is storing 4 KiB at 1/4 byte per clock
+  in one slot or both. Context 0 took 51,013 clocks a pass beside it against 3,039 alone on
+  the large build, and 52,121 against 4,337 on the small (``make test``). Freeing the slot in
+  time needs that store to go without tokens while a priority tile waits for it, charged to
+  the context's bucket as a save is, which Regulators does not allow. A trial of that rule
+  reached 0.891 on the small build, and the test's bucket check counted 146 bursts without
+  tokens.
 - Coverage (``make coverage``) was measured on 54 of the list's 316 runs, the tests meant for
   the cover points on both builds: lines 95.4% and branches 93.6% against 90%, with 52 of 55
   cover points hit (``doc/results.rst``). The rest of the list was not run for lack of CPU
@@ -98,7 +106,10 @@ does not fail on them.
   64 and all their misses fall in one cache bank, so the regulated context can hold that
   bank's 16 entries. With MISS_SHARE 32 each the test met its bounds in a trial run. Whether
   isolation of the miss entries is owed without partitioned miss shares is not stated.
-- ``shared_slot_stream`` on both builds: design review finding T3 (above).
+- ``shared_slot_stream`` on both builds: design review finding T3 (above). Besides its
+  throughput, the test requires that context 1 never issues a burst without tokens and that
+  its QUAD_COUNT matches the model exactly, so neither a stop of context 1's tile nor an
+  exempt store can make it pass.
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
   stopped and restarted, and their table and stream are read again. Context 0 waits longer
   at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of
@@ -172,6 +183,18 @@ Weaknesses
   context will disagree, as Preemption allows.
 - A next tile that moves to the other slot reads its table entry and stream again. A next
   tile granted to a non-priority context before a priority doorbell is still taken back.
+- A tile without priority waits in PREPARE until tile fetch holds its stream, 120 records of
+  a longer one, and holds its slot meanwhile. A tile that is protected after a drop, a save or
+  a restart cannot be dropped while it waits. A stream longer than 120 records can still hold
+  the feed at its context's token rate once it is fed.
+- Tile fetch keeps one dropped job's stream reads apart per slot. A second drop of the slot
+  while they are in flight makes its next job wait for them, at their context's token rate.
+- Tile fetch reads table entries in grant order, so a job whose table line waits for its
+  context's tokens delays the entry of the next job of another context. Passing such a job was
+  tried and raised ``isolation`` on the large build from 0.918 to 0.963, but the job choice in
+  front of the line compares and the request grant missed the unit's synthesis by 132 ps, so
+  it was left out. Keeping the chosen job in registers, as the single head job is now, should
+  remove that path.
 - A tile of another context waits behind an older tile held for its previous pass, unless the
   older tile waits on it or it has priority. This costs some time between passes.
 - ``sched_fairness`` and ``sched_weights_small`` start their 64-grant windows one round after

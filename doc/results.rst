@@ -32,8 +32,8 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.965 (125,199 and 129,744 clocks)
-     - 0.902 (229,033 and 253,919 clocks)
+     - 0.918 (125,310 and 136,539 clocks, as before the stream-ready feed)
+     - 0.908 (232,246 and 255,677 clocks)
      - 0.90
      - ``make test`` (``isolation``)
    * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
@@ -45,14 +45,14 @@ Performance
    * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
        doorbells, upper half of the fill scene rendered twice as the victim, at 500 clocks of
        shader latency
-     - 2,336 and 1,100 clocks
-     - 3,323 and 1,888 clocks
+     - 2,202 and 1,309 clocks
+     - 3,463 and 1,786 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
    * - preemption latency, worst of 12 doorbells rung after the victim's PRIM_END, victim
        without a save area
-     - 3,661 clocks
-     - 3,549 clocks
+     - 3,921 clocks
+     - 3,686 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
@@ -205,9 +205,10 @@ and worst clocks, or the throughput ratio):
      - 294.2/963 and 294.7/963
      - pass
    * - ``shared_slot_stream``
-     - 3,039, then 17,708 and 22,382 clocks a pass
-     - 4,337, then 36,330 and 34,961 clocks a pass (before the stop after PRIM_END)
-     - known failure (T3)
+     - 3,039, then 51,013 and 51,013 clocks a pass (17,708 and 22,382 before the stream-ready
+       feed)
+     - 4,337, then 52,121 and 52,121 clocks a pass
+     - known failure (T3, a regulated store holds the slot)
    * - ``shared_drop_generation``
      - dropped load reads answered 507 clocks after the drop
      - not run (no third context)
@@ -215,6 +216,10 @@ and worst clocks, or the throughput ratio):
    * - ``shared_prepare_loads`` (context 1's PREPARE to RASTER)
      - 1,078.2/1,724 alone and 912.0/912 beside
      - 1,784.2/2,889 alone and 1,528.2/1,712 beside
+     - pass
+   * - ``sched_stream_feed`` (context 0's prep_done to RASTER)
+     - 40.8/160 alone and 31.2/80 beside
+     - 44.2/178 alone and 34.2/88 beside
      - pass
    * - ``shared_restore_unaligned``, ``shared_restore_regulated``
      - 56 restore reads; priority loads 271.3/462 during restores
@@ -466,10 +471,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - FP16 equation sum, stage 8 to 9
      - 308,829
    * - chr_tile_fetch
-     - +121.7
-     - +170.6
-     - tile table head into the chunk count
-     - 38,840
+     - +128.6 (+121.7 with the registered read queue alone, +13.7 before either)
+     - +170.6 (before the stream-ready flags and the dropped jobs' generation)
+     - slot input into the table's stale flags
+     - 37,512
    * - chr_cmd
      - +429.9
      - +682.5
@@ -481,10 +486,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - port to the texel count
      - 10,058
    * - chr_tile_buf
-     - +210.0 (-125.0 before the load addresses were summed from registers)
+     - +210.8 with a preparation engine per slot (+210.0 with one)
      - not run after the change (-179.1 before)
      - pitch multiply
-     - 268,417
+     - 310,721 (268,417 with one preparation engine)
    * - chr_mem_port
      - +15.4 (+66.9 before the six-burst queues)
      - not run
