@@ -932,9 +932,15 @@ module chr_axi_mem
     end
   end
 
-  // Valid outputs of the master are low while it is in reset.
+  // Valid outputs of the master are low while it is in reset. A run that starts the block in
+  // two states (+two_state_start) skips the first edge, because a reset that is already low
+  // at time 0 gives such a start no falling edge and its flops take the reset at that edge.
+  bit two_state_start;
+  initial two_state_start = $test$plusargs("two_state_start");
+
   always @(posedge clk_i) begin
-    if (!rst_ni && (awvalid_i !== 1'b0 || wvalid_i !== 1'b0 || arvalid_i !== 1'b0)) begin
+    if (!rst_ni && !(two_state_start && cycle_q == 0) &&
+        (awvalid_i !== 1'b0 || wvalid_i !== 1'b0 || arvalid_i !== 1'b0)) begin
       protocol_error("master valid during reset");
     end
   end
