@@ -4,7 +4,9 @@
 # Runs named in the list's .weights file start first, heaviest first, then the rest in list
 # order, so that the longest runs do not start last. Weight lines: RUN SECONDS, where RUN is
 # the name of the run's log (tb_small-preempt_random-2). The seconds of a previous run in the
-# same folder take precedence.
+# same folder take precedence. Runs named in the list's .two_state file, one a line, start the
+# block in two states from a random state drawn from the run's seed. The other runs and every
+# regs_* and reset_* test start from unknown values.
 set -u
 list=$1
 out=${2:-build/sim}
@@ -16,14 +18,34 @@ mkdir -p "$out"
 # SIM_THREADS gives a long run alone more.
 threads=${SIM_THREADS:-1}
 
+# Two-state runs; SIM_TWO_STATE=0 runs the whole list in four states
+two_state_file=${list%.list}.two_state
+[ "${SIM_TWO_STATE:-1}" = 0 ] && two_state_file=/dev/null
+[ -r "$two_state_file" ] || two_state_file=/dev/null
+export two_state_file
+
 run_one() {
   local flist=$1 top=$2 test=$3 seed=$4 mark=$5 out=$6 threads=$7
   local name log status start
+  local -a state timer
   name="$(basename "$flist" .f)-$test-$seed"
   log="$out/$name.log"
+  state=()
+  case $test in
+    regs_*|reset_*) ;;
+    *)
+      if grep -qx "$name" <(sed 's/#.*//; s/[[:space:]]*$//' "$two_state_file"); then
+        state=(--two-state="random:$seed" --two-state-module chr_rbe +two_state_start)
+      fi
+      ;;
+  esac
+  # CPU seconds (user and system) of the run go to NAME.cpu beside its log
+  timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -f '%U %S' -o "$out/$name.cpu")
   start=$(date +%s)
-  poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 \
-    -f "$flist" --top "$top" --seed "$seed" "+test=$test" >"$log" 2>&1
+  "${timer[@]}" poppy sim --threads "$threads" --build-threads "$threads" \
+    --stop-after-errors 100 "${state[@]}" -f "$flist" --top "$top" --seed "$seed" \
+    "+test=$test" >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
     result=PASS
