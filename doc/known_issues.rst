@@ -128,14 +128,16 @@ CI time
   85 to 155 s a run, because each keeps its doorbells and its victim must outlast the last of
   them. The short model latencies after the last doorbell left ``preempt_grant_order`` on the
   small build in the same clock, for a reason not found.
-- The heavy runs named in ``dv/tests/tests.two_state`` start the block in two states from a
-  random state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a
-  time, 16 took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21
-  to 52%, and all 17 passed both ways. The small build's ``isolation`` saved only 14% and keeps
-  the four-state start. The rest of the list was not yet run in two states, so it keeps the
-  four-state start too, as do the regs, reset, unit and gate-level tests. In two states the
-  block's own checks for unknown values cannot fire, and the runs that keep the four-state
-  start still make them.
+- The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
+  state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
+  took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
+  and all 17 passed both ways. The small build's ``isolation`` saved only 14% and keeps the
+  four-state start. Another 188 top-level runs of 30 s or more in ``tests.weights`` passed in
+  two states with the same runner and are listed too, without a four-state measurement of
+  each. Together the 204 runs hold 14,494 of the 16,686 s of ``tests.weights``. The shorter
+  runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
+  start. In two states the block's own checks for unknown values cannot fire, so only the runs
+  with the four-state start still make them.
 
 Weaknesses
 ==========
