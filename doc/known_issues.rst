@@ -165,6 +165,16 @@ CI time
   recorded time would need about 13,500 s of CPU besides the builds, more than CI's 120
   minutes on 2 cores can hold beside ``make test``. CI can run neither the list nor a smoke
   run of a few tests, since the two builds alone exceed that budget.
+- The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
+  state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
+  took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
+  and all 17 passed both ways. The small build's ``isolation`` saved only 14% and keeps the
+  four-state start. Another 188 top-level runs of 30 s or more in ``tests.weights`` passed in
+  two states with the same runner and are listed too, without a four-state measurement of
+  each. Together the 204 runs hold 14,494 of the 16,686 s of ``tests.weights``. The shorter
+  runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
+  start. In two states the block's own checks for unknown values cannot fire, so only the runs
+  with the four-state start still make them.
 
 Weaknesses
 ==========
