@@ -292,3 +292,106 @@ and what is left of it stands in doc/known_issues.rst.
        ``request_in_limit`` assertion, ``shared_restore_unaligned``,
        ``shared_restore_regulated``.
 
+
+Fourth review
+=============
+
+The per-slot preparation engines, the feed of a slot only once its stream is in, the
+generation bit of tile fetch's stream reads and the store acknowledgement by the job's context
+were reviewed from the requirements and the specification alone. Each case below was worked
+by hand from the specification's text and none has been simulated yet, so each needs a
+directed test before it counts as confirmed. They stand in doc/known_issues.rst.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 10 26 20
+
+   * - #
+     - failing case
+     - severity
+     - proposed fix
+     - covered by
+   * - R4-1
+     - A context at 1 byte per clock has a 1,000-record stream. Its tile is fed after 120
+       records, and the other 880 arrive at its token rate, about 52,000 clocks in which no
+       other slot is fed.
+     - isolation breach
+     - End a starved feed with a resumable PRIM_END and feed it again later, or fetch the rest
+       of a fed stream exempt and charged.
+     - no test yet
+   * - R4-2
+     - A dropped tile's table-entry read waits at tile fetch's read client for the dropped
+       context's tokens (about 7,200 clocks after a save's debt), because that client never
+       signals a drop, and the priority job for the slot is taken only after it closes.
+     - target missed
+     - Tag the table read with the generation bit and signal the drop to the port, as the tile
+       buffer does.
+     - no test yet
+   * - R4-3
+     - ``stream_ready`` is high for a slot whose job tile fetch has not yet taken, so a
+       clear-only tile can be fed with nothing fetched.
+     - isolation breach
+     - Lower it from the clock a job for the slot is offered.
+     - no test yet
+   * - R4-4
+     - After one preemption the dropped tile and the restore can hold both slots, both
+       protected, and the next priority doorbell waits for the victims' token rates (over
+       8,000 clocks in the worked case).
+     - target missed
+     - Allow one protected slot at a time, and issue a protected tile's reads exempt and
+       charged.
+     - no test yet
+   * - R4-5
+     - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
+       priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.
+     - hang, unclear specification
+     - State that protection covers PREPARE and apply the fix of R4-4.
+     - ``preempt_frequent`` holds its bound on the present RTL. The case is not built.
+   * - R4-6
+     - A slot released by a fault or reset in PREPARE keeps its generation, so the halted
+       context's late load beats can be written into the next context's bank. Tile fetch's
+       halted job has the same hole.
+     - data corruption, isolation breach
+     - Advance the generation and signal the drop when a halt or reset releases a PREPARE slot
+       or ends a fetch job, or hold the release until the reads are back.
+     - no test yet
+   * - R4-7
+     - The drain allowance of the preemption cost C ignores texture work. 256 quads at 16x
+       trilinear need at least 4,596 clocks to drain, and the priority tile enters RASTER no
+       earlier than 6,132 clocks after its doorbell.
+     - target missed
+     - Bound the texture steps a context may have in flight and restate C from that bound.
+     - no test yet
+   * - R4-8
+     - C takes the restore at one beat per clock, but restore reads start from the save's debt
+       at the victim's rate (about 7,700 clocks at 8 bytes per clock against 1,032).
+     - wrong bound
+     - Add the restore at the victim's rate to C, or issue restores exempt.
+     - no test yet
+   * - R4-9
+     - The regulator's window bound fails after a save's debt, and the per-context drop and
+       exempt signals also free the context's live reads in its other slot.
+     - wrong bound, bounded bypass
+     - State the bound for windows that start with a non-negative bucket, and name the slot's
+       generation in the drop and the victim slot in the exemption.
+     - no test yet
+   * - R4-10
+     - A priority doorbell stops and saves a victim even when the priority bucket is empty,
+       and the freed slot then goes by round-robin, so the save can be wasted.
+     - target missed, unclear specification
+     - Preempt only while the bucket is positive and give a slot freed by a preemption to the
+       priority context.
+     - no test yet
+   * - R4-11
+     - The pulse that takes back a waiting next tile also reaches the rasterizer and stops the
+       current tile, which has a next tile and must not be stopped.
+     - unclear specification
+     - Apply the move rule to take-backs and state the order of the two re-grants.
+     - no test yet
+
+Rules the review found unstated: the tile fetch buffer's size and split, the priority bucket's
+units and start value, whether two contexts may both be priority contexts, when a slot's job
+changes relative to its store, how a save's acknowledgement is told from a store's, whether the
+generation wait applies to loads and restores, whether a second stop of a stopped slot is
+ignored, the write data buffered per context at the port, and where a restore job's 120
+records count from.
