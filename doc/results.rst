@@ -356,70 +356,73 @@ builds), ``chr_tile_buf_load.orphan_read`` (``preempt_drop_prepare`` on both bui
 Synthesis
 =========
 
-Both builds of the whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a
-2.6 ns clock (``make synth``), on the RTL before the memory port's six-burst queues, the tile
-buffer's registered load addresses and the scheduler's stop after PRIM_END were merged. Worst
-slack per unit, as read from the endpoint report:
+The whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a 2.6 ns clock
+(``make synth``), on the RTL of this release. Worst slack per unit, as read from the endpoint
+report, with the earlier run (on the RTL before the memory port's six-burst queues, the tile
+buffer's registered load addresses, the scheduler's stop after PRIM_END and the restructured
+paths below) beside it:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - large build (ps)
-     - small build (ps)
      - worst path, large build
-   * - chr_rop
-     - -159.0
-     - -228.3 (FP16 equation sum, stage 8 to 9)
-     - FP16 source inverse, stage 2 to 3
-   * - chr_mem_port
-     - -146.6
-     - +117.8
-     - tile fetch's request queue count into the read client's accept register
-   * - chr_setup
-     - -136.1
-     - +44.3
-     - plane constant product into its sum
-   * - chr_order
-     - -127.5
-     - +259.2
-     - retired tag into the issue stage's ready store
+     - earlier run, large and small build (ps)
    * - chr_tex_unit
-     - -81.7
-     - +43.0
-     - cache tag stage into the pinned flags
+     - -246.6
+     - cache tag stage's head register into the line valid flags
+     - -81.7 and +43.0
    * - chr_zs
-     - -21.4
-     - +82.3
-     - stage 1 operands into the evaluation corners
+     - +45.2
+     - evaluation base sum into the stage 4 fragment
+     - -21.4 and +82.3
    * - chr_tile_buf
-     - -2.1
-     - +5.4
-     - load pitch product into its low sum
-   * - chr_raster
-     - +7.2
-     - -107.1 (edge step into the coverage stage)
-     - coverage stage 1 into stage 2
-   * - chr_tile_fetch
-     - +28.0
-     - +312.5
-     - record step into the chunk count
-   * - chr_dispatch
-     - +79.3
-     - +193.8
-     - reciprocal into the piece stage
+     - +50.1
+     - store data into the resolve's partial sum
+     - -2.1 and +5.4
    * - chr_ctx_sched
-     - +166.1
-     - +44.3
-     - grant share sum into the top register
+     - +73.4
+     - slot job into the waiting-tile store
+     - +166.1 and +44.3
+   * - chr_mem_port
+     - +91.8
+     - read credit into a client queue's head
+     - -146.6 and +117.8
+   * - chr_dispatch
+     - +148.3
+     - reciprocal into the piece stage
+     - +79.3 and +193.8
+   * - chr_tile_fetch
+     - +167.4
+     - record step into the table's stale flags
+     - +28.0 and +312.5
+   * - chr_setup
+     - +173.1
+     - second product into the facing numerator
+     - -136.1 and +44.3
+   * - chr_raster
+     - +199.5
+     - preparation stage 2 into stage 3
+     - +7.2 and -107.1
+   * - chr_rop
+     - +220.4
+     - FP16 equation sum, stage 8 to 9
+     - -159.0 and -228.3
+   * - chr_order
+     - +236.0
+     - intake read pointer into a lane's pending-late flags
+     - -127.5 and +259.2
    * - chr_cmd, chr_hiz, chr_regs
      - met
+     - not among the 20,000 worst endpoints
      - met
-     - not among the 20,000 worst endpoints, except chr_cmd at +451.5 on the small build
 
-The large build has 2,985,238 cells (585,757 registers) in 548,580 um2, with a total negative
-slack of 25,861 ps. The small build has 1,627,602 cells (313,125 registers) in 300,970 um2,
-with 2,983 ps.
+On the large build every one of the 1,389 endpoints that miss lies in the texture cache's tag
+stage (1,387 of them in the second texture unit), on the lookup through the allocation into
+the line flags and pin counts. The large build has 3,061,222 cells in 557,768 um2, with a total
+negative slack of 93,022 ps, and the run took 1,180 s of CPU in 11.4 GB. The earlier run had
+2,985,238 cells (548,580 um2) on the large build and 1,627,602 cells (300,970 um2) on the small.
 
 Each unit of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
 ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
