@@ -15,9 +15,10 @@ Missed targets
   lookup, the allocation and the line update share one clock. A version that read the pinned
   flags before the grant moved the miss onto this same path in unit synthesis (-106.9 ps) and
   was not merged. The fix is to update the pin counts a clock after the lookup and patch them
-  into the next read like the other line updates. The small build of this release has not been
-  synthesized as a whole; the earlier run missed by 228 ps on chr_rop's FP16 sum, which now
-  meets on both builds in unit synthesis (+336.8 ps small).
+  into the next read like the other line updates. The small build misses by 89.7 ps (total
+  negative slack 560 ps) on the texel address stage's probe offset product, which had 13.1 ps in
+  unit synthesis, and by 39.5 ps on a path from the scheduler's slot job into the tile buffer's
+  clear flags, which runs between two units.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup and hold at both
   corners with no router DRC fault, no unrouted net and a proof of equivalence (``make

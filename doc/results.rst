@@ -356,72 +356,94 @@ builds), ``chr_tile_buf_load.orphan_read`` (``preempt_drop_prepare`` on both bui
 Synthesis
 =========
 
-The whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a 2.6 ns clock
-(``make synth``), on the RTL of this release. Worst slack per unit, as read from the endpoint
-report, with the earlier run (on the RTL before the memory port's six-burst queues, the tile
-buffer's registered load addresses, the scheduler's stop after PRIM_END and the restructured
-paths below) beside it:
+Both builds of the whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a
+2.6 ns clock (``make synth``), on the RTL of this release. Worst slack per unit, as read from
+the endpoint report, with the earlier run (on the RTL before the memory port's six-burst
+queues, the tile buffer's registered load addresses, the scheduler's stop after PRIM_END and
+the restructured paths below) beside it:
 
 .. list-table::
    :header-rows: 1
 
    * - unit
      - large build (ps)
+     - small build (ps)
      - worst path, large build
      - earlier run, large and small build (ps)
    * - chr_tex_unit
      - -246.6
+     - -89.7 (texel address stage probe product)
      - cache tag stage's head register into the line valid flags
      - -81.7 and +43.0
-   * - chr_zs
-     - +45.2
-     - evaluation base sum into the stage 4 fragment
-     - -21.4 and +82.3
    * - chr_tile_buf
      - +50.1
+     - -39.5 (scheduler slot job into the tile buffer's clear flags)
      - store data into the resolve's partial sum
      - -2.1 and +5.4
-   * - chr_ctx_sched
-     - +73.4
-     - slot job into the waiting-tile store
-     - +166.1 and +44.3
+   * - chr_zs
+     - +45.2
+     - +31.6
+     - evaluation base sum into the stage 4 fragment
+     - -21.4 and +82.3
    * - chr_mem_port
      - +91.8
+     - +12.6
      - read credit into a client queue's head
      - -146.6 and +117.8
+   * - chr_ctx_sched
+     - +73.4
+     - +201.1
+     - slot job into the waiting-tile store
+     - +166.1 and +44.3
    * - chr_dispatch
      - +148.3
+     - +177.6
      - reciprocal into the piece stage
      - +79.3 and +193.8
    * - chr_tile_fetch
      - +167.4
+     - +154.4
      - record step into the table's stale flags
      - +28.0 and +312.5
    * - chr_setup
      - +173.1
+     - +156.8
      - second product into the facing numerator
      - -136.1 and +44.3
    * - chr_raster
      - +199.5
+     - +176.8
      - preparation stage 2 into stage 3
      - +7.2 and -107.1
    * - chr_rop
      - +220.4
+     - +148.1
      - FP16 equation sum, stage 8 to 9
      - -159.0 and -228.3
    * - chr_order
      - +236.0
+     - +259.2
      - intake read pointer into a lane's pending-late flags
      - -127.5 and +259.2
-   * - chr_cmd, chr_hiz, chr_regs
+   * - chr_hiz
+     - met
+     - +360.3
+     - not among the 20,000 worst endpoints on the large build
+     - met
+   * - chr_cmd, chr_regs
+     - met
      - met
      - not among the 20,000 worst endpoints
      - met
 
 On the large build every one of the 1,389 endpoints that miss lies in the texture cache's tag
 stage (1,387 of them in the second texture unit), on the lookup through the allocation into
-the line flags and pin counts. The large build has 3,061,222 cells in 557,768 um2, with a total
-negative slack of 93,022 ps, and the run took 1,180 s of CPU in 11.4 GB. The earlier run had
+the line flags and pin counts. The small build misses on the texture unit's texel address
+stage (a probe offset product, +13.1 ps in unit synthesis) and on a path from the scheduler's
+slot job into the tile buffer's clear flags, which unit synthesis does not see. The large
+build has 3,061,222 cells in 557,768 um2 with a total negative slack of 93,022 ps, and took
+1,180 s of CPU in 11.4 GB. The small build has 1,660,284 cells in 306,167 um2 with a total
+negative slack of 560 ps, and took 473 s of CPU in 5.0 GB. The earlier run had
 2,985,238 cells (548,580 um2) on the large build and 1,627,602 cells (300,970 um2) on the small.
 
 Each unit of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
