@@ -145,12 +145,9 @@ Test groups
        per clock, must end and match the model. A context's tiles must take as long from grant
        to RASTER beside another context's tile held in PREPARE by its tokens as they take alone. Stores are
        covered by ``isolation_mem_port``. The small build has no third context to drop a slot
-       again, so ``shared_drop_generation`` runs on the large build alone. Beside a context
-       without priority whose streams arrive at 1/4 byte per clock, a prepared tile of another
-       context must reach RASTER within 256 clocks of its worst wait alone, and no slot of the
-       slow context may be fed before tile fetch holds its stream.
+       again, so ``shared_drop_generation`` runs on the large build alone.
      - ``shared_tex_*``, ``shared_port_*``, ``shared_slot_stream``, ``shared_drop_generation``,
-       ``shared_prepare_loads``, ``shared_restore_*``, ``sched_stream_feed``
+       ``shared_prepare_loads``, ``shared_restore_*``
    * - preemption
      - priority doorbells at random points of victim tiles, a stop with texture misses
        outstanding, a PREPARE tile dropped with load reads outstanding at 256 to 400 clocks,

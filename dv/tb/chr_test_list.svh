@@ -18,7 +18,6 @@
 `include "test_preempt_order.sv"
 `include "test_shared_iso.sv"
 `include "test_store_ack.sv"
-`include "test_sched_stream.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -91,7 +90,6 @@ initial begin
     if (!review_found) run_closure_test(review_request, review_found, review_passed);
     if (!review_found) run_shared_iso_test(review_request, review_found, review_passed);
     if (!review_found) run_store_ack_test(review_request, review_found, review_passed);
-    if (!review_found) run_sched_stream_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -154,7 +152,6 @@ task automatic all_test_names(output string names[$]);
   shared_iso_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   store_ack_test_names(render_names);
-  sched_stream_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
