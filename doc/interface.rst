@@ -765,16 +765,6 @@ A priority context (CTRL.PRIORITY) has a time bucket that fills by its weight sh
 clock up to PRIO_BURST and is charged one per clock while its tile is in RASTER. While its
 bucket is positive it is granted ahead of the round-robin order.
 
-One slot is fed at a time, and a slot is fed only once its preparation is done and tile fetch
-holds its stream (``stream_ready_o`` of chr_tile_fetch), so that a context whose stream reads
-wait for tokens never holds the feed for another. The tiles of a context are fed in the order
-they were granted. A prepared tile whose stream is in is fed ahead of an older tile of
-another context that cannot be fed yet, unless that tile is of a priority context. A priority
-tile is fed once it is prepared, without waiting for its stream, because the tiles it would
-hold back can be preempted for it. A stream longer than tile fetch's buffer is fed once 120 of
-its records are in, and its later records can still hold the feed at its context's token
-rate.
-
 Preemption
 ----------
 
@@ -1108,7 +1098,6 @@ slot_state_o       out slot_state_e [NumSlots]
 slot_job_o         out tile_job_t [NumSlots]                  job held by each slot
 preempt_valid_o    out pulse, with preempt_slot_o             stop or drop this slot's job
 fetch_done_i       in  pulse, with fetch_done_slot_i          PRIM_END of the slot sent
-stream_ready_i     in  [NumSlots]                             tile fetch holds the stream
 raster_done_cut_i  in  1, with raster_done_i                  stopped with work left ...
 raster_done_resume_i in resume_t                              ... resuming here
 raster_block_i     in  pulse, with raster_block_slot_i        an 8x8 block finished
@@ -1123,8 +1112,7 @@ tex_pass_desc_o    out addr_t                                 ... with this TEX_
 
 A slot moves FREE, PREPARE, RASTER, DRAIN, STORE and back to FREE. At most one slot is fed,
 which is the slot named by ``raster_slot_o`` while ``raster_go_o`` is high. A slot enters
-RASTER, and is fed, when its preparation is done, ``stream_ready_i`` is high for it (unless
-it is a priority tile) and no slot is fed (Scheduling). Feeding ends at
+RASTER, and is fed, when its preparation is done and no slot is fed. Feeding ends at
 ``fetch_done_i`` for the slot, when tile fetch has sent its PRIM_END, so the next slot can
 enter RASTER while the rasterizer still works on the previous one, and two slots can be in
 RASTER at once. A slot enters DRAIN at ``raster_done_i`` and STORE when ``slot_idle_i`` is
@@ -1164,7 +1152,6 @@ rd_room_i          in  [NumContexts]                          chr_mem_port's rd_
 prim_*_o/i             prim_t                                 to chr_setup
 preempt_valid_i    in  pulse, with preempt_slot_i             stop or drop the slot's job
 fetch_done_o       out pulse, with fetch_done_slot_o          the job's PRIM_END was sent
-stream_ready_o     out [NumSlots]                             the slot's job holds its stream
 fault_o            out fault_evt_t pulse                      BAD_RECORD
 ================== === ====================================== ==============================
 
@@ -1182,16 +1169,6 @@ sends PRIM_END alone. A state record with an invalid field faults with the state
 address. It prefetches the
 next job's stream but sends a job's primitives only while ``raster_go_i`` is high and
 ``raster_slot_i`` is the job's slot. A halted context's job ends at once with PRIM_END.
-
-A dropped job closes once its table entry is read. Its stream reads still in flight carry the
-slot's generation bit in their tag, and their beats are thrown away, so the slot takes its next
-job without waiting for them. Only a second dropped job of the slot waits until those reads
-are back.
-
-``stream_ready_o[s]`` is high while the job of slot s has its table entry and either every
-record of its stream in the buffer or at least 120 records ahead of the last one sent, and
-while slot s has no job or a job that ends without records (empty, faulted, halted or
-dropped). It falls in the clock after a job of the slot is taken.
 
 chr_setup
 ---------

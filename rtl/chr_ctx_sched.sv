@@ -41,7 +41,6 @@ module chr_ctx_sched
     output slot_t     preempt_slot_o,
     input  logic      fetch_done_i,
     input  slot_t     fetch_done_slot_i,
-    input  logic [NumSlots-1:0] stream_ready_i,  // tile fetch holds the slot's stream
 
     // TILE BUFFER
     output logic                       prep_valid_o,
@@ -351,22 +350,14 @@ module chr_ctx_sched
   // PREPARE ORDER
   // Tiles enter RASTER in grant order, a next tile still waiting for its
   // slot included. With two slots the older of two waiting tiles is the one
-  // not granted last. A slot is fed only once tile fetch holds its stream.
+  // not granted last.
   // An older tile held for its previous pass is passed only by a priority
   // tile, by a tile of its own context, or while its context has dropped or
   // saved tiles of that previous pass to grant again. Those need this slot
   // before the held tile can start.
-  // A tile of another context that cannot be fed yet is passed too, so that
-  // a context whose loads or stream reads wait for tokens does not hold the
-  // feed for the others. A context's own tiles keep their order, and a
-  // priority tile is passed only by another priority tile. A priority tile
-  // is fed without waiting for its stream, because a tile that would wait
-  // behind it could be preempted for it anyway.
   logic [NumSlots-1:0] in_prepare;
   logic [NumSlots-1:0] waiting;  // granted, not yet in RASTER
   logic [NumSlots-1:0] blocked;  // held until an older pass of its context ends
-  logic [NumSlots-1:0] stream_in;  // tile fetch holds the stream, or need not
-  logic [NumSlots-1:0] feedable;  // prepared, with its stream at tile fetch
   ctx_t [NumSlots-1:0] waiting_ctx;
   logic [NumSlots-1:0] oldest_prepare;
   logic [NumSlots-1:0] feed_ok;
@@ -377,18 +368,13 @@ module chr_ctx_sched
     assign waiting_ctx[s] = pre_valid[s] ? pre_ctx[s] : slot_ctx[s];
     assign blocked[s] = waiting[s] && (pre_valid[s] ? (pre_seq[s] != old_seq[pre_ctx[s]]) :
         (seq[s] != old_seq[slot_ctx[s]]));
-    assign stream_in[s] = stream_ready_i[s] || prio_q[slot_ctx[s]];
-    assign feedable[s] = in_prepare[s] && prepared[s] && stream_in[s];
     assign oldest_prepare[s] = in_prepare[s] &&
         (!waiting[NumSlots-1-s] || (slot_t'(s) != last_grant));
-    assign feed_ok[s] = stream_in[s] && (oldest_prepare[s] ||
-        (in_prepare[s] && blocked[NumSlots-1-s] &&
-         (prio_q[slot_ctx[s]] || (waiting_ctx[NumSlots-1-s] == slot_ctx[s]) ||
-          behind[waiting_ctx[NumSlots-1-s]])) ||
+    assign feed_ok[s] = oldest_prepare[s] || (in_prepare[s] && blocked[NumSlots-1-s] &&
+        (prio_q[slot_ctx[s]] || (waiting_ctx[NumSlots-1-s] == slot_ctx[s]) ||
+         behind[waiting_ctx[NumSlots-1-s]])) ||
         (in_prepare[s] && prio_q[slot_ctx[s]] && pre_valid[NumSlots-1-s] &&
-         !prio_q[pre_ctx[NumSlots-1-s]]) ||
-        (in_prepare[s] && (waiting_ctx[NumSlots-1-s] != slot_ctx[s]) &&
-         !feedable[NumSlots-1-s] && !prio_q[waiting_ctx[NumSlots-1-s]]));
+         !prio_q[pre_ctx[NumSlots-1-s]]);
   end
 
   // PREEMPTION

@@ -146,7 +146,6 @@ module chr_rbe
   slot_t                             preempt_slot;
   logic                              fetch_done;
   slot_t                             fetch_done_slot;
-  logic               [NumSlots-1:0] stream_ready;
   logic                              prep_drop;
   slot_t                             prep_drop_slot;
   logic                              store_save;
@@ -395,7 +394,6 @@ module chr_rbe
     .preempt_slot_o    (preempt_slot),
     .fetch_done_i      (fetch_done),
     .fetch_done_slot_i (fetch_done_slot),
-    .stream_ready_i    (stream_ready),
     .prep_valid_o      (prep_valid),
     .prep_ready_i      (prep_ready),
     .prep_o            (prep_job),
@@ -442,7 +440,6 @@ module chr_rbe
     .preempt_slot_i(preempt_slot),
     .fetch_done_o  (fetch_done),
     .fetch_done_slot_o(fetch_done_slot),
-    .stream_ready_o(stream_ready),
     .rd_req_valid_o(rd_req_valid[RdFetch]),
     .rd_req_ready_i(rd_req_ready[RdFetch]),
     .rd_req_o      (rd_req[RdFetch]),

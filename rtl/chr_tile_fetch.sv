@@ -20,7 +20,6 @@ module chr_tile_fetch
     input  slot_t preempt_slot_i,
     output logic  fetch_done_o,
     output slot_t fetch_done_slot_o,
-    output logic [NumSlots-1:0] stream_ready_o,  // the slot's job holds its stream
 
     // RdFetch client
     output logic        rd_req_valid_o,
@@ -112,12 +111,8 @@ module chr_tile_fetch
   step_t [NumSlots-1:0] committed_q;
   logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_d;  // stream reads in flight
   logic [NumSlots-1:0][OutstandingWidth-1:0] outstanding_q;
-  logic [NumSlots-1:0] dropped_d;  // closes once its entry is read
+  logic [NumSlots-1:0] dropped_d;  // closes once its reads are back
   logic [NumSlots-1:0] dropped_q;
-  logic [NumSlots-1:0] gen_d;  // generation of the slot's job, carried in its stream tags
-  logic [NumSlots-1:0] gen_q;
-  logic [NumSlots-1:0][OutstandingWidth-1:0] old_out_d;  // stream reads of a dropped job
-  logic [NumSlots-1:0][OutstandingWidth-1:0] old_out_q;
   logic [NumSlots-1:0] stop_d;  // ends with a cut PRIM_END
   logic [NumSlots-1:0] stop_q;
   logic [NumSlots-1:0][15:0] next_rec_d;  // first record not sent
@@ -288,12 +283,10 @@ module chr_tile_fetch
 
   // STREAM BUFFER
   logic [SlotWidth-1:0] rsp_slot;
-  logic rsp_gen;
   logic [ChunkIdxWidth-1:0] rsp_chunk;
   logic [ChunkShift-1:0] rsp_rec;
   logic [BankWidth-1:0] rsp_bank;
   logic stream_rsp;
-  logic stream_old;  // a beat of a dropped job's read
   logic stream_write;
   logic buf_read;
   logic [$clog2(BufDepth)-1:0] buf_raddr;
@@ -302,12 +295,10 @@ module chr_tile_fetch
   logic [RecIdxWidth-1:0] rec_slot;
 
   assign rsp_slot = rsp_q.tag[ChunkIdxWidth+:SlotWidth];
-  assign rsp_gen = rsp_q.tag[ChunkIdxWidth+SlotWidth];
   assign rsp_chunk = rsp_q.tag[ChunkIdxWidth-1:0];
   assign rsp_rec = ChunkShift'(rsp_beat >> BankWidth);
   assign rsp_bank = rsp_beat[BankWidth-1:0];
-  assign stream_old = rsp_valid_q && (rsp_kind == TagStream) && (rsp_gen != gen_q[rsp_slot]);
-  assign stream_rsp = rsp_valid_q && (rsp_kind == TagStream) && (rsp_gen == gen_q[rsp_slot]);
+  assign stream_rsp = rsp_valid_q && (rsp_kind == TagStream);
   assign stream_write = stream_rsp && !killed_q[rsp_slot];
   assign buf_waddr = {rsp_slot, rsp_chunk, rsp_rec};
   assign buf_raddr = {act, rec_slot};
@@ -439,7 +430,6 @@ module chr_tile_fetch
       .stream_i      (stream_q),
       .count_i       (count_q),
       .chunks_i      (chunks_q),
-      .gen_i         (gen_q),
       .committed_i   (committed_q),
       .state_want_i  (state_want),
       .state_req_i   (state_req),
@@ -471,8 +461,6 @@ module chr_tile_fetch
     committed_d = committed_q;
     outstanding_d = outstanding_q;
     dropped_d = dropped_q;
-    gen_d = gen_q;
-    old_out_d = old_out_q;
     stop_d = stop_q;
     next_rec_d = next_rec_q;
     state_idx_d = state_idx_q;
@@ -488,9 +476,6 @@ module chr_tile_fetch
         outstanding_d[s] = outstanding_q[s] + 1'b1;
       end else if (!stream_grant[s] && stream_rsp && rsp_q.last && (rsp_slot == slot_t'(s))) begin
         outstanding_d[s] = outstanding_q[s] - 1'b1;
-      end
-      if (stream_old && rsp_q.last && (rsp_slot == slot_t'(s))) begin
-        old_out_d[s] = old_out_q[s] - 1'b1;
       end
     end
 
@@ -531,12 +516,8 @@ module chr_tile_fetch
 
     // Preemption
     // The job being fed stops at its next record. Any other open job is
-    // dropped: it is killed, sends nothing, and closes once its table entry
-    // is read. Its stream reads still in flight are counted apart and their
-    // beats, which carry the old generation, are thrown away, so the slot's
-    // next job does not wait for reads that its context's tokens hold back.
-    // A second dropped job of the slot waits until those are back. A job
-    // already closed has sent its PRIM_END.
+    // dropped: it is killed, sends nothing, and closes once its stream
+    // reads have returned. A job already closed has sent its PRIM_END.
     if (preempt_valid_i && open_q[preempt_slot_i]) begin
       if (stop_now) begin
         stop_d[preempt_slot_i] = 1'b1;
@@ -545,17 +526,10 @@ module chr_tile_fetch
         dropped_d[preempt_slot_i] = 1'b1;
       end
     end
-    // A dropped job is killed, so it takes no stream grant, and the close is
-    // decided from registers alone.
     for (int s = 0; s < NumSlots; s++) begin
-      if (dropped_q[s] && known_q[s] && ((outstanding_q[s] == '0) || (old_out_q[s] == '0))) begin
+      if (dropped_q[s] && known_q[s] && (outstanding_q[s] == '0) && !stream_grant[s]) begin
         open_d[s]    = 1'b0;
         dropped_d[s] = 1'b0;
-        if (outstanding_q[s] != '0) begin
-          old_out_d[s] = outstanding_d[s];
-          outstanding_d[s] = '0;
-          gen_d[s] = !gen_q[s];
-        end
       end
     end
 
@@ -596,27 +570,6 @@ module chr_tile_fetch
     end
   end
 
-  // STREAM READY
-  // A job is ready to be fed once its whole stream is in, or as much of it
-  // as the buffer takes, so that a context whose reads wait for tokens does
-  // not hold the feed. A job with nothing to read is ready at once. The flag
-  // is cleared in the clock a job is taken, before its flags are current.
-  logic [NumSlots-1:0] ready_d;
-  logic [NumSlots-1:0] ready_q;
-
-  always_comb begin
-    for (int s = 0; s < NumSlots; s++) begin
-      ready_d[s] = !open_q[s] || killed_q[s] || halt_q[ctx_q[s]] || (known_q[s] &&
-          (err_q[s] || bad_q[s] || (count_q[s] == '0) || (arrived_q[s] >= step_t'(count_q[s])) ||
-           (arrived_q[s] - committed_q[s] >= step_t'(RecsPerBuf - RecsPerChunk))));
-      if (job_take && (job_i.slot == slot_t'(s))) begin
-        ready_d[s] = 1'b0;
-      end
-    end
-  end
-
-  assign stream_ready_o = ready_q;
-
   // Beat counters, per context because bursts of one context arrive in order
   always_comb begin
     beat_d = beat_q;
@@ -645,14 +598,11 @@ module chr_tile_fetch
       committed_q   <= '0;
       outstanding_q <= '0;
       dropped_q     <= '0;
-      gen_q         <= '0;
-      old_out_q     <= '0;
       stop_q        <= '0;
       next_rec_q    <= '0;
       state_idx_q   <= '0;
       live_q        <= '0;
       ending_q      <= '1;
-      ready_q       <= '1;
       beat_q        <= '0;
       rsp_valid_q   <= 1'b0;
     end else begin
@@ -672,14 +622,11 @@ module chr_tile_fetch
       committed_q   <= committed_d;
       outstanding_q <= outstanding_d;
       dropped_q     <= dropped_d;
-      gen_q         <= gen_d;
-      old_out_q     <= old_out_d;
       stop_q        <= stop_d;
       next_rec_q    <= next_rec_d;
       state_idx_q   <= state_idx_d;
       live_q        <= live_d;
       ending_q      <= ending_d;
-      ready_q       <= ready_d;
       beat_q        <= beat_d;
       rsp_valid_q   <= rd_rsp_valid_i;
     end
@@ -695,10 +642,6 @@ module chr_tile_fetch
   `CHR_ASSERT_KNOWN(rsp_valid_known, rd_rsp_valid_i)
   `CHR_ASSERT(job_held, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
   `CHR_ASSERT(stream_rsp_expected, stream_rsp |-> (outstanding_q[rsp_slot] != '0))
-  `CHR_ASSERT(old_rsp_expected, stream_old |-> (old_out_q[rsp_slot] != '0))
-  for (genvar s = 0; s < NumSlots; s++) begin : g_dropped_check
-    `CHR_ASSERT(dropped_not_granted, dropped_q[s] |-> !stream_grant[s])
-  end
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks
     `CHR_ASSERT(outstanding_bounded, outstanding_q[s] <= OutstandingWidth'(ChunksPerBuf))
@@ -713,7 +656,6 @@ module chr_tile_fetch
   end
   `CHR_COVER(job_dropped, preempt_valid_i && open_q[preempt_slot_i] &&
              !(raster_go_i && (raster_slot_i == preempt_slot_i)))
-  `CHR_COVER(dropped_reads_apart, (old_out_q != '0) && (open_q != '0))
 
   // FETCH DONE
   // Sent from the handshake itself, so the next slot's feed starts a clock

@@ -27,7 +27,6 @@ module chr_tile_fetch_req
     input logic  [NumSlots-1:0][ AddrWidth-7:0] stream_i,    // stream address / 64
     input logic  [NumSlots-1:0][          15:0] count_i,
     input logic  [NumSlots-1:0][ChunkWidth-1:0] chunks_i,    // stream reads issued
-    input logic  [NumSlots-1:0]                 gen_i,       // generation of each slot's job
     input logic  [NumSlots-1:0][ StepWidth-1:0] committed_i, // records sent on
 
     // Requests of the state cache and the table reader
@@ -81,7 +80,7 @@ module chr_tile_fetch_req
       stream_req[s].exempt = 1'b0;
       stream_req[s].tag = {
         TagStream,
-        (MemTagWidth - 2 - SlotWidth - ChunkIdxWidth)'(gen_i[s]),
+        (MemTagWidth - 2 - SlotWidth - ChunkIdxWidth)'(0),
         slot_t'(s),
         chunks_i[s][ChunkIdxWidth-1:0]
       };
@@ -149,7 +148,6 @@ module chr_tile_fetch_req
 
   // ASSERTIONS
   `CHR_ASSERT(req_has_room, req_push_valid |-> req_room[req_push_data.ctx])
-  `CHR_ASSERT(generation_fits, MemTagWidth - 2 - SlotWidth - ChunkIdxWidth >= 1)
   `CHR_ASSERT(one_grant, $onehot0({state_grant_o, table_grant_o, stream_grant_o}))
 
 endmodule

@@ -41,13 +41,11 @@ specification at the ports, registers and between units is `doc/interface.rst`.
 ## Features
 
 - Command rings with doorbells, render-pass decode and prefetch of the next pass.
-- Two tile slots, each with its own preparation, overlapped with rasterization, smooth weighted
-  round-robin of tile grants over the contexts, and a time bucket for a priority context. The
-  next tile of a slot is granted and its stream read while the slot drains and stores, moves
-  to the other slot if that one frees first, and a context's tiles reach RASTER and the store
-  in grant order. A slot is fed only once tile fetch holds its stream, and a ready tile passes
-  a tile of another context that is still waiting for its stream or its loads. The next slot
-  is fed to setup as soon as the previous one's last record has been sent, and tile fetch
+- Two tile slots with preparation overlapped with rasterization, smooth weighted round-robin of
+  tile grants over the contexts, and a time bucket for a priority context. The next tile of a
+  slot is granted and its stream read while the slot drains and stores, moves to the other
+  slot if that one frees first, and tiles reach RASTER and the store in grant order. The next
+  slot is fed to setup as soon as the previous one's last record has been sent, and tile fetch
   reads the stream 128 records ahead, so the large build keeps its lanes busy across tiles.
 - Preemption by a priority doorbell: PREPARE tiles are dropped with a slot generation that
   discards their late load beats, the fed tile stops at the end of its 8x8 block and is saved
