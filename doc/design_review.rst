@@ -262,12 +262,11 @@ and what is left of it stands in doc/known_issues.rst.
        and its stream then arrives at its token rate. Context 0's next tile, already prepared,
        waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
      - target missed
-     - A slot without priority is fed only once tile fetch holds its stream, and a ready tile
-       is fed ahead of another context's older tile that is not. Each slot has its own
-       preparation engine. Tile fetch closes a dropped job without waiting for its reads.
-       Fixed in part: a regulated context's store still holds its slot at its token rate, and
-       tile fetch still reads table entries in grant order.
-     - ``shared_prepare_loads``, ``sched_stream_feed``, ``tb_chr_tile_buf``.
+     - Each slot has its own preparation engine, so a slot waiting for its loads no longer
+       holds the other. Fixed in part: a feed only once tile fetch held the stream was built
+       and taken out, because it opened a gap between tiles of different contexts, so a
+       regulated context's tile still holds the feed while its stream arrives.
+     - ``shared_prepare_loads``, ``tb_chr_tile_buf``.
        ``shared_slot_stream`` stays a known failure. The loss split of ``isolation``
        (``+iso_split``) measures the slot waits.
    * - T4
@@ -298,7 +297,9 @@ Fourth review
 
 The per-slot preparation engines, the feed of a slot only once its stream is in, the
 generation bit of tile fetch's stream reads and the store acknowledgement by the job's context
-were reviewed from the requirements and the specification alone. Each case below was worked
+were reviewed from the requirements and the specification alone. The feed rule and the
+generation bit were taken out of the design afterwards (T3 above), so R4-1 and R4-3 no longer
+apply, and in R4-2 a dropped job at tile fetch now waits for its stream reads as well. Each case below was worked
 by hand from the specification's text and none has been simulated yet, so each needs a
 directed test before it counts as confirmed. They stand in doc/known_issues.rst.
 

@@ -47,16 +47,16 @@ Missed targets
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
   of the 24,886 extra per pass, ``+iso_split``).
-- Design review finding T3 is fixed in part. A slot is no longer fed before its stream is in,
-  but a regulated context's tile store still holds its slot at the context's token rate, and
-  DRAIN and STORE cannot be preempted. In ``shared_slot_stream`` context 1's tile is fed only
-  once its stream is in, so at context 0's doorbell it is storing 4 KiB at 1/4 byte per clock
-  in one slot or both. Context 0 took 51,013 clocks a pass beside it against 3,039 alone on
-  the large build, and 52,121 against 4,337 on the small (``make test``). Freeing the slot in
-  time needs that store to go without tokens while a priority tile waits for it, charged to
-  the context's bucket as a save is, which Regulators does not allow. A trial of that rule
-  reached 0.891 on the small build, and the test's bucket check counted 146 bursts without
-  tokens.
+- Design review finding T3 is fixed in part. Each slot now has its own preparation engine, so
+  a tile whose loads wait for its context's tokens no longer holds the other slot in PREPARE
+  (``shared_prepare_loads`` passes). A regulated context's tile still enters RASTER before its
+  stream is in and holds the feed. A feed of a slot only once tile fetch held its stream was
+  built and taken out again, because it left a gap between tiles of different contexts longer
+  than the texture latency, and ``texture_fmt_two_contexts`` no longer saw both contexts'
+  requests in flight together on the large build. It also left a regulated context's 4 KiB
+  store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
+  preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
+  3,039 alone on the large build.
 - Coverage (``make coverage``) was measured on 54 of the list's 316 runs, the tests meant for
   the cover points on both builds: lines 95.4% and branches 93.6% against 90%, with 52 of 55
   cover points hit (``doc/results.rst``). The rest of the list was not run for lack of CPU

@@ -32,7 +32,7 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.918 (125,310 and 136,539 clocks, as before the stream-ready feed)
+     - 0.918 (125,310 and 136,539 clocks)
      - 0.908 (232,246 and 255,677 clocks)
      - 0.90
      - ``make test`` (``isolation``)
@@ -205,10 +205,9 @@ and worst clocks, or the throughput ratio):
      - 294.2/963 and 294.7/963
      - pass
    * - ``shared_slot_stream``
-     - 3,039, then 51,013 and 51,013 clocks a pass (17,708 and 22,382 before the stream-ready
-       feed)
-     - 4,337, then 52,121 and 52,121 clocks a pass
-     - known failure (T3, a regulated store holds the slot)
+     - 3,039, then SLOTL clocks a pass
+     - 4,337, then SLOTS clocks a pass
+     - known failure (T3)
    * - ``shared_drop_generation``
      - dropped load reads answered 507 clocks after the drop
      - not run (no third context)
@@ -216,10 +215,6 @@ and worst clocks, or the throughput ratio):
    * - ``shared_prepare_loads`` (context 1's PREPARE to RASTER)
      - 1,078.2/1,724 alone and 912.0/912 beside
      - 1,784.2/2,889 alone and 1,528.2/1,712 beside
-     - pass
-   * - ``sched_stream_feed`` (context 0's prep_done to RASTER)
-     - 40.8/160 alone and 31.2/80 beside
-     - 44.2/178 alone and 34.2/88 beside
      - pass
    * - ``shared_restore_unaligned``, ``shared_restore_regulated``
      - 56 restore reads; priority loads 271.3/462 during restores
@@ -496,10 +491,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - FP16 equation sum, stage 8 to 9
      - 308,829
    * - chr_tile_fetch
-     - +128.6 (+121.7 with the registered read queue alone, +13.7 before either)
-     - +170.6 (before the stream-ready flags and the dropped jobs' generation)
-     - slot input into the table's stale flags
-     - 37,512
+     - +121.7 (+13.7 before the read queue presented its request from a register)
+     - +170.6
+     - tile table head into the chunk count
+     - 38,840
    * - chr_cmd
      - +429.9
      - +682.5

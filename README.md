@@ -41,8 +41,8 @@ specification at the ports, registers and between units is `doc/interface.rst`.
 ## Features
 
 - Command rings with doorbells, render-pass decode and prefetch of the next pass.
-- Two tile slots with preparation overlapped with rasterization, smooth weighted round-robin of
-  tile grants over the contexts, and a time bucket for a priority context. The next tile of a
+- Two tile slots, each with its own preparation engine, overlapped with rasterization, smooth
+  weighted round-robin of tile grants over the contexts, and a time bucket for a priority context. The next tile of a
   slot is granted and its stream read while the slot drains and stores, moves to the other
   slot if that one frees first, and tiles reach RASTER and the store in grant order. The next
   slot is fed to setup as soon as the previous one's last record has been sent, and tile fetch
