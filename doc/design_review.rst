@@ -222,8 +222,8 @@ Third review
 
 The per-context texture request port, the per-context descriptor fills, the cache's step order
 in an age pause and the per-context read room of the memory port were reviewed from the
-requirements and the specification alone. T1, T2, T4 and T5 are fixed. T3 is fixed in part,
-and what is left of it stands in doc/known_issues.rst.
+requirements and the specification alone. T1, T2, T4 and T5 are fixed. T3 is not, and it
+stands in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -262,11 +262,12 @@ and what is left of it stands in doc/known_issues.rst.
        and its stream then arrives at its token rate. Context 0's next tile, already prepared,
        waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
      - target missed
-     - Each slot has its own preparation engine, so a slot waiting for its loads no longer
-       holds the other. Fixed in part: a feed only once tile fetch held the stream was built
-       and taken out, because it opened a gap between tiles of different contexts, so a
-       regulated context's tile still holds the feed while its stream arrives.
-     - ``shared_prepare_loads``, ``tb_chr_tile_buf``.
+     - Each slot has its own preparation engine. Not fixed: a feed only once tile fetch held
+       the stream was built and taken out, because it opened a gap between tiles of different
+       contexts, and without it a regulated context's tile still holds the feed while its
+       stream arrives and ``shared_prepare_loads`` still fails.
+     - ``tb_chr_tile_buf``. ``shared_prepare_loads`` and ``shared_slot_stream`` stay known
+       failures.
        ``shared_slot_stream`` stays a known failure. The loss split of ``isolation``
        (``+iso_split``) measures the slot waits.
    * - T4

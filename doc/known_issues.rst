@@ -47,9 +47,9 @@ Missed targets
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
   of the 24,886 extra per pass, ``+iso_split``).
-- Design review finding T3 is fixed in part. Each slot now has its own preparation engine, so
-  a tile whose loads wait for its context's tokens no longer holds the other slot in PREPARE
-  (``shared_prepare_loads`` passes). A regulated context's tile still enters RASTER before its
+- Design review finding T3 is not fixed. Each slot now has its own preparation engine, but
+  ``shared_prepare_loads`` passed only together with the feed rule below and fails again
+  without it. A regulated context's tile still enters RASTER before its
   stream is in and holds the feed. A feed of a slot only once tile fetch held its stream was
   built and taken out again, because it left a gap between tiles of different contexts longer
   than the texture latency, and ``texture_fmt_two_contexts`` no longer saw both contexts'
@@ -98,6 +98,10 @@ does not fail on them.
   64 and all their misses fall in one cache bank, so the regulated context can hold that
   bank's 16 entries. With MISS_SHARE 32 each the test met its bounds in a trial run. Whether
   isolation of the miss entries is owed without partitioned miss shares is not stated.
+- ``shared_prepare_loads`` on both builds: context 1 prepared no tile beside context 0 and
+  its pass 2 did not end within the test's limit (43,660 clocks on the large build), with
+  both slots in PREPARE. It passed on both builds with the stream-ready feed, which was taken
+  out (T3, above).
 - ``shared_slot_stream`` on both builds: design review finding T3 (above). Besides its
   throughput, the test requires that context 1 never issues a burst without tokens and that
   its QUAD_COUNT matches the model exactly, so neither a stop of context 1's tile nor an

@@ -205,17 +205,17 @@ and worst clocks, or the throughput ratio):
      - 294.2/963 and 294.7/963
      - pass
    * - ``shared_slot_stream``
-     - 3,039, then SLOTL clocks a pass
-     - 4,337, then SLOTS clocks a pass
+     - 3,039, then 17,708 and 22,382 clocks a pass
+     - 4,337, then 18,881 and 24,242 clocks a pass
      - known failure (T3)
    * - ``shared_drop_generation``
      - dropped load reads answered 507 clocks after the drop
      - not run (no third context)
      - pass
    * - ``shared_prepare_loads`` (context 1's PREPARE to RASTER)
-     - 1,078.2/1,724 alone and 912.0/912 beside
-     - 1,784.2/2,889 alone and 1,528.2/1,712 beside
-     - pass
+     - 1,078.2/1,724 alone, no tile prepared beside
+     - not recorded
+     - known failure (T3)
    * - ``shared_restore_unaligned``, ``shared_restore_regulated``
      - 56 restore reads; priority loads 271.3/462 during restores
      - 72 restore reads; 366.0/779
