@@ -258,16 +258,18 @@ Verification
        1,870 and 10,241 on the small), and the third round reset during a save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 30 rows. On the RTL before the closure tests' last changes, 26 were killed, m03 is
-       proved equivalent by eqy, m16 and m33 survived and are waived with their reasons, and
-       m42 survived ``render_hiz_both`` (about 104 minutes with one job on a shared machine).
-       m42's row now runs ``preempt_hiz_record``, which kills it in 323 s (``tools/mutants.sh
-       --only m42``). ``.ci/run`` runs the whole table.
+     - 30 rows: 27 killed, m03 proved equivalent by eqy, m16 and m33 survived and are waived
+       with their reasons. m42 runs ``preempt_hiz_record`` at seed 2 and m29
+       ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
+       ``.ci/run`` runs the whole table.
      - ``make mutants``, ``make mutants-equiv``
    * - CI time, 8 cores
-     - 2,583 s for ``.ci/run`` with the CI subset of the mutants, before the whole table, the
-       shared client tests and ``preempt_restart`` went in
-     - ``.ci/run``
+     - ``make test`` 24 minutes of wall time with 8 jobs (while the mutant table ran beside it
+       with 3), 8,960 s of user CPU (9,255 s with system time over 334 runs); the whole
+       mutant table 14 minutes with 3 jobs, 1,716 s of user CPU; lint, elab, formal and the
+       mutant table together 8 minutes with 6 jobs beside a synthesis run. With two cores this
+       adds up to about 100 minutes, inside CI's 120 but not by the margin we aim for
+     - ``make test``, ``make mutants``, ``.ci/run``
    * - line and branch coverage
      - 54 of the list's 316 runs (25 of the large build, 27 of the small, 2 of
        ``tb_chr_order``): lines 95.4% (4,150 of 4,350), branches 93.6% (1,756 of 1,876), 52 of
