@@ -116,13 +116,13 @@ does not fail on them.
 CI time
 =======
 
-- ``.ci/run`` took 43 minutes on 8 cores with the CI subset of the mutants, against the half
-  hour we aim for, and it now runs the whole mutant table. ``make test`` alone needs 16,686 s
-  of run time at the last measurement, so it would take about 139 minutes with two jobs, past
-  CI's 120-minute limit on a 2-core machine. The simulator's batch mode shares the compile but
-  ran the tests about 2.5 times slower (``tools/README.rst``), and in
-  ``format_blend_unorm_a`` the testbench took about 2.4% of the simulating thread's samples,
-  so the suite is bound by the design's simulation.
+- ``make test`` now needs 8,960 s of user CPU (9,255 s with system time) over its 334 runs,
+  and the whole mutant table 1,716 s (``make test`` and ``make mutants`` on the merged RTL,
+  24 and 14 minutes of wall time with 8 and 3 jobs run side by side). With lint, elab and the
+  proofs, ``.ci/run`` comes to about 100 minutes on a 2-core machine by that count, inside
+  CI's 120 but not well inside it, and it was not run on two cores. On 8 cores it takes about
+  half an hour. The shortened scenes and the two-state start below brought the list down from
+  16,686 s, and the suite remains bound by the design's simulation.
 - The target format, texture format, texture and texture isolation runs (86 on both builds)
   were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
   and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``
