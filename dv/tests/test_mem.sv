@@ -152,24 +152,13 @@ task automatic test_mem_ring_axi_error(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// Stores outside the write windows fault the context, and the write is never issued.
-task automatic test_mem_store_window_fault(output bit passed);
-  pass_t passes [NumContexts][$];
-  pass_t pass;
-  int unsigned faulty;
+// A pass whose color target lies outside the context's write windows faults the context on
+// its first store, and the write is never issued.
+task automatic store_outside_windows(input int unsigned faulty, input pass_t pass);
   addr_t color_limit;
   logic [31:0] fault_addr;
   bit ok;
 
-  set_budget(800_000);
-  faulty = tb_random(0, NumContexts - 1);
-
-  // The bystanders keep passes of up to 100 pixels here. With passes of up to 40, seed 2 of
-  // the small build trips the scheduler's store_ack_expected assertion (doc/known_issues.rst).
-  start_bystanders(faulty, 100, passes);
-  setup_context(faulty, 4);
-  pass = default_pass(faulty, tb_random(1, 96), tb_random(1, 96));
-  pass.depth_store = 1'b0;
   color_limit = pass.color_base + pass.color_pitch * 32 * pass.tiles_y - 1;
 
   // Window 0 up to the color target, window 1 over it read-only
@@ -186,6 +175,21 @@ task automatic test_mem_store_window_fault(output bit passed);
         fault_addr % AxiBeatBytes == 0,
         $sformatf("FAULT_ADDR 0x%08h is not a store address of the target", fault_addr));
   check(count_bursts(faulty, 1'b1) == 0, "the faulted context issued a write");
+endtask
+
+// Stores outside the write windows fault the context, and the write is never issued.
+task automatic test_mem_store_window_fault(output bit passed);
+  pass_t passes [NumContexts][$];
+  pass_t pass;
+  int unsigned faulty;
+
+  set_budget(800_000);
+  faulty = tb_random(0, NumContexts - 1);
+  start_bystanders(faulty, 100, passes);
+  setup_context(faulty, 4);
+  pass = default_pass(faulty, tb_random(1, 96), tb_random(1, 96));
+  pass.depth_store = 1'b0;
+  store_outside_windows(faulty, pass);
 
   check_bystanders(faulty, passes);
   recover_context(faulty);
