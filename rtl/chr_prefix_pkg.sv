@@ -27,4 +27,11 @@ package chr_prefix_pkg;
     return propagate_bits ^ {group_generate[PrefixWidth-2:0], carry_in};
   endfunction
 
+  // Three rows to two in carry-save form, the carries one bit up. Callers extend and truncate
+  // the rows as for prefix_add.
+  function automatic prefix_t [1:0] carry_save(input prefix_t a, input prefix_t b,
+                                               input prefix_t c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
 endpackage

@@ -292,7 +292,9 @@ package chr_rop_pkg;
   // Three rows to two, the carries one bit up
   function automatic logic [1:0][21:0] half_compress(input logic [21:0] a, input logic [21:0] b,
                                                      input logic [21:0] c);
-    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+    prefix_t [1:0] pair;
+    pair = carry_save(prefix_t'(a), prefix_t'(b), prefix_t'(c));
+    return {22'(pair[1]), 22'(pair[0])};
   endfunction
 
   // Product of two significands with their leading ones. The eleven rows are reduced to two in

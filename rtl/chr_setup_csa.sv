@@ -1,5 +1,7 @@
 // Rows of a sum reduced to two in carry-save form by levels of full adders.
-module chr_setup_csa #(
+module chr_setup_csa
+  import chr_prefix_pkg::*;
+#(
     parameter int unsigned NumRows = 3,
     parameter int unsigned Width   = 8
 ) (
@@ -23,9 +25,11 @@ module chr_setup_csa #(
         next_count = 0;
         for (int unsigned index = 0; index < NumRows; index += 3) begin
           if (index + 2 < count) begin
-            next[next_count] = rows[index] ^ rows[index+1] ^ rows[index+2];
-            next[next_count+1] = ((rows[index] & rows[index+1]) | (rows[index] & rows[index+2]) |
-                                  (rows[index+1] & rows[index+2])) << 1;
+            prefix_t [1:0] pair;
+            pair = carry_save(prefix_t'(rows[index]), prefix_t'(rows[index+1]),
+                              prefix_t'(rows[index+2]));
+            next[next_count]   = row_t'(pair[0]);
+            next[next_count+1] = row_t'(pair[1]);
             next_count += 2;
           end else begin
             for (int unsigned rest = index; rest < index + 3; rest++) begin
@@ -45,6 +49,10 @@ module chr_setup_csa #(
 
   if (NumRows < 2) begin : g_rows_check
     $error("chr_setup_csa: at least two rows are needed");
+  end
+
+  if (Width > PrefixWidth) begin : g_width_check
+    $error("chr_setup_csa: rows wider than the prefix package");
   end
 
   assign saved_o = reduce(rows_i);

@@ -60,7 +60,9 @@ module chr_zs_eval
 
   // Three rows to two
   function automatic sum_t [1:0] compress(input sum_t a, input sum_t b, input sum_t c);
-    return {((a & b) | (a & c) | (b & c)) <<< 1, a ^ b ^ c};
+    prefix_t [1:0] pair;
+    pair = carry_save(prefix_t'(a), prefix_t'(b), prefix_t'(c));
+    return {sum_t'(pair[1]), sum_t'(pair[0])};
   endfunction
 
   // Corner term x qx + y qy in carry-save form, eight rows to two
