@@ -258,8 +258,9 @@ Verification
        1,870 and 10,241 on the small), and the third round reset during a save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 30 rows: 27 killed, m03 proved equivalent by eqy, m16 and m33 survived and are waived
-       with their reasons. m42 runs ``preempt_hiz_record`` at seed 2 and m29
+     - 30 rows: 28 killed, m03 proved equivalent by eqy, m16 survived and is waived with its
+       reason. m33 and m16 run on the unit benches ``tb_chr_hiz`` and ``tb_chr_zs``.
+       m42 runs ``preempt_hiz_record`` at seed 2 and m29
        ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
        ``.ci/run`` runs the whole table.
      - ``make mutants``, ``make mutants-equiv``

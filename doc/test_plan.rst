@@ -49,9 +49,10 @@ Test groups
    * - depth and stencil
      - every depth function, every stencil function and operation on both faces, state changes
        in mid-tile, HiZ on and off with the same image, HiZ with shader depth and stencil side
-       effects
+       effects, the depth unit alone from the first clock after reset, HiZ queries 1 to 8 clocks
+       after a commit to their block
      - ``render_depth_funcs``, ``render_stencil``, ``render_state_changes``,
-       ``render_hiz_both``, ``review_hiz_*``
+       ``render_hiz_both``, ``review_hiz_*``, ``tb_chr_zs``, ``tb_chr_hiz``
    * - ordering
      - discard and depth-writing shaders mixed with early quads at the same pixels, return
        latency 0 to 500 in any order, the last quads of a tile late, a discarding quad followed
