@@ -52,11 +52,6 @@ module tb_chr_zs;
   } hiz_expect_t;
 
   typedef struct {
-    tagged_quad_t quad;
-    int id;
-  } disp_expect_t;
-
-  typedef struct {
     retire_t quad;
     int id;  // access whose write must have reached the plane, else 0
     int slot;
@@ -146,7 +141,7 @@ module tb_chr_zs;
   logic [15:0] ezs_expect_cov[$];
   int ezs_expect_slot[$];
   int ezs_expect_word[$];
-  disp_expect_t disp_expect[$];
+  tagged_quad_t disp_expect[$];
   rop_expect_t rop_expect[$];
   history_t done_expect[$];
   hiz_expect_t hiz_expect[2][$];
@@ -532,14 +527,14 @@ module tb_chr_zs;
       if (disp_expect.size() == 0) begin
         check(1'b0, $sformatf("dispatch of tag %0d not expected", disp.tag));
       end else begin
-        disp_expect_t e;
+        tagged_quad_t e;
         e = disp_expect.pop_front();
-        check(disp == e.quad, $sformatf(
+        check(disp == e, $sformatf(
               "dispatch tag %0d late %0d coverage %04h, expected tag %0d late %0d coverage %04h",
-              disp.tag, disp.late, disp.q.coverage, e.quad.tag, e.quad.late, e.quad.q.coverage));
-        if (!e.quad.late) begin
-          check(ezs_seen[e.quad.tag], $sformatf("tag %0d dispatched before its report", disp.tag));
-          ezs_seen[e.quad.tag] = 1'b0;
+              disp.tag, disp.late, disp.q.coverage, e.tag, e.late, e.q.coverage));
+        if (!e.late) begin
+          check(ezs_seen[e.tag], $sformatf("tag %0d dispatched before its report", disp.tag));
+          ezs_seen[e.tag] = 1'b0;
         end
       end
     end
@@ -660,7 +655,7 @@ module tb_chr_zs;
     early_quads++;
     if (t.late) begin
       // passed on untouched, tested at retirement
-      disp_expect.push_back('{t, 0});
+      disp_expect.push_back(t);
       return;
     end
     a = zs_apply(slot, qx, qy, t.q.coverage, t.q.st.zs, t.q.z, 1'b0, '0);
@@ -673,7 +668,7 @@ module tb_chr_zs;
       tagged_quad_t out;
       out = t;
       out.q.coverage = a.survive;
-      disp_expect.push_back('{out, a.id});
+      disp_expect.push_back(out);
     end else begin
       emptied++;
     end
