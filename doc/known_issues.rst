@@ -292,5 +292,10 @@ Weaknesses
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.
+- Mutant m16, the reset value of chr_zs's stage-6 forwarding flag, survives and is waived. No
+  input can show it: the flag is used only with a valid op in stage 2, and none can be there
+  before the second clock after reset, by which time the flag has been reloaded. ``tb_chr_zs``
+  offers a quad at both ports in the first clock after reset and still passes with the mutant
+  (``make mutants``).
 - Some simulations restart after an internal fault of the simulator (``tools/README.rst``),
   which can triple their time, and a few were seen to make no progress under a heavy load.
