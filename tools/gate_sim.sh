@@ -4,7 +4,8 @@
 # Usage: tools/gate_sim.sh "NETLIST..." OUTDIR TEST[,TEST...] [SEED]
 # With GATE_RTL set to a file list of the block (rtl/chr_large.f), the netlists are units from
 # synthesis of one unit, and the rest of the block runs as RTL from that list. A file of the
-# list whose module a netlist defines is left out.
+# list whose module a netlist defines is left out. GATE_TB names the testbench's file list
+# (dv/gate/tb_gate_small.f for the small build's netlist).
 set -u
 cd "$(dirname "$0")/.."
 
@@ -13,6 +14,7 @@ out=${2:-build/gate}
 tests=${3:-}
 seed=${4:-3}
 rtl_list=${GATE_RTL:-}
+tb_list=${GATE_TB:-dv/gate/tb_gate.f}
 cells=${FLOW_HOME:-}/platforms/asap7/verilog/stdcell
 threads=${SIM_THREADS:-1}
 mkdir -p "$out"
@@ -23,6 +25,7 @@ mkdir -p "$out"
 for netlist in "${netlists[@]}"; do
   [ -f "$netlist" ] || { echo "gate: no netlist $netlist (written by synthesis)"; exit 1; }
 done
+[ -f "$tb_list" ] || { echo "gate: no testbench file list $tb_list"; exit 1; }
 [ -n "${FLOW_HOME:-}" ] && [ -d "$cells" ] || { echo "gate: no ASAP7 cell models in '$cells'"; exit 1; }
 models=("$cells"/asap7sc7p5t_*_RVT_*.v "$cells/empty.v")
 for model in "${models[@]}"; do
@@ -54,13 +57,16 @@ if [ -n "$rtl_list" ]; then
 fi
 
 log="$out/gate.log"
+usage="$out/gate.usage"
 for netlist in "${netlists[@]}"; do
   echo "gate: netlist $netlist ($(grep -c '' "$netlist") lines)"
 done
-echo "gate: tests $tests, seed $seed, log $log"
+echo "gate: tests $tests, seed $seed, testbench $tb_list, log $log"
 start=$(date +%s)
-poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 -nospecify \
-  -f dv/gate/tb_gate.f "${rest[@]}" "${netlists[@]}" "${models[@]}" --top tb_top --seed "$seed" \
+rm -f "$usage"
+/usr/bin/time -o "$usage" -f '%U %S %M' \
+  poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 -nospecify \
+  -f "$tb_list" "${rest[@]}" "${netlists[@]}" "${models[@]}" --top tb_top --seed "$seed" \
   "+test=$tests" >"$log" 2>&1
 status=$?
 seconds=$(($(date +%s) - start))
@@ -81,5 +87,11 @@ if [ $status -ne 0 ] || ! grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
   echo "gate: the simulator exited $status; see $log"
   failed=1
 fi
-echo "gate: ${seconds} s"
+# CPU seconds and peak memory of the simulator, from time(1)
+if read -r user system peak_kb < <(tail -1 "$usage" 2>/dev/null) && [[ $peak_kb =~ ^[0-9]+$ ]]; then
+  echo "gate: ${seconds} s, $user s user and $system s system CPU, peak $((peak_kb / 1024)) MB"
+else
+  echo "gate: ${seconds} s, no CPU or memory figure in $usage"
+  failed=1
+fi
 exit $failed

@@ -22,9 +22,9 @@ synth_table_cmd = python3 tools/synth_slack.py rtl/chr_rbe.sv $(1)
 # Synthesis of one unit of a build: $(call synth_unit_cmd,FILELIST,OUTDIR,MODULE)
 synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
 
-# Tests on synthesized netlists: $(call gate_cmd,NETLISTS,OUTDIR,TESTS,RTL_FILELIST), where
-# the file list, if given, supplies the rest of the block around unit netlists
-gate_cmd = GATE_RTL="$(4)" tools/gate_sim.sh "$(1)" $(2) $(3)
+# Tests on synthesized netlists: $(call gate_cmd,NETLISTS,OUTDIR,TESTS,RTL_FILELIST,TB_FILELIST),
+# where the RTL file list, if given, supplies the rest of the block around unit netlists
+gate_cmd = GATE_RTL="$(4)" GATE_TB="$(5)" tools/gate_sim.sh "$(1)" $(2) $(3)
 
 # Layout of one unit with its synthesis and the equivalence check:
 # $(call pnr_unit_cmd,FILELIST,UNIT,OUTDIR,PARAMETERS)
