@@ -44,19 +44,25 @@ synth-unit:
 	$(call synth_unit_cmd,rtl/chr_$(BUILD).f,$(OUT)/synth/$(UNIT)$(subst _large,,_$(BUILD)),$(UNIT))
 
 # GATE LEVEL (outside CI)
-# The reset check and a render test with texturing and blending on the large build's netlist.
-# GATE_UNITS="chr_setup chr_rop" runs those units' netlists from make synth-unit inside the
-# RTL of the rest of the block instead.
+# The reset check and a render test with texturing and blending on the large build's netlist
+# from make synth, or with GATE_BUILD=small on the small build's. GATE_UNITS="chr_setup
+# chr_rop" runs those units' netlists from make synth-unit inside the RTL of the rest of the
+# large build instead.
 GATE_TESTS ?= gate_reset_known,render_texture_random
+GATE_BUILD ?= large
 ifneq ($(GATE_UNITS),)
 GATE_NETLIST := $(foreach unit,$(GATE_UNITS),$(OUT)/synth/$(unit)/$(unit).v)
 GATE_RTL     := rtl/chr_large.f
+GATE_OUT     := $(OUT)/gate
+GATE_TB      := dv/gate/tb_gate.f
 else
-GATE_NETLIST ?= $(OUT)/synth/large/chr_rbe.v
+GATE_NETLIST ?= $(OUT)/synth/$(GATE_BUILD)/chr_rbe.v
 GATE_RTL     :=
+GATE_OUT     := $(OUT)/gate$(subst _large,,_$(GATE_BUILD))
+GATE_TB      := dv/gate/tb_gate$(subst _large,,_$(GATE_BUILD)).f
 endif
 gate:
-	$(call gate_cmd,$(GATE_NETLIST),$(OUT)/gate,$(GATE_TESTS),$(GATE_RTL))
+	$(call gate_cmd,$(GATE_NETLIST),$(GATE_OUT),$(GATE_TESTS),$(GATE_RTL),$(GATE_TB))
 
 # LAYOUT (outside CI)
 # Each unit of the top is placed and routed alone at both corners and its routed netlist is
