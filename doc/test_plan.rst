@@ -231,9 +231,10 @@ the block through its ports only. Two tests run:
 - ``render_texture_random``: random states with texturing and blending, checked against the
   reference model as in the RTL runs.
 
-``make gate GATE_UNITS="chr_setup chr_rop"`` runs the same tests with the named units' netlists
-from ``make synth-unit`` inside the RTL of the rest of the block, for use before a whole-block
-netlist exists.
+``make gate GATE_BUILD=small`` runs them on the small build's netlist, with the testbench built
+for the small build (``dv/gate/tb_gate_small.f``). ``make gate GATE_UNITS="chr_setup chr_rop"``
+runs the same tests with the named units' netlists from ``make synth-unit`` inside the RTL of the
+rest of the large build, for use where no whole-block netlist exists.
 
 Cover points
 ============

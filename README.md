@@ -97,8 +97,8 @@ make pnr         # each unit of the top placed and routed at both corners, and i
                  # netlist proved equal to the RTL (outside CI); make pnr-unit UNIT=chr_cmd for one.
                  # Eight units pass every check so far (doc/results.rst, doc/known_issues.rst)
 make gate        # the reset check from unknown values and a textured, blended render test on a
-                 # synthesized netlist (outside CI); GATE_UNITS="chr_rop chr_zs" puts unit
-                 # netlists inside the RTL of the rest of the block
+                 # synthesized netlist (outside CI); GATE_BUILD=small for the small build's,
+                 # GATE_UNITS="chr_rop chr_zs" puts unit netlists inside the RTL of the rest
 make model       # Murphi model of the ordering protocol (outside CI, needs rumur)
 make tables      # regenerates the lookup tables
 ```
