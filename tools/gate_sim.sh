@@ -62,14 +62,46 @@ for netlist in "${netlists[@]}"; do
   echo "gate: netlist $netlist ($(grep -c '' "$netlist") lines)"
 done
 echo "gate: tests $tests, seed $seed, testbench $tb_list, log $log"
+
+# Resident memory of a process and all its descendants, in kB
+tree_rss() {
+  local pids=$1 next all=$1
+  while next=$(pgrep -d, -P "$pids") && [ -n "$next" ]; do
+    all="$all,$next"
+    pids=$next
+  done
+  ps -o rss= -p "$all" | awk '{ sum += $1 } END { print sum + 0 }'
+}
+
 start=$(date +%s)
 rm -f "$usage"
 /usr/bin/time -o "$usage" -f '%U %S %M' \
   poppy sim --threads "$threads" --build-threads "$threads" --stop-after-errors 100 -nospecify \
   -f "$tb_list" "${rest[@]}" "${netlists[@]}" "${models[@]}" --top tb_top --seed "$seed" \
-  "+test=$tests" >"$log" 2>&1
+  "+test=$tests" >"$log" 2>&1 &
+runner=$!
+
+# time(1) gives the largest single process only, and the simulator builds in a second process
+# beside the first, so the sum over the tree is sampled every second.
+peak_file="$out/gate.peak"
+echo 0 >"$peak_file"
+(
+  peak=0
+  while sleep 1; do
+    rss=$(tree_rss "$runner")
+    if [ "$rss" -gt "$peak" ]; then
+      peak=$rss
+      echo "$peak" >"$peak_file"
+    fi
+  done
+) &
+sampler=$!
+wait "$runner"
 status=$?
+kill "$sampler" 2>/dev/null
+wait "$sampler" 2>/dev/null
 seconds=$(($(date +%s) - start))
+peak_tree=$(cat "$peak_file")
 
 # Every named test must report its own PASS line.
 failed=0
@@ -89,7 +121,9 @@ if [ $status -ne 0 ] || ! grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
 fi
 # CPU seconds and peak memory of the simulator, from time(1)
 if read -r user system peak_kb < <(tail -1 "$usage" 2>/dev/null) && [[ $peak_kb =~ ^[0-9]+$ ]]; then
-  echo "gate: ${seconds} s, $user s user and $system s system CPU, peak $((peak_kb / 1024)) MB"
+  [ "$peak_kb" -gt "$peak_tree" ] && peak_tree=$peak_kb
+  echo "gate: ${seconds} s, $user s user and $system s system CPU, peak $((peak_kb / 1024)) MB" \
+       "in one process and at least $((peak_tree / 1024)) MB over all of them"
 else
   echo "gate: ${seconds} s, no CPU or memory figure in $usage"
   failed=1
