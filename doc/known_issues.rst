@@ -8,17 +8,20 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 246.6 ps (total negative
-  slack 93,022 ps) in ``make synth``, on one path only: the texture cache's tag stage, from the
-  lookup through the allocation into the line valid flags and pin counts. Every other unit now
-  meets the clock in the whole block, by 45 ps (chr_zs) or more (``doc/results.rst``). The
-  lookup, the allocation and the line update share one clock. A version that read the pinned
-  flags before the grant moved the miss onto this same path in unit synthesis (-106.9 ps) and
-  was not merged. The fix is to update the pin counts a clock after the lookup and patch them
-  into the next read like the other line updates. The small build misses by 89.7 ps (total
-  negative slack 560 ps) on the texel address stage's probe offset product, which had 13.1 ps in
-  unit synthesis, and by 39.5 ps on a path from the scheduler's slot job into the tile buffer's
-  clear flags, which runs between two units.
+- Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 131.0 ps (total negative
+  slack 2,829 ps over 57 endpoints) in ``make synth`` on the RTL of commit ff3f450, on three
+  paths (``doc/results.rst``). The texture cache's tag stage misses from the head register
+  through the lookup and allocation into the pin counts (12 endpoints, -131.0 ps). The lookup,
+  the allocation and the line update share one clock. A version that read the pinned flags
+  before the grant moved the miss onto this same path in unit synthesis (-106.9 ps) and was
+  not merged. The fix is to update the pin counts a clock after the lookup and patch them into
+  the next read like the other line updates. The memory port misses from the read credit into
+  the queue heads of read client 4 (43 endpoints, -59.6 ps), and the tile buffer from the store
+  data into the resolve's partial sum (2 endpoints, -85.0 ps). Both met the clock in the
+  previous whole-block run, by 91.8 ps and 50.1 ps, and neither has been traced to a change. The
+  small build misses by 42.2 ps (total negative slack 100 ps over 5 endpoints), in the texture
+  cache's tag stage on the same path and in the depth evaluation, from the stage 1 plane into
+  the x multiples (-16.8 ps).
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup and hold at both
   corners with no router DRC fault, no unrouted net and a proof of equivalence (``make
@@ -33,10 +36,6 @@ Missed targets
     laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and chr_order
     (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The small
     build was not tried.
-- Gate level (``make gate``): the reset check from unknown values and
-  ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
-  the block. The memory port, the scheduler and the texture units stayed RTL there, and the
-  whole-block netlist, which the target takes by default, was never produced.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
   clocks after its doorbell on the large build and 12,550 on the small, against 6,000
   (``+iso_split`` of ``isolation``). A stop leaves the victim's blocks already queued in the

@@ -277,10 +277,18 @@ Verification
        (``doc/known_issues.rst``). Per unit below
      - ``make coverage COV_LIST=<54 runs> COV_REUSE=1 COV_KEEP=1``
    * - gate level, large build
-     - ``gate_reset_known`` and ``render_texture_random`` pass with the netlists of 11 units
-       (about 1.73 M cells) inside the RTL of the rest of the block, in 289 s; the memory
-       port, the scheduler and the texture units stayed RTL
-     - ``make gate GATE_UNITS="..."``
+     - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
+       (3,056,573 cells) of the RTL of commit ff3f450, in 165 s and 206 s of CPU. The
+       simulator's first process peaked at 6.1 GB, and with its compile process beside it the
+       run held at least 10.6 GB. With the netlists of all 14 units from unit synthesis inside
+       the RTL of the top, the same tests pass in 140 s and 147 s of CPU
+     - ``make synth``, ``make gate``; ``make gate GATE_UNITS="<the 14 units>"`` after
+       ``make synth-unit`` of each
+   * - gate level, small build
+     - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
+       (1,661,437 cells) of the RTL of commit ff3f450, in 287 s and 206 s of CPU, with a peak
+       of 3.6 GB in one process
+     - ``make synth BUILDS=small``, ``make gate GATE_BUILD=small``
 
 Coverage
 ========
@@ -442,6 +450,60 @@ build has 3,061,222 cells in 557,768 um2 with a total negative slack of 93,022 p
 1,180 s of CPU in 11.4 GB. The small build has 1,660,284 cells in 306,167 um2 with a total
 negative slack of 560 ps, and took 473 s of CPU in 5.0 GB. The earlier run had
 2,985,238 cells (548,580 um2) on the large build and 1,627,602 cells (300,970 um2) on the small.
+
+Both builds were synthesized again on the RTL of commit ff3f450, whose netlists the
+gate-level runs took (``make synth``). The large build has 3,056,573 cells in 557,495 um2,
+a worst slack of -131.0 ps and a total negative slack of 2,829 ps over 57 endpoints, and took
+1,321 s of CPU in 11.0 GB. Of those endpoints, 43 lie in the memory port, from the read credit
+into the queue heads of read client 4, 12 in the texture cache's tag stage, from the head
+register into the pin counts, and 2 in the tile buffer, from the store data into the resolve's
+partial sum. The small build has 1,661,437 cells in 305,887 um2, a worst slack of -42.2 ps and
+a total negative slack of 100 ps over 5 endpoints, and took 418 s of CPU in 5.5 GB. Two of
+those lie in the first texture unit's tag stage on the same path, and three in the first depth
+lane's evaluation, from the stage 1 plane into the x multiples. Worst slack per unit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - large build (ps)
+     - small build (ps)
+   * - chr_tex_unit
+     - -131.0
+     - -42.2
+   * - chr_tile_buf
+     - -85.0
+     - +80.2 (scheduler slot job into the tile buffer's flags)
+   * - chr_mem_port
+     - -59.6
+     - +36.7
+   * - chr_setup
+     - +83.7
+     - +155.3
+   * - chr_dispatch
+     - +91.7
+     - +130.9
+   * - chr_zs
+     - +133.1
+     - -16.8
+   * - chr_raster
+     - +162.7
+     - +166.9
+   * - chr_tile_fetch
+     - +167.6
+     - +58.3
+   * - chr_order
+     - +186.5
+     - +259.2
+   * - chr_ctx_sched
+     - +193.6
+     - +308.6
+   * - chr_rop
+     - +222.2
+     - +233.4
+   * - chr_cmd, chr_hiz, chr_regs
+     - met, not among the 20,000 worst endpoints
+     - met, not among the 20,000 worst endpoints
 
 Each unit of the top alone at the ASAP7 slow corner (RVT, SS) with RAM macros, 2.6 ns and 300 ps at its
 ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
