@@ -278,10 +278,10 @@ Verification
      - ``make coverage COV_LIST=<54 runs> COV_REUSE=1 COV_KEEP=1``
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
-       (3,056,573 cells) of the RTL of commit ff3f450, in 165 s and 206 s of CPU. The
-       simulator's first process peaked at 6.1 GB, and with its compile process beside it the
-       run held at least 10.6 GB. With the netlists of all 14 units from unit synthesis inside
-       the RTL of the top, the same tests pass in 140 s and 147 s of CPU
+       (3,056,573 cells) of the RTL of commit ff3f450, twice, in 165 s and 219 s with 206 s
+       and 235 s of CPU. The simulator's first process peaked at 6.6 GB, and with its compile
+       process beside it the run held at least 11.7 GB. With the netlists of all 14 units from
+       unit synthesis inside the RTL of the top, the same tests pass in 140 s and 147 s of CPU
      - ``make synth``, ``make gate``; ``make gate GATE_UNITS="<the 14 units>"`` after
        ``make synth-unit`` of each
    * - gate level, small build
