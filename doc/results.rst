@@ -286,8 +286,8 @@ Verification
        ``make synth-unit`` of each
    * - gate level, small build
      - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
-       (1,661,437 cells) of the RTL of commit ff3f450, in 287 s and 206 s of CPU, with a peak
-       of 3.6 GB in one process
+       (1,661,437 cells) of the RTL of commit ff3f450, twice, in 287 s and 181 s with 206 s
+       and 175 s of CPU. The first process peaked at 3.6 GB, and the run held at least 6.4 GB
      - ``make synth BUILDS=small``, ``make gate GATE_BUILD=small``
 
 Coverage
