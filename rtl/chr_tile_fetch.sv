@@ -42,6 +42,7 @@ module chr_tile_fetch
 
   localparam int unsigned BeatsPerRec = LineBytes / AxiBeatBytes;
   localparam int unsigned BankWidth = $clog2(BeatsPerRec);
+  localparam int unsigned RecReadBits = 13 * 32;  // type word and three vertices
   localparam int unsigned RecsPerChunk = 8;
   localparam int unsigned ChunkShift = $clog2(RecsPerChunk);
   // Sixteen chunks per slot hold a whole tile of a typical pass before it is fed, and
@@ -303,20 +304,35 @@ module chr_tile_fetch
   assign buf_waddr = {rsp_slot, rsp_chunk, rsp_rec};
   assign buf_raddr = {act, rec_slot};
 
+  // Only the words of a record that the engine decodes are kept, so a bank past them holds
+  // part of a beat or none.
   for (genvar bank = 0; bank < BeatsPerRec; bank++) begin : g_bank
-    chr_ram_1r1w #(
-        .Width(AxiDataWidth),
-        .Depth(BufDepth)
-    ) u_buffer (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .re_i   (buf_read),
-        .raddr_i(buf_raddr),
-        .rdata_o(buf_rdata[bank*AxiDataWidth+:AxiDataWidth]),
-        .we_i   (stream_write && (rsp_bank == BankWidth'(bank))),
-        .waddr_i(buf_waddr),
-        .wdata_i(rsp_q.data)
-    );
+    localparam int unsigned Low = bank * AxiDataWidth;
+
+    if (Low < RecReadBits) begin : g_kept
+      localparam int unsigned Kept = ((RecReadBits - Low) < AxiDataWidth) ? (RecReadBits - Low) :
+          AxiDataWidth;
+
+      chr_ram_1r1w #(
+          .Width(Kept),
+          .Depth(BufDepth)
+      ) u_buffer (
+          .clk_i  (clk_i),
+          .rst_ni (rst_ni),
+          .re_i   (buf_read),
+          .raddr_i(buf_raddr),
+          .rdata_o(buf_rdata[Low+:Kept]),
+          .we_i   (stream_write && (rsp_bank == BankWidth'(bank))),
+          .waddr_i(buf_waddr),
+          .wdata_i(rsp_q.data[Kept-1:0])
+      );
+
+      if (Kept < AxiDataWidth) begin : g_unread
+        assign buf_rdata[Low+Kept+:AxiDataWidth-Kept] = '0;
+      end
+    end else begin : g_unread
+      assign buf_rdata[Low+:AxiDataWidth] = '0;
+    end
   end
 
   // State records found in arriving stream data are fetched ahead
