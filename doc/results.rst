@@ -493,10 +493,11 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - FP16 equation sum, stage 8 to 9
      - 308,829
    * - chr_tile_fetch
-     - +121.7 (+13.7 before the read queue presented its request from a register)
-     - +170.6
-     - tile table head into the chunk count
-     - 38,840
+     - +90.2 (+121.7 before its stream buffer kept only the decoded words of a record, +13.7
+       before the read queue presented its request from a register)
+     - +129.7 (+170.6 before the stream buffer change)
+     - fed slot number into the chunk count
+     - 38,865 (38,840 before), with 14 RAMs either way
    * - chr_cmd
      - +429.9
      - +682.5
@@ -659,16 +660,16 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_tile_fetch (14 RAMs)
-     - 47,986
-     - 10,854.3
-     - 49.5%
-     - +716.4
-     - +35.0
-     - +1,418.6
-     - +13.9
+     - 49,682
+     - 11,036.5
+     - 49.9%
+     - +852.9
+     - +32.1
+     - +1,457.9
+     - +17.7
      - 0
      - 0
-     - no answer (two RAMs without partner)
+     - proved
    * - chr_zs (48 RAMs)
      - 109,251
      - 17,370.3
@@ -711,8 +712,11 @@ them at its 92 such RAMs. The layout therefore reads a copy with the straps pull
 from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
 chr_order then routed clean.
 
-chr_ctx_sched, chr_tile_fetch, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
-commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid
+chr_ctx_sched, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
+commit c314838 with the hold repair above. chr_tile_fetch was laid out again once its stream
+buffer kept only the decoded words of a record, in 15.0 minutes on 2 threads, and its routed
+netlist was then proved equal to the RTL. Before, synthesis had removed two unread RAMs that
+the RTL kept, and the check gave no answer. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid
 out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
 tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
 chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
