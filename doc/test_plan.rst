@@ -171,7 +171,9 @@ Test groups
        its acceptance at the memory port, and repay the debt afterwards. At the tile buffer,
        every load and restore read is at most 4 KiB, every dropped job tells the port once,
        and after 32 drops of one slot with the read data held back, the slot's next job waits
-       for the old reads and then loads its own data.
+       for the old reads and then loads its own data. A load whose beats are held for up to
+       600 clocks is not done before they return, and after its discarding release the slot's
+       next job, of another context, loads only its own data.
      - ``preempt_*``, ``save_regulated``, ``drain_regulated``, ``tb_chr_tile_buf``,
        ``tb_chr_mem_port``
    * - resets and errors in mid-traffic

@@ -1,4 +1,4 @@
-// Unit test of chr_tile_buf: clear, load, plane writes, resolve, store, save, restore and drop.
+// Unit test of chr_tile_buf: clear, load, plane writes, resolve, store, save, restore, drop and halt.
 module tb_chr_tile_buf;
   import chr_pkg::*;
   import tb_chr_tile_buf_model_pkg::*;
@@ -8,7 +8,8 @@ module tb_chr_tile_buf;
   localparam int NumSaves = 8;
   localparam int NumDrops = 12;
   localparam int NumWrapDrops = 32;  // drops that bring a slot's generation round
-  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4 + 2;
+  localparam int NumHalts = 4;
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + 2;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -1125,6 +1126,113 @@ module tb_chr_tile_buf;
                acked - base, (acked > base) ? int'(acked_ctx[0]) : -1, other);
       end
       $display("release of an unprepared slot: store given ctx %0d", other);
+    end
+
+    // Halt during loads
+    // A halted context's tile is never dropped. The scheduler releases its
+    // slot with a discarding store once the preparation is done, so done must
+    // wait for every load beat, however late. The next job, of another
+    // context, then takes the slot and must see none of the halted job's data.
+    write_low = '0;
+    write_high = '0;
+    depth_low = '0;
+    depth_high = '0;
+    other_low = '0;
+    other_high = '0;
+    other_depth_low = '0;
+    other_depth_high = '0;
+    for (int round = 0; round < NumHalts; round++) begin
+      int                         halted;
+      int                         next;
+      int                         hold;
+      int                         done_before;
+      int                         taken_before;
+      int                         base;
+      bit                         early;
+      slot_t                      slot;
+      hiz_bound_t [NumBlocks-1:0] bounds;
+      bit         [NumBlocks-1:0] blocks;
+      halted = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * round;
+      next = halted + 1;
+      build_job(halted);
+      do begin
+        build_job(next);
+      end while ((jobs[next].job.pass.color_load != LOAD_LOAD) &&
+                 (jobs[next].job.pass.depth_load != LOAD_LOAD));
+      slot = slot_t'(round % NumSlots);
+      jobs[halted].job.slot = slot;
+      jobs[next].job.slot = slot;
+      jobs[halted].job.pass.color_load = LOAD_LOAD;
+      jobs[halted].job.pass.depth_load = LOAD_LOAD;
+      jobs[next].job.pass.ctx = jobs[halted].job.pass.ctx ^ ctx_t'(1);
+      hold = (round % 2 == 0) ? $urandom_range(40, 1) : $urandom_range(600, 100);
+
+      // Loads of the halted job, with their beats held
+      read_hold = 1'b1;
+      done_before = done_count[slot];
+      taken_before = reads_taken;
+      prep <= jobs[halted].job;
+      prep_valid <= 1'b1;
+      @(posedge clk_i);
+      while (!prep_ready) begin
+        @(posedge clk_i);
+      end
+      prep_valid <= 1'b0;
+      while (reads_taken == taken_before) begin
+        @(posedge clk_i);
+      end
+      repeat (hold) @(posedge clk_i);
+      early = (done_count[slot] != done_before);
+      read_hold = 1'b0;
+      while (done_count[slot] == done_before) begin
+        @(posedge clk_i);
+      end
+      checks++;
+      if (early) begin
+        errors++;
+        $error("halt %0d: prepare done with load beats still held", round);
+      end
+
+      // Release without a store
+      base = acked;
+      acked_ctx.delete();
+      store_slot <= slot;
+      store_ctx <= jobs[halted].job.pass.ctx;
+      store_discard <= 1'b1;
+      store_valid <= 1'b1;
+      @(posedge clk_i);
+      while (!store_ready) begin
+        @(posedge clk_i);
+      end
+      store_valid <= 1'b0;
+      store_discard <= 1'b0;
+      while (acked == base) begin
+        @(posedge clk_i);
+      end
+      checks++;
+      if (acked_ctx[0] != jobs[halted].job.pass.ctx) begin
+        errors++;
+        $error("halt %0d: release acknowledged for ctx %0d, not ctx %0d", round, acked_ctx[0],
+               jobs[halted].job.pass.ctx);
+      end
+
+      // Next job of another context on the slot
+      hiz_sets.delete();
+      prepare(next);
+      repeat (2) @(posedge clk_i);
+      loaded_bounds(next, bounds, blocks);
+      check_hiz_sets(next, "after a halt", bounds, blocks);
+      check_all_reads(next, "after a halt");
+      $display("halt %0d: beats held %0d clocks in slot %0d, then ctx %0d %s", round, hold, slot,
+               jobs[next].job.pass.ctx, jobs[next].job.pass.color_fmt.name());
+
+      plane_writes(next);
+      open_window(next);
+      store(next);
+      while (acked != base + 2) begin
+        @(posedge clk_i);
+      end
+      check_memory(next);
     end
 
     // Generation wrap
