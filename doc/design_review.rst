@@ -356,7 +356,11 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - data corruption, isolation breach
      - Advance the generation and signal the drop when a halt or reset releases a PREPARE slot
        or ends a fetch job, or hold the release until the reads are back.
-     - no test yet
+     - Does not occur in the RTL, which holds the release. A halted tile is never dropped, and
+       its slot leaves PREPARE only after the tile buffer's done, which waits for every load
+       beat. Tile fetch takes a slot's next job only once the last job's stream reads are back.
+       ``tb_chr_tile_buf`` (halt during loads) and the assertion ``prepare_freed_by_drop`` of
+       chr_ctx_sched.
    * - R4-7
      - The drain allowance of the preemption cost C ignores texture work. 256 quads at 16x
        trilinear need at least 4,596 clocks to drain, and the priority tile enters RASTER no

@@ -1121,7 +1121,9 @@ by chr_order, so ``slot_idle_i`` cannot be high early. ``raster_done_cut_i`` wit
 tile was stopped with work left, and the slot's store is then a save (``store_save_o``) with
 the resume point ``store_resume_o``, or a discarding store when the tile is restarted. ``prep_drop_o`` drops a PREPARE slot (Preemption), and
 the slot is FREE in the next clock. A ``prep_done_i`` for that slot in the clock of the drop
-is ignored, and none follows it.
+is ignored, and none follows it. A halted context's tile is never dropped, so a slot whose
+preparation has been sent leaves PREPARE only after its ``prep_done_i``, which chr_tile_buf
+gives once every load read of the job has returned.
 
 A slot's next tile is granted while the slot drains and stores, so that its table entry and
 stream are read early. It is sent to tile fetch for the slot that the feed left last, one

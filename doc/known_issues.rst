@@ -69,15 +69,14 @@ Missed targets
   The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
   without a save area are now restarted from their start.
 - The fourth design review (``doc/design_review.rst``) found eleven faults in the
-  specification's isolation rules by working cases by hand, none simulated yet: a fed stream
-  and a dropped fetch job held at a regulated context's token rate (R4-1, R4-2), a slot fed
-  before tile fetch took its job (R4-3), both slots protected after one preemption (R4-4), a
-  restore that can be dropped for ever (R4-5), a halted context's late load beats written into
-  the next context's bank because a halt does not advance the slot's generation (R4-6, a
-  possible data corruption), texture work and the restore's rate missing from the preemption
-  cost (R4-7, R4-8), the regulator's window bound (R4-9), preemption with an empty priority
-  bucket (R4-10) and a take-back that stops the current tile (R4-11). Each needs a directed
-  test and a fix.
+  specification's isolation rules by working cases by hand. R4-6, a halted context's late load
+  beats written into the next context's bank, does not occur in the RTL. The other ten are not
+  simulated yet: a fed stream and a dropped fetch job held at a regulated context's token rate
+  (R4-1, R4-2), a slot fed before tile fetch took its job (R4-3), both slots protected after
+  one preemption (R4-4), a restore that can be dropped for ever (R4-5), texture work and the
+  restore's rate missing from the preemption cost (R4-7, R4-8), the regulator's window bound
+  (R4-9), preemption with an empty priority bucket (R4-10) and a take-back that stops the
+  current tile (R4-11). Each needs a directed test and a fix.
 
 Failing tests
 =============

@@ -808,6 +808,10 @@ module chr_ctx_sched
                     state[s]
                 ) == SLOT_STORE) && (state[s] == SLOT_FREE))))
     `CHR_ASSERT(raster_prepared, (state[s] == SLOT_RASTER) |-> prepared[s])
+    // A halted context's tile is never dropped, so a slot whose load has started stays in
+    // PREPARE until the tile buffer has every beat of it, and none can reach the next job.
+    `CHR_ASSERT(prepare_freed_by_drop, (state[s] == SLOT_FREE) && ($past(state[s]) == SLOT_PREPARE)
+                |-> $past(drop_now && (victim == slot_t'(s))))
     `CHR_ASSERT(guard_held, guard[s] |-> !((drop_now || stop_now) && (victim == slot_t'(s))))
     `CHR_ASSERT(next_tile_busy_slot, pre_valid[s] |-> (state[s] != SLOT_PREPARE))
   end
