@@ -23,19 +23,12 @@ Missed targets
   cache's tag stage on the same path and in the depth evaluation, from the stage 1 plane into
   the x multiples (-16.8 ps).
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup and hold at both
-  corners with no router DRC fault, no unrouted net and a proof of equivalence (``make
-  pnr-unit``). The others miss:
-
-  - chr_tile_fetch meets timing and routes clean, but its equivalence check ends with no
-    answer. Synthesis removes two of its 16 RAMs, the top 64-bit column (in both depth halves)
-    of the buffer that holds each record's second beat, because nothing reads their data. The
-    reference keeps them, so eqcheck finds two RAMs without a partner. Narrowing that buffer to
-    the bits that are read would remove them from the RTL too and save their area.
-  - chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have not been
-    laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and chr_order
-    (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The small
-    build was not tried.
+  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup
+  and hold at both corners with no router DRC fault, no unrouted net and a proof of equivalence
+  (``make pnr-unit``). chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have not
+  been laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and
+  chr_order (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The
+  small build was not tried.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
   clocks after its doorbell on the large build and 12,550 on the small, against 6,000
   (``+iso_split`` of ``isolation``). A stop leaves the victim's blocks already queued in the
@@ -75,15 +68,14 @@ Missed targets
   The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
   without a save area are now restarted from their start.
 - The fourth design review (``doc/design_review.rst``) found eleven faults in the
-  specification's isolation rules by working cases by hand, none simulated yet: a fed stream
-  and a dropped fetch job held at a regulated context's token rate (R4-1, R4-2), a slot fed
-  before tile fetch took its job (R4-3), both slots protected after one preemption (R4-4), a
-  restore that can be dropped for ever (R4-5), a halted context's late load beats written into
-  the next context's bank because a halt does not advance the slot's generation (R4-6, a
-  possible data corruption), texture work and the restore's rate missing from the preemption
-  cost (R4-7, R4-8), the regulator's window bound (R4-9), preemption with an empty priority
-  bucket (R4-10) and a take-back that stops the current tile (R4-11). Each needs a directed
-  test and a fix.
+  specification's isolation rules by working cases by hand. R4-6, a halted context's late load
+  beats written into the next context's bank, does not occur in the RTL. The other ten are not
+  simulated yet: a fed stream and a dropped fetch job held at a regulated context's token rate
+  (R4-1, R4-2), a slot fed before tile fetch took its job (R4-3), both slots protected after
+  one preemption (R4-4), a restore that can be dropped for ever (R4-5), texture work and the
+  restore's rate missing from the preemption cost (R4-7, R4-8), the regulator's window bound
+  (R4-9), preemption with an empty priority bucket (R4-10) and a take-back that stops the
+  current tile (R4-11). Each needs a directed test and a fix.
 
 Failing tests
 =============
