@@ -301,8 +301,8 @@ generation bit of tile fetch's stream reads and the store acknowledgement by the
 were reviewed from the requirements and the specification alone. The feed rule and the
 generation bit were taken out of the design afterwards (T3 above), so R4-1 and R4-3 no longer
 apply, and in R4-2 a dropped job at tile fetch now waits for its stream reads as well. Each case below was worked
-by hand from the specification's text and none has been simulated yet, so each needs a
-directed test before it counts as confirmed. They stand in doc/known_issues.rst.
+by hand from the specification's text, and a case counts as confirmed only once a directed
+top-level test shows it (last column). They stand in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -328,7 +328,8 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - target missed
      - Tag the table read with the generation bit and signal the drop to the port, as the tile
        buffer does.
-     - no test yet
+     - not reached by ``review4_regulated_protect``, whose doorbells after a save found both
+       victim slots protected (R4-4)
    * - R4-3
      - ``stream_ready`` is high for a slot whose job tile fetch has not yet taken, so a
        clear-only tile can be fed with nothing fetched.
@@ -342,13 +343,14 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - target missed
      - Allow one protected slot at a time, and issue a protected tile's reads exempt and
        charged.
-     - no test yet
+     - ``review4_regulated_protect`` and ``review4_regulated_store`` (xfail). Confirmed on both
+       builds.
    * - R4-5
      - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
        priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.
      - hang, unclear specification
      - State that protection covers PREPARE and apply the fix of R4-4.
-     - ``preempt_frequent`` holds its bound on the present RTL. The case is not built.
+     - ``review4_restore_starve`` passes on both builds. No restore was dropped.
    * - R4-6
      - A slot released by a fault or reset in PREPARE keeps its generation, so the halted
        context's late load beats can be written into the next context's bank. Tile fetch's
@@ -356,40 +358,41 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - data corruption, isolation breach
      - Advance the generation and signal the drop when a halt or reset releases a PREPARE slot
        or ends a fetch job, or hold the release until the reads are back.
-     - no test yet
+     - ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds. Not reproduced.
    * - R4-7
      - The drain allowance of the preemption cost C ignores texture work. 256 quads at 16x
        trilinear need at least 4,596 clocks to drain, and the priority tile enters RASTER no
        earlier than 6,132 clocks after its doorbell.
      - target missed
      - Bound the texture steps a context may have in flight and restate C from that bound.
-     - no test yet
+     - no test yet, for lack of time
    * - R4-8
      - C takes the restore at one beat per clock, but restore reads start from the save's debt
        at the victim's rate (about 7,700 clocks at 8 bytes per clock against 1,032).
      - wrong bound
      - Add the restore at the victim's rate to C, or issue restores exempt.
-     - no test yet
+     - ``review4_restore_rate`` passes on both builds. The pass bound holds at 8 bytes per
+       clock, and the cost of each preemption is not measured alone.
    * - R4-9
      - The regulator's window bound fails after a save's debt, and the per-context drop and
        exempt signals also free the context's live reads in its other slot.
      - wrong bound, bounded bypass
      - State the bound for windows that start with a non-negative bucket, and name the slot's
        generation in the drop and the victim slot in the exemption.
-     - no test yet
+     - no test, because the specification gives no expected value after a debt
    * - R4-10
      - A priority doorbell stops and saves a victim even when the priority bucket is empty,
        and the freed slot then goes by round-robin, so the save can be wasted.
      - target missed, unclear specification
      - Preempt only while the bucket is positive and give a slot freed by a preemption to the
        priority context.
-     - no test yet
+     - no test, because the target is not stated for an empty bucket
    * - R4-11
      - The pulse that takes back a waiting next tile also reaches the rasterizer and stops the
        current tile, which has a next tile and must not be stopped.
      - unclear specification
      - Apply the move rule to take-backs and state the order of the two re-grants.
-     - no test yet
+     - ``review4_takeback_cut`` (xfail). Confirmed on both builds.
 
 Rules the review found unstated: the tile fetch buffer's size and split, the priority bucket's
 units and start value, whether two contexts may both be priority contexts, when a slot's job

@@ -75,16 +75,39 @@ Missed targets
   bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
   The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
   without a save area are now restarted from their start.
-- The fourth design review (``doc/design_review.rst``) found eleven faults in the
-  specification's isolation rules by working cases by hand, none simulated yet: a fed stream
-  and a dropped fetch job held at a regulated context's token rate (R4-1, R4-2), a slot fed
-  before tile fetch took its job (R4-3), both slots protected after one preemption (R4-4), a
-  restore that can be dropped for ever (R4-5), a halted context's late load beats written into
-  the next context's bank because a halt does not advance the slot's generation (R4-6, a
-  possible data corruption), texture work and the restore's rate missing from the preemption
-  cost (R4-7, R4-8), the regulator's window bound (R4-9), preemption with an empty priority
-  bucket (R4-10) and a take-back that stops the current tile (R4-11). Each needs a directed
-  test and a fix.
+- The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
+  directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``).
+
+  - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
+    loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
+    slots, both protected, loading from a debt of about 25 KB. The next priority tile entered
+    RASTER 34,466 and 35,242 clocks after its doorbell on the large build, against 6,000,
+    and 31,124 clocks on the small build in ``review4_regulated_protect``. In
+    ``review4_regulated_store`` on the small build the first doorbell found the victim's tile
+    past RASTER, so nothing was saved, and the next priority tile waited 12,402 clocks for
+    that tile's store at the victim's rate and for its dropped tile, protected in PREPARE.
+    R4-2, the drop of an unprotected tile whose reads wait for tokens, was not reached,
+    because the doorbell after a save found both victim slots protected, also in a longer
+    trial with a second pair of doorbells.
+  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
+    the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
+    of 3 on the small). The cut tiles were saved and restored, and the images match the
+    model.
+  - R4-6: ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds. A faulted or
+    reset context's slot in PREPARE was freed only after its preparation had ended, and the
+    next tiles entered the slots of a halted fed tile only after its stream reads were back,
+    so no tile of the other context held such a slot while the halted reads were out.
+  - R4-5: ``review4_restore_starve`` passes on both builds, with no restore dropped. The
+    victim ended in 25,300 clocks against a bound of 66,520 on the large build and in 39,216
+    against 100,298 on the small.
+  - R4-8: ``review4_restore_rate`` passes on both builds. At 8 bytes per clock the victim
+    ended in 34,946 clocks against a bound of 67,661 on the large build and in 44,268 against
+    101,027 on the small, with three and two saves, so the pass bound holds although a restore
+    starts from the save's debt. The cost of a single preemption is not measured.
+  - R4-1 and R4-3 no longer apply. R4-7 has no test yet, for lack of time. R4-9 and
+    R4-10 have none because the specification gives no expected value: its token rule and its
+    window bound disagree for a window that starts in debt (R4-9), and the preemption target
+    is not stated for a priority context whose bucket is empty (R4-10).
 
 Failing tests
 =============
@@ -112,6 +135,10 @@ does not fail on them.
   208.8 against 144.3 (worst 346 against 257) on the small. The test now takes context 1's
   QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
   tiles, and those checks pass.
+
+- ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
+  finding R4-4 (above).
+- ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
 
 CI time
 =======
