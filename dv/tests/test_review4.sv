@@ -752,6 +752,91 @@ task automatic review4_takeback_cut(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// TEXTURE DRAIN
+// The victim covers four tiles with trilinear texturing at 16 texels across and 1 down a
+// pixel, so that each quad takes the build's MaxAniso probes on two levels, at 256 clocks of
+// memory latency and 500 of shader latency. Priority doorbells are rung soon after a victim
+// tile enters RASTER, and every priority tile must enter RASTER within the preemption target.
+localparam int unsigned Rv4TextureBells = 4;
+
+task automatic review4_texture_drain(output bit passed);
+  pre_setup_t setup;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_texture_t texture;
+  chr_ref_pkg::ref_result_t one;
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  int unsigned bell;
+  bit ok;
+  bit done;
+
+  set_budget(1_500_000);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = test_seed;
+  texture = chr_scene_pkg::texture_default(128, 128);
+  texture.levels = 0;
+  texture.mip_mode = MIP_LINEAR;
+  texture.max_aniso = 16;
+  texture.seed = test_seed + 1;
+  pass.textures.push_back(texture);
+  pass.states.push_back(texture_state(texture_constant(0, 3, 7, 8, 1'b0, 1'b0, 1'b0)));
+  chr_scene_pkg::add_rect(pass, 0, 0, 64, 64, 1, 0);
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  passes.delete();
+  passes.push_back(pre_priority_pass(test_seed + 900, 1, 1'b0));
+  pre_build(PrePriority, passes, 4, setup.image, setup.expected, setup.prio);
+  pre_repeat_ring(setup.image, setup.prio.ring, 16);
+  pre_repeat_ring(setup.expected, setup.prio.ring, 16);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(PrePriority, setup.prio, setup.targets);
+
+  models_benchmark_mode(256, 500);
+  pre_start(setup, 1'b1, 1'b1);
+
+  bell = 0;
+  for (int k = 0; k < Rv4TextureBells; k++) begin
+    longint unsigned latency;
+    pre_victim_done(setup.victim.ring, done);
+    if (done) break;
+    pre_wait_victim_raster(200_000, 1'b1);
+    if (irq[PreVictim]) break;
+    wait_cycles(tb_random(200, 1200));
+    bell++;
+    rv4_slot_note($sformatf("doorbell %0d", bell));
+    rv4_priority_latency(bell, 16, latency, ok);
+    if (!ok) break;
+    latencies.push_back(latency);
+    note($sformatf("doorbell %0d: priority tile in RASTER after %0d clocks", bell, latency));
+  end
+  models_fast_finish();
+  pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
+
+  worst = 0;
+  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+  pre_summary(test_name);
+  $display("%s: build=%s worst=%0d target=%0d doorbells=%0d saves=%0d", test_name,
+           (NumLanes == 1) ? "small" : "large", worst, PreLatencyTarget, latencies.size(),
+           pre_saves);
+  check(latencies.size() >= 2, $sformatf("only %0d doorbells measured while the victim rendered",
+                                         latencies.size()));
+  check(pre_raster_preempts(PreVictim) != 0, "no victim tile was stopped in RASTER");
+  check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
+                                             worst, PreLatencyTarget));
+  pre_common_checks();
+  setup.victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
+  setup.prio.ring.ring_head = bell % 16;
+  setup.prio.result = pre_repeat_result(one, bell);
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  reg_texel_report();
+  pre_compare(setup.expected, setup.targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic review4_test_names(output string names[$]);
   names = '{
@@ -761,7 +846,8 @@ task automatic review4_test_names(output string names[$]);
     "review4_regulated_protect",
     "review4_restore_starve",
     "review4_restore_rate",
-    "review4_takeback_cut"
+    "review4_takeback_cut",
+    "review4_texture_drain"
   };
 endtask
 
@@ -778,6 +864,7 @@ task automatic run_review4_test(input string name, output bit found, output bit 
     "review4_restore_starve": review4_restore_starve(0, passed);
     "review4_restore_rate": review4_restore_starve(Rv4RestoreRate, passed);
     "review4_takeback_cut": review4_takeback_cut(passed);
+    "review4_texture_drain": review4_texture_drain(passed);
     default: found = 1'b0;
   endcase
   rv4_watch = 1'b0;
