@@ -365,7 +365,8 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
        earlier than 6,132 clocks after its doorbell.
      - target missed
      - Bound the texture steps a context may have in flight and restate C from that bound.
-     - no test yet, for lack of time
+     - ``review4_texture_drain`` (xfail on the large build). Confirmed on the large build, and
+       the small build meets the target.
    * - R4-8
      - C takes the restore at one beat per clock, but restore reads start from the save's debt
        at the victim's rate (about 7,700 clocks at 8 bytes per clock against 1,032).

@@ -93,6 +93,11 @@ Missed targets
     the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
     of 3 on the small). The cut tiles were saved and restored, and the images match the
     model.
+  - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
+    pixel with 16 probes on two levels, and the priority tile entered RASTER 13,560 and
+    12,291 clocks after its doorbells, against 6,000. The stopped tiles had no triangle left,
+    so nothing was saved, and the wait was their drain of textured quads and their stores. The
+    small build, with 4 probes, met the target (4,955 and 4,343 clocks).
   - R4-6: ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds. A faulted or
     reset context's slot in PREPARE was freed only after its preparation had ended, and the
     next tiles entered the slots of a halted fed tile only after its stream reads were back,
@@ -104,10 +109,10 @@ Missed targets
     ended in 34,946 clocks against a bound of 67,661 on the large build and in 44,268 against
     101,027 on the small, with three and two saves, so the pass bound holds although a restore
     starts from the save's debt. The cost of a single preemption is not measured.
-  - R4-1 and R4-3 no longer apply. R4-7 has no test yet, for lack of time. R4-9 and
-    R4-10 have none because the specification gives no expected value: its token rule and its
-    window bound disagree for a window that starts in debt (R4-9), and the preemption target
-    is not stated for a priority context whose bucket is empty (R4-10).
+  - R4-1 and R4-3 no longer apply. R4-9 and R4-10 have no test, because the specification
+    gives no expected value: its token rule and its window bound disagree for a window that
+    starts in debt (R4-9), and the preemption target is not stated for a priority context
+    whose bucket is empty (R4-10).
 
 Failing tests
 =============
@@ -139,6 +144,7 @@ does not fail on them.
 - ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
   finding R4-4 (above).
 - ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
+- ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 
 CI time
 =======
