@@ -837,6 +837,104 @@ task automatic review4_texture_drain(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// DROP OF A CRAWLING TILE
+// The victim loads both planes of eight tiles and is regulated to 1/256 byte per clock from
+// its first load read on, so that its tiles' load and stream reads wait for tokens. Once it
+// holds both slots with unprotected tiles in PREPARE, a priority doorbell drops them. The
+// priority tile must enter RASTER within the preemption target. A wait beyond four times the
+// target is ended by lifting the victim's regulator, so that the run stays short.
+task automatic review4_drop_crawl(output bit passed);
+  pre_setup_t setup;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_ref_pkg::ref_result_t one;
+  longint unsigned start;
+  longint unsigned answered;
+  longint unsigned entered;
+  longint unsigned finish;
+  longint unsigned latency;
+  int unsigned scanned;
+  bit ok;
+
+  set_budget(600_000);
+  pass = chr_scene_pkg::pass_default(128, 64);
+  pass.seed = test_seed;
+  pass.color_load = LOAD_LOAD;
+  pass.depth_load = LOAD_LOAD;
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  passes.push_back(pass);
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  passes.delete();
+  passes.push_back(pre_priority_pass(test_seed + 1000, 1, 1'b0));
+  pre_build(PrePriority, passes, 2, setup.image, setup.expected, setup.prio);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  setup.prio.result = one;
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(PrePriority, setup.prio, setup.targets);
+
+  models_benchmark_mode(256, 500);
+  pre_start(setup, 1'b0, 1'b0);
+  shr_watch_start();
+  bucket_reset();
+  ring_doorbell(PreVictim, setup.victim.ring.ring_head);
+
+  // The victim crawls from its first load read on
+  start = cycle;
+  while (shr_accepts[RdTileBuf][PreVictim].size() == 0 && cycle - start < 50_000) @(posedge clk);
+  check(shr_accepts[RdTileBuf][PreVictim].size() != 0, "the victim issued no load read");
+  regulator_set(PreVictim, ShrCrawlRate, 64);
+
+  // Both slots in PREPARE with the victim's first grants
+  start = cycle;
+  while (!(slot_state_e'(u_dut.u_ctx_sched.slot_state_o[0]) == SLOT_PREPARE &&
+           slot_state_e'(u_dut.u_ctx_sched.slot_state_o[1]) == SLOT_PREPARE) &&
+         cycle - start < 50_000) begin
+    @(posedge clk);
+  end
+  wait_cycles(500);
+  rv4_slot_note("doorbell 1");
+  check(pre_count(pre_drops, PreVictim, 0) == 0 && pre_saves == 0,
+        "the victim was preempted before the doorbell");
+
+  scanned = pre_rasters.size();
+  pre_ring_priority(1, 4, answered, ok);
+  entered = 0;
+  while (ok && entered == 0 && cycle - answered < 4 * PreLatencyTarget) begin
+    while (entered == 0 && scanned < pre_rasters.size()) begin
+      if (int'(pre_rasters[scanned].ctx) == PrePriority && pre_rasters[scanned].cycle > answered) begin
+        entered = pre_rasters[scanned].cycle;
+      end
+      scanned++;
+    end
+    if (entered == 0) @(posedge clk);
+  end
+  latency = (entered != 0) ? entered - answered : cycle - answered;
+  note($sformatf("doorbell 1: %s %0d clocks, %0d victim tiles dropped",
+                 (entered != 0) ? "priority tile in RASTER after" : "no priority tile in RASTER after",
+                 latency, pre_count(pre_drops, PreVictim, 0)));
+  rv4_slot_note("after the wait");
+  check(pre_count(pre_drops, PreVictim, 0) != 0, "no victim tile was dropped");
+  check(entered != 0 && latency <= PreLatencyTarget,
+        $sformatf("preemption latency %0s%0d clocks, target %0d", (entered != 0) ? "" : "over ",
+                  latency, PreLatencyTarget));
+
+  // Everything unregulated to the end
+  regulator_change(PreVictim, 0, 64);
+  bucket_check = 1'b0;
+  shr_watch = 1'b0;
+  if (ok) pass_done_wait(PrePriority, 1, 200_000, finish, ok);
+  models_fast_finish();
+  pre_victim_end(setup.victim.ring.ring_head, 400_000);
+  pre_summary(test_name);
+  pre_common_checks();
+  setup.victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  pre_compare(setup.expected, setup.targets, test_name);
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic review4_test_names(output string names[$]);
   names = '{
@@ -847,7 +945,8 @@ task automatic review4_test_names(output string names[$]);
     "review4_restore_starve",
     "review4_restore_rate",
     "review4_takeback_cut",
-    "review4_texture_drain"
+    "review4_texture_drain",
+    "review4_drop_crawl"
   };
 endtask
 
@@ -865,11 +964,13 @@ task automatic run_review4_test(input string name, output bit found, output bit 
     "review4_restore_rate": review4_restore_starve(Rv4RestoreRate, passed);
     "review4_takeback_cut": review4_takeback_cut(passed);
     "review4_texture_drain": review4_texture_drain(passed);
+    "review4_drop_crawl": review4_drop_crawl(passed);
     default: found = 1'b0;
   endcase
   rv4_watch = 1'b0;
   rv4_cut_watch = 1'b0;
   pre_watch = 1'b0;
+  shr_watch = 1'b0;
   bucket_check = 1'b0;
   render_texel_check = 1'b0;
   u_mem.clear_latency_overrides();
