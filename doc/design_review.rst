@@ -328,8 +328,8 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
      - target missed
      - Tag the table read with the generation bit and signal the drop to the port, as the tile
        buffer does.
-     - not reached by ``review4_regulated_protect``, whose doorbells after a save found both
-       victim slots protected (R4-4)
+     - ``review4_drop_crawl`` (xfail). Seen on both builds with a victim at 1/256 byte per
+       clock, though the ports the test reads do not show where the priority tile waits.
    * - R4-3
      - ``stream_ready`` is high for a slot whose job tile fetch has not yet taken, so a
        clear-only tile can be fed with nothing fetched.

@@ -86,9 +86,13 @@ Missed targets
     ``review4_regulated_store`` on the small build the first doorbell found the victim's tile
     past RASTER, so nothing was saved, and the next priority tile waited 12,402 clocks for
     that tile's store at the victim's rate and for its dropped tile, protected in PREPARE.
-    R4-2, the drop of an unprotected tile whose reads wait for tokens, was not reached,
-    because the doorbell after a save found both victim slots protected, also in a longer
-    trial with a second pair of doorbells.
+  - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
+    per clock from its first load read on, and a doorbell drops its first two tiles in
+    PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
+    doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
+    the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
+    ``review4_regulated_protect``
+    the doorbell after a save found both victim slots protected, so R4-2 does not arise there.
   - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
     the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
     of 3 on the small). The cut tiles were saved and restored, and the images match the
@@ -99,9 +103,11 @@ Missed targets
     so nothing was saved, and the wait was their drain of textured quads and their stores. The
     small build, with 4 probes, met the target (4,955 and 4,343 clocks).
   - R4-6: ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds. A faulted or
-    reset context's slot in PREPARE was freed only after its preparation had ended, and the
-    next tiles entered the slots of a halted fed tile only after its stream reads were back,
-    so no tile of the other context held such a slot while the halted reads were out.
+    reset context's slot in PREPARE was freed only after its preparation had ended, so no
+    load beat of it was out when the other context's tile took the slot. After a fault of a
+    fed tile at 1,500 clocks of read latency, a tile of the other context entered PREPARE in
+    the slot of the halted next tile while that tile's stream reads were still out, and its
+    images match the model.
   - R4-5: ``review4_restore_starve`` passes on both builds, with no restore dropped. The
     victim ended in 25,300 clocks against a bound of 66,520 on the large build and in 39,216
     against 100,298 on the small.
@@ -145,6 +151,7 @@ does not fail on them.
   finding R4-4 (above).
 - ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
+- ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
 
 CI time
 =======
