@@ -24,8 +24,8 @@ typedef enum int unsigned {
 bit                         rv4_watch;
 longint unsigned            rv4_halt_cycle;
 chr_scene_pkg::scene_pass_t rv4_pass;                    // the halted context's pass
-addr_t                      rv4_stream [2];              // each tile's stream, first byte
-addr_t                      rv4_stream_bytes [2];
+addr_t                      rv4_stream [3];              // each tile's stream, first byte
+addr_t                      rv4_stream_bytes [3];
 bit                         rv4_held [NumSlots];         // the halted context holds the slot
 int unsigned                rv4_tile [NumSlots];         // its tile there
 bit                         rv4_pending [NumSlots];      // with reads outstanding at the halt
@@ -50,7 +50,7 @@ function automatic int unsigned rv4_tile_reads(input int unsigned tile);
     first = rv4_pass.color_base + addr_t'(32 * ty + y) * rv4_pass.color_pitch + addr_t'(128 * tx);
     count += closure_reads_in(Rv4Halted, first, first + 127);
   end
-  if (tile < 2 && rv4_stream_bytes[tile] != 0) begin
+  if (tile < 3 && rv4_stream_bytes[tile] != 0) begin
     count += closure_reads_in(Rv4Halted, rv4_stream[tile], rv4_stream[tile] + rv4_stream_bytes[tile] - 1);
   end
   return count;
@@ -122,9 +122,13 @@ end
 // HALT SCENES
 // The halted context draws 64x32 with both planes loaded, and the taker a 64x64 pass of
 // random triangles with both planes cleared, so that a stale load beat written into the
-// taker's bank shows in its stored targets.
+// taker's bank shows in its stored targets. With long streams the halted context clears
+// instead and draws 400 small triangles. With shifted set they move 32 pixels right in a
+// 96x32 pass, and those still reaching into the first tile are left out, so that the first
+// tile is empty and the first long tile is fed in slot 1.
 function automatic chr_scene_pkg::scene_pass_t rv4_halted_pass(input int unsigned seed,
-                                                               input bit long_streams);
+                                                               input bit long_streams,
+                                                               input bit shifted);
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::random_options_t options;
   options = chr_scene_pkg::random_options_default();
@@ -133,6 +137,20 @@ function automatic chr_scene_pkg::scene_pass_t rv4_halted_pass(input int unsigne
   options.max_size = 12;
   options.huge_percent = 0;
   pass = chr_scene_pkg::random_pass(seed, 64, 32, options);
+  if (shifted) begin
+    chr_scene_pkg::scene_tri_t kept[$];
+    pass.width = 96;
+    foreach (pass.tris[i]) begin
+      bit beyond;
+      beyond = 1'b1;
+      for (int v = 0; v < 3; v++) begin
+        pass.tris[i].v[v].x += 256 * 32;
+        if (pass.tris[i].v[v].x < 256 * 32) beyond = 1'b0;
+      end
+      if (beyond) kept.push_back(pass.tris[i]);
+    end
+    pass.tris = kept;
+  end
   pass.color_load = long_streams ? LOAD_CLEAR : LOAD_LOAD;
   pass.depth_load = long_streams ? LOAD_CLEAR : LOAD_LOAD;
   pass.color_store = 1'b1;
@@ -198,7 +216,8 @@ endfunction
 // released slots. The taker's targets must match the model, and the halted context's
 // targets must be as they were, since its slots are released without a store.
 task automatic rv4_halt_round(input rv4_halt_e kind, input int unsigned latency,
-                              input int unsigned seed, output logic [NumSlots-1:0] reached);
+                              input int unsigned seed, input bit shifted,
+                              output logic [NumSlots-1:0] reached);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
   chr_scene_pkg::scene_pass_t passes[$];
@@ -216,13 +235,14 @@ task automatic rv4_halt_round(input rv4_halt_e kind, input int unsigned latency,
   what = $sformatf("%s %s at latency %0d", test_name, kind.name(), latency);
   pass_done_reset();
   fetch = (kind == RV4_FETCH_RESET || kind == RV4_FETCH_FAULT);
-  passes.push_back(rv4_halted_pass(seed, fetch));
+  passes.push_back(rv4_halted_pass(seed, fetch, shifted));
   reg_build(Rv4Halted, passes, RenderHeapOffset, image, expected, halted);
   passes.delete();
   passes.push_back(rv4_taker_pass(seed + 1));
   reg_build(Rv4Taker, passes, RenderHeapOffset, image, expected, taker);
   expected = image;
   taker.result = chr_ref_pkg::run_context(expected, taker.ring);
+  if (shifted) closure_forget(expected, halted);  // its empty first tile is stored
   reg_targets(Rv4Halted, halted, targets);
   reg_targets(Rv4Taker, taker, targets);
 
@@ -233,7 +253,8 @@ task automatic rv4_halt_round(input rv4_halt_e kind, input int unsigned latency,
   reg_program(Rv4Halted, halted.ring, 32'h1, 1'b0);
   reg_program(Rv4Taker, taker.ring, 32'h1, 1'b0);
 
-  // The hole is the last whole page of tile 1's depth, or a page in mid-stream of tile 0
+  // The hole is the last whole page of tile 1's depth, or a page in mid-stream of the first
+  // long tile
   pass = halted.scene.passes[0];
   if (kind == RV4_LOAD_FAULT) begin
     hole = ((pass.depth_base + 2 * DepthTileBytes) & ~addr_t'(32'hFFF)) - 4096;
@@ -241,16 +262,16 @@ task automatic rv4_halt_round(input rv4_halt_e kind, input int unsigned latency,
   end else if (kind == RV4_FETCH_FAULT) begin
     addr_t stream;
     int unsigned records;
-    stream = chr_ref_pkg::image_word(image, pass.tile_table);
-    records = chr_ref_pkg::image_word(image, pass.tile_table + 4) & 32'hFFFF;
+    stream = chr_ref_pkg::image_word(image, pass.tile_table + (shifted ? 8 : 0));
+    records = chr_ref_pkg::image_word(image, pass.tile_table + (shifted ? 12 : 4)) & 32'hFFFF;
     hole = ((stream + addr_t'(64 * records) / 2) & ~addr_t'(32'hFFF));
     check(records > 100 && hole > stream + 64 * 8 && hole + 4096 <= stream + addr_t'(64 * records),
-          $sformatf("%s: tile 0's stream of %0d records at 0x%08h holds no whole page", what,
+          $sformatf("%s: the fed tile's stream of %0d records at 0x%08h holds no whole page", what,
                     records, stream));
     rv4_window_hole(hole);
   end
   rv4_pass = pass;
-  for (int t = 0; t < 2; t++) begin
+  for (int t = 0; t < 3; t++) begin
     rv4_stream[t] = chr_ref_pkg::image_word(image, pass.tile_table + addr_t'(8 * t));
     rv4_stream_bytes[t] = 64 * (chr_ref_pkg::image_word(image, pass.tile_table + addr_t'(8 * t + 4)) & 32'hFFFF);
   end
@@ -313,12 +334,11 @@ task automatic rv4_halt_round(input rv4_halt_e kind, input int unsigned latency,
   u_mem.clear_latency_overrides();
 endtask
 
-// Rounds of a halt kind and a read latency each, after a hardware reset. Over the rounds,
-// both slots must each have been held at a halt with their tile's reads outstanding and then
-// taken by the taker. With any set, one such slot is enough, because only the fed tile has
-// stream reads out at a halt in RASTER.
+// Rounds of a halt kind and a read latency each, after a hardware reset, the second and third
+// ones of fetch kinds with the shifted scene. Over the rounds, both slots must each have been held at
+// a halt with their tile's reads outstanding and then taken by the taker.
 task automatic rv4_halt_rounds(input rv4_halt_e kinds[$], input int unsigned latencies[$],
-                               input bit any, output bit passed);
+                               output bit passed);
   logic [NumSlots-1:0] hits;
   set_budget(3_000_000);
   hits = '0;
@@ -328,12 +348,13 @@ task automatic rv4_halt_rounds(input rv4_halt_e kinds[$], input int unsigned lat
       hw_reset(tb_random(3, 20));
       u_mem.clear_windows();
     end
-    rv4_halt_round(kinds[k], latencies[k], 1400 + 10 * k, reached);
+    rv4_halt_round(kinds[k], latencies[k], 1400 + 10 * k,
+                   (k == 1 || k == 2) && (kinds[k] == RV4_FETCH_RESET ||
+                                          kinds[k] == RV4_FETCH_FAULT), reached);
     hits |= reached;
   end
-  check(any ? (|hits) : (&hits),
-        $sformatf("slots taken over after a halt with reads outstanding: %b, %s wanted", hits,
-                  any ? "one" : "both"));
+  check(&hits, $sformatf("slots taken over after a halt with reads outstanding: %b, both wanted",
+                         hits));
   passed = (test_failures == 0);
 endtask
 
@@ -955,9 +976,9 @@ task automatic run_review4_test(input string name, output bit found, output bit 
   passed = 1'b0;
   pass_done_reset();
   case (name)
-    "review4_halt_loads": rv4_halt_rounds('{RV4_LOAD_FAULT, RV4_LOAD_RESET}, '{2000, 800}, 1'b0, passed);
+    "review4_halt_loads": rv4_halt_rounds('{RV4_LOAD_FAULT, RV4_LOAD_RESET}, '{2000, 800}, passed);
     "review4_halt_fetch": rv4_halt_rounds('{RV4_FETCH_RESET, RV4_FETCH_RESET, RV4_FETCH_FAULT, RV4_FETCH_FAULT},
-                                          '{400, 1500, 400, 1500}, 1'b1, passed);
+                                          '{400, 1500, 400, 1500}, passed);
     "review4_regulated_store": review4_regulated_latency(1'b1, passed);
     "review4_regulated_protect": review4_regulated_latency(1'b0, passed);
     "review4_restore_starve": review4_restore_starve(0, passed);
