@@ -91,8 +91,8 @@ Missed targets
     PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
     doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
     the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
-    ``review4_regulated_protect``
-    the doorbell after a save found both victim slots protected, so R4-2 does not arise there.
+    ``review4_regulated_protect`` the doorbell after a save found both victim slots
+    protected, so R4-2 does not arise there.
   - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
     the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
     of 3 on the small). The cut tiles were saved and restored, and the images match the
@@ -102,12 +102,11 @@ Missed targets
     12,291 clocks after its doorbells, against 6,000. The stopped tiles had no triangle left,
     so nothing was saved, and the wait was their drain of textured quads and their stores. The
     small build, with 4 probes, met the target (4,955 and 4,343 clocks).
-  - R4-6: ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds. A faulted or
-    reset context's slot in PREPARE was freed only after its preparation had ended, so no
-    load beat of it was out when the other context's tile took the slot. After a fault of a
-    fed tile at 1,500 clocks of read latency, a tile of the other context entered PREPARE in
-    the slot of the halted next tile while that tile's stream reads were still out, and its
-    images match the model.
+  - R4-6: ``review4_halt_loads`` and ``review4_halt_fetch`` pass on both builds, and in each
+    test both slots were held at a halt with their tile's reads out. A faulted or reset
+    context's slot in PREPARE was freed only after its preparation had ended, and the other
+    context's tiles entered the slot of a halted fed tile only after its stream reads were
+    back, so none of them held such a slot while the halted reads were out.
   - R4-5: ``review4_restore_starve`` passes on both builds, with no restore dropped. The
     victim ended in 25,300 clocks against a bound of 66,520 on the large build and in 39,216
     against 100,298 on the small.
