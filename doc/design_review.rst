@@ -320,7 +320,7 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
      - isolation breach
      - End a starved feed with a resumable PRIM_END and feed it again later, or fetch the rest
        of a fed stream exempt and charged.
-     - no test yet
+     - no test, since the feed rule was taken out
    * - R4-2
      - A dropped tile's table-entry read waits at tile fetch's read client for the dropped
        context's tokens (about 7,200 clocks after a save's debt), because that client never
@@ -335,7 +335,7 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
        clear-only tile can be fed with nothing fetched.
      - isolation breach
      - Lower it from the clock a job for the slot is offered.
-     - no test yet
+     - no test, since the feed rule was taken out
    * - R4-4
      - After one preemption the dropped tile and the restore can hold both slots, both
        protected, and the next priority doorbell waits for the victims' token rates (over
