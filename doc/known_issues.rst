@@ -83,9 +83,9 @@ Missed targets
     slots, both protected, loading from a debt of about 25 KB. The next priority tile entered
     RASTER 34,466 and 35,242 clocks after its doorbell on the large build, against 6,000,
     and 31,124 clocks on the small build in ``review4_regulated_protect``. In
-    ``review4_regulated_store`` on the small build the first doorbell found the victim's tile
-    past RASTER, so nothing was saved, and the next priority tile waited 12,402 clocks for
-    that tile's store at the victim's rate and for its dropped tile, protected in PREPARE.
+    ``review4_regulated_store`` on the small build the second doorbell came while the first
+    save was still being written, and the priority tile waited 12,402 clocks, while the
+    victim's dropped tile, protected, loaded in PREPARE at the victim's rate.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in
     PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
