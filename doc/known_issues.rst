@@ -76,7 +76,8 @@ Missed targets
   The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
   without a save area are now restarted from their start.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
-  directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``).
+  directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
+  runs took 989 s of CPU together, two at a time on the shared machine.
 
   - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
     loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
