@@ -301,8 +301,8 @@ generation bit of tile fetch's stream reads and the store acknowledgement by the
 were reviewed from the requirements and the specification alone. The feed rule and the
 generation bit were taken out of the design afterwards (T3 above), so R4-1 and R4-3 no longer
 apply, and in R4-2 a dropped job at tile fetch now waits for its stream reads as well. Each case below was worked
-by hand from the specification's text and none has been simulated yet, so each needs a
-directed test before it counts as confirmed. They stand in doc/known_issues.rst.
+by hand from the specification's text, and a case counts as confirmed only once a directed
+top-level test shows it (last column). They stand in doc/known_issues.rst.
 
 .. list-table::
    :header-rows: 1
@@ -320,7 +320,7 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - isolation breach
      - End a starved feed with a resumable PRIM_END and feed it again later, or fetch the rest
        of a fed stream exempt and charged.
-     - no test yet
+     - no test, since the feed rule was taken out
    * - R4-2
      - A dropped tile's table-entry read waits at tile fetch's read client for the dropped
        context's tokens (about 7,200 clocks after a save's debt), because that client never
@@ -328,13 +328,14 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - target missed
      - Tag the table read with the generation bit and signal the drop to the port, as the tile
        buffer does.
-     - no test yet
+     - ``review4_drop_crawl`` (xfail). Seen on both builds with a victim at 1/256 byte per
+       clock, though the ports the test reads do not show where the priority tile waits.
    * - R4-3
      - ``stream_ready`` is high for a slot whose job tile fetch has not yet taken, so a
        clear-only tile can be fed with nothing fetched.
      - isolation breach
      - Lower it from the clock a job for the slot is offered.
-     - no test yet
+     - no test, since the feed rule was taken out
    * - R4-4
      - After one preemption the dropped tile and the restore can hold both slots, both
        protected, and the next priority doorbell waits for the victims' token rates (over
@@ -342,13 +343,14 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
      - target missed
      - Allow one protected slot at a time, and issue a protected tile's reads exempt and
        charged.
-     - no test yet
+     - ``review4_regulated_protect`` and ``review4_regulated_store`` (xfail). Confirmed on both
+       builds.
    * - R4-5
      - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
        priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.
      - hang, unclear specification
      - State that protection covers PREPARE and apply the fix of R4-4.
-     - ``preempt_frequent`` holds its bound on the present RTL. The case is not built.
+     - ``review4_restore_starve`` passes on both builds. No restore was dropped.
    * - R4-6
      - A slot released by a fault or reset in PREPARE keeps its generation, so the halted
        context's late load beats can be written into the next context's bank. Tile fetch's
@@ -360,40 +362,43 @@ directed test before it counts as confirmed. They stand in doc/known_issues.rst.
        its slot leaves PREPARE only after the tile buffer's done, which waits for every load
        beat. Tile fetch takes a slot's next job only once the last job's stream reads are back.
        ``tb_chr_tile_buf`` (halt during loads) and the assertion ``prepare_freed_by_drop`` of
-       chr_ctx_sched.
+       chr_ctx_sched, and ``review4_halt_loads`` and ``review4_halt_fetch``, which pass on both
+       builds.
    * - R4-7
      - The drain allowance of the preemption cost C ignores texture work. 256 quads at 16x
        trilinear need at least 4,596 clocks to drain, and the priority tile enters RASTER no
        earlier than 6,132 clocks after its doorbell.
      - target missed
      - Bound the texture steps a context may have in flight and restate C from that bound.
-     - no test yet
+     - ``review4_texture_drain`` (xfail on the large build). Confirmed on the large build, and
+       the small build meets the target.
    * - R4-8
      - C takes the restore at one beat per clock, but restore reads start from the save's debt
        at the victim's rate (about 7,700 clocks at 8 bytes per clock against 1,032).
      - wrong bound
      - Add the restore at the victim's rate to C, or issue restores exempt.
-     - no test yet
+     - ``review4_restore_rate`` passes on both builds. The pass bound holds at 8 bytes per
+       clock, and the cost of each preemption is not measured alone.
    * - R4-9
      - The regulator's window bound fails after a save's debt, and the per-context drop and
        exempt signals also free the context's live reads in its other slot.
      - wrong bound, bounded bypass
      - State the bound for windows that start with a non-negative bucket, and name the slot's
        generation in the drop and the victim slot in the exemption.
-     - no test yet
+     - no test, because the specification gives no expected value after a debt
    * - R4-10
      - A priority doorbell stops and saves a victim even when the priority bucket is empty,
        and the freed slot then goes by round-robin, so the save can be wasted.
      - target missed, unclear specification
      - Preempt only while the bucket is positive and give a slot freed by a preemption to the
        priority context.
-     - no test yet
+     - no test, because the target is not stated for an empty bucket
    * - R4-11
      - The pulse that takes back a waiting next tile also reaches the rasterizer and stops the
        current tile, which has a next tile and must not be stopped.
      - unclear specification
      - Apply the move rule to take-backs and state the order of the two re-grants.
-     - no test yet
+     - ``review4_takeback_cut`` (xfail). Confirmed on both builds.
 
 Rules the review found unstated: the tile fetch buffer's size and split, the priority bucket's
 units and start value, whether two contexts may both be priority contexts, when a slot's job

@@ -67,15 +67,41 @@ Missed targets
   bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
   The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
   without a save area are now restarted from their start.
-- The fourth design review (``doc/design_review.rst``) found eleven faults in the
-  specification's isolation rules by working cases by hand. R4-6, a halted context's late load
-  beats written into the next context's bank, does not occur in the RTL. The other ten are not
-  simulated yet: a fed stream and a dropped fetch job held at a regulated context's token rate
-  (R4-1, R4-2), a slot fed before tile fetch took its job (R4-3), both slots protected after
-  one preemption (R4-4), a restore that can be dropped for ever (R4-5), texture work and the
-  restore's rate missing from the preemption cost (R4-7, R4-8), the regulator's window bound
-  (R4-9), preemption with an empty priority bucket (R4-10) and a take-back that stops the
-  current tile (R4-11). Each needs a directed test and a fix.
+- The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
+  directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
+  runs took 989 s of CPU together, two at a time on the shared machine.
+
+  - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
+    loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
+    slots, both protected, loading from a debt of about 25 KB. The next priority tile entered
+    RASTER 34,466 and 35,242 clocks after its doorbell on the large build, against 6,000,
+    and 31,124 clocks on the small build in ``review4_regulated_protect``. In
+    ``review4_regulated_store`` on the small build the second doorbell came while the first
+    save was still being written, and the priority tile waited 12,402 clocks, while the
+    victim's dropped tile, protected, loaded in PREPARE at the victim's rate.
+  - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
+    per clock from its first load read on, and a doorbell drops its first two tiles in
+    PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
+    doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
+    the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
+    ``review4_regulated_protect`` the doorbell after a save found both victim slots
+    protected, so R4-2 does not arise there.
+  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
+    the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
+    of 3 on the small). The cut tiles were saved and restored, and the images match the
+    model.
+  - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
+    pixel with 16 probes on two levels, and the priority tile entered RASTER 13,560 and
+    12,291 clocks after its doorbells, against 6,000. The stopped tiles had no triangle left,
+    so nothing was saved, and the wait was their drain of textured quads and their stores. The
+    small build, with 4 probes, met the target (4,955 and 4,343 clocks).
+  - R4-5, R4-6 and R4-8 pass their tests (``review4_restore_starve``, ``review4_halt_loads``,
+    ``review4_halt_fetch``, ``review4_restore_rate``), and R4-6 does not occur in the RTL, which
+    holds a halted slot's release until its reads are back (``doc/design_review.rst``).
+  - R4-1 and R4-3 no longer apply. R4-9 and R4-10 have no test, because the specification
+    gives no expected value: its token rule and its window bound disagree for a window that
+    starts in debt (R4-9), and the preemption target is not stated for a priority context
+    whose bucket is empty (R4-10).
 
 Failing tests
 =============
@@ -103,6 +129,12 @@ does not fail on them.
   208.8 against 144.3 (worst 346 against 257) on the small. The test now takes context 1's
   QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
   tiles, and those checks pass.
+
+- ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
+  finding R4-4 (above).
+- ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
+- ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
+- ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
 
 CI time
 =======
