@@ -1,18 +1,22 @@
 #!/usr/bin/env bash
 # Runs the planted-fault mutants of dv/mutants/mutants.tsv, each on its own copy of rtl/.
-# Usage: tools/mutants.sh [--ci] [--only ID[,ID...]] [TABLE] [OUTDIR]
+# Usage: tools/mutants.sh [--ci] [--only ID[,ID...]] [--proofs FILE] [TABLE] [OUTDIR]
 # --ci runs only the rows whose ci column is yes. JOBS sets the runs at once (default nproc).
 # RTL_SOURCE names another RTL folder to copy instead of rtl/.
+# A row whose note begins with "equivalent" is not simulated. It counts as proved only with a
+# line "PROVED <id>" in the --proofs file of dv/mutants/equiv.sh, and fails otherwise.
 set -u
 cd "$(dirname "$0")/.."
 
 ci_only=0
 only=""
+proofs=""
 args=()
 while [ $# -gt 0 ]; do
   case $1 in
     --ci) ci_only=1 ;;
     --only) only=$2; shift ;;
+    --proofs) proofs=$2; shift ;;
     *) args+=("$1") ;;
   esac
   shift
@@ -138,7 +142,11 @@ awk -F'\t' '$9 !~ /^equivalent/ { print $10, $11, $12, $13 }' "$rows" | sort -u 
 : >"$out/results.txt"
 while IFS=$'\t' read -r id unit file line kind op ci waiver note flist top test seed old new; do
   if [ "${note#equivalent}" != "$note" ]; then
-    printf 'EQUIVALENT %s %s:%s %s\n' "$id" "$file" "$line" "$test" >>"$out/results.txt"
+    if [ -n "$proofs" ] && grep -q "^PROVED $id " "$proofs" 2>/dev/null; then
+      printf 'EQUIVALENT %s %s:%s proof\n' "$id" "$file" "$line" >>"$out/results.txt"
+    else
+      printf 'UNPROVED %s %s:%s proof\n' "$id" "$file" "$line" >>"$out/results.txt"
+    fi
   elif grep -qx "pass $flist:$top:$test:$seed" "$out/baseline.txt"; then
     printf '%s\0' "$id" "$file" "$line" "$flist" "$top" "$test" "$seed" "$old" "$new"
   else
@@ -148,27 +156,34 @@ done <"$rows" |
   xargs -0 -r -P "$jobs" -n 9 bash -c 'run_mutant "$@"' _ >>"$out/results.txt"
 
 # SUMMARY
+# A row that is neither killed nor proved fails, unless it survived with a waiver. Timeouts,
+# build errors, lines gone, failing baselines and missing proofs count apart from survivors.
 sort -k2 -o "$out/results.txt" "$out/results.txt"
-passed=0
-failed=0
-waived_failed=0
-equivalent=0
+rows_run=0
+killed=0
+proved=0
+waived=0
+survived=0
+undecided=0
 while read -r result id rest; do
   reason=$(awk -F'\t' -v id="$id" '$1 == id { print $8 }' "$rows")
   note=""
+  rows_run=$((rows_run + 1))
   if [ "$result" = KILLED ]; then
-    passed=$((passed + 1))
+    killed=$((killed + 1))
   elif [ "$result" = EQUIVALENT ]; then
-    equivalent=$((equivalent + 1))
-  elif [ -n "$reason" ] && [ "$reason" != "-" ]; then
-    waived_failed=$((waived_failed + 1))
+    proved=$((proved + 1))
+  elif [ "$result" = SURVIVED ] && [ -n "$reason" ] && [ "$reason" != "-" ]; then
+    waived=$((waived + 1))
     note=" (waived: $reason)"
+  elif [ "$result" = SURVIVED ]; then
+    survived=$((survived + 1))
   else
-    failed=$((failed + 1))
+    undecided=$((undecided + 1))
   fi
   printf '%s %s %s%s\n' "$result" "$id" "$rest" "$note"
 done <"$out/results.txt"
-[ "$equivalent" -gt 0 ] && echo "proved equivalent, not run: $equivalent"
-[ "$waived_failed" -gt 0 ] && echo "waived survivors: $waived_failed"
-echo "$passed passed, $((failed + waived_failed)) failed"
-[ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
+printf 'rows %s: killed %s, proved equivalent %s, waived %s, survived %s, not run or undecided %s\n' \
+  "$rows_run" "$killed" "$proved" "$waived" "$survived" "$undecided" | tee "$out/counts.txt"
+echo "$((killed + proved)) passed, $((waived + survived + undecided)) failed"
+[ "$survived" -eq 0 ] && [ "$undecided" -eq 0 ] && [ "$rows_run" -gt 0 ]
