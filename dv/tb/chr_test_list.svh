@@ -4,7 +4,6 @@
 `include "test_render_list.sv"
 `include "test_review.sv"
 `include "test_sched.sv"
-`include "test_mutants.sv"
 `include "test_texture.sv"
 `include "test_tex_formats.sv"
 `include "test_regulators.sv"
@@ -14,6 +13,7 @@
 `include "test_handover.sv"
 `include "test_preempt_err.sv"
 `include "test_tex_isolation.sv"
+`include "test_mutants.sv"
 `include "test_closure.sv"
 `include "test_preempt_order.sv"
 `include "test_shared_iso.sv"
@@ -61,6 +61,8 @@ bit    review_passed;
 `CHR_TEST("mem_ring_wrap", test_mem_ring_wrap)
 `CHR_TEST("mutants_bad_src_factor", test_mutants_bad_src_factor)
 `CHR_TEST("mutants_depth_slope", test_mutants_depth_slope)
+`CHR_TEST("mutants_hiz_tie", test_mutants_hiz_tie)
+`CHR_TEST("mutants_tex_blocked", test_mutants_tex_blocked)
 
 initial begin
   render_request = "";
@@ -114,7 +116,9 @@ function automatic void own_test_names(output string names[$]);
     "mem_passes_random",
     "mem_ring_wrap",
     "mutants_bad_src_factor",
-    "mutants_depth_slope"
+    "mutants_depth_slope",
+    "mutants_hiz_tie",
+    "mutants_tex_blocked"
   };
 endfunction
 

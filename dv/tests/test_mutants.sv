@@ -50,3 +50,184 @@ task automatic test_mutants_depth_slope(output bit passed);
   render_add_pass(setup, pass);
   render_execute(setup, passed);
 endtask
+
+// TIED HIZ MINIMA
+// The HiZ check of the save records, on a victim whose target is cleared to the farthest depth,
+// so that the lowest depth a block has held is one drawn into it. Each block's two rectangles
+// share one flat depth, so the quads of both lanes write the same minimum to a block in the
+// same clock, and the fold of those updates must keep that minimum.
+function automatic chr_scene_pkg::scene_pass_t mutants_hiz_tie_pass(input int unsigned seed,
+                                                                    input int unsigned layers);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  rstate_t state;
+  rng_t rng;
+  rng = rng_seed(seed, 32'h4113);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = seed;
+  pass.clear_depth = 24'hFF_FFFF;
+
+  // Depth states: always, lower only, late always
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF40_2010, CMP_ALWAYS, 1'b1));
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF20_1040, CMP_LESS, 1'b1));
+  state = chr_scene_pkg::state_depth(32'hFF70_3050, CMP_ALWAYS, 1'b1);
+  state.shader.early_z_off = 1'b1;
+  pass.states.push_back(state);
+
+  for (int unsigned layer = 0; layer < layers; layer++) begin
+    for (int ty = 0; ty < 2; ty++) begin
+      for (int tx = 0; tx < 2; tx++) begin
+        for (int block = 0; block < 16; block++) begin
+          int x;
+          int y;
+          int unsigned band;
+          int unsigned z;
+          x = 32 * tx + 8 * (block % 4);
+          y = 32 * ty + 8 * (block / 4);
+          band = 16 * (2 * ty + tx) + block;
+          z = band * HizBand + rng_range(rng, 32'h1000, HizBand - 32'h1000);
+          chr_scene_pkg::add_triangle(pass, render_tri(256 * x + HizInset, 256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * (y + 8) - HizInset, z,
+                                                       layer % 3));
+          chr_scene_pkg::add_triangle(pass, render_tri(256 * x + HizInset, 256 * y + HizInset,
+                                                       256 * (x + 8) - HizInset,
+                                                       256 * (y + 8) - HizInset,
+                                                       256 * x + HizInset,
+                                                       256 * (y + 8) - HizInset, z,
+                                                       layer % 3));
+        end
+      end
+    end
+  end
+  return pass;
+endfunction
+
+task automatic test_mutants_hiz_tie(output bit passed);
+  preempt_setup_t setup;
+  chr_scene_pkg::scene_pass_t victim_passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  logic [31:0] words[16];
+  pass_t pass;
+  int unsigned widened;
+  int unsigned total;
+  bit ok;
+
+  preempt_timing(800_000, 10, 200, 10, 50, 500);
+  victim_passes.push_back(mutants_hiz_tie_pass(561 + test_seed % 1000, 12));
+  priority_passes.push_back(random_scene_pass(562, 32, 32, 20, 1'b0));
+  preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
+
+  // One doorbell once the fed victim tile has rasterized some of its blocks
+  begin
+    longint unsigned start;
+    int unsigned slot;
+    int unsigned blocks;
+    preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
+    if (ok) begin
+      slot = u_dut.u_ctx_sched.raster_slot_o;
+      blocks = tb_random(24, 150);
+      start = cycle;
+      while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
+      note($sformatf("doorbell after %0d blocks of slot %0d", preempt_blocks[slot], slot));
+      preempt_ring_now(1, ok);
+      wait_ring_tail(PreemptPriority, 1, 200_000, ok);
+    end
+  end
+  ring_finish(PreemptVictim, setup.victim, 400_000);
+  render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
+  preempt_check_restored(setup, 1'b0, 1'b0);
+
+  chr_ref_pkg::image_read_record(setup.image, setup.victim.ring.ring_base +
+                                 addr_t'(64 * setup.victim.ring.ring_tail), words);
+  check(chr_ref_pkg::pass_decode(words, PreemptVictim, pass), "the victim's pass does not decode");
+  total = 0;
+  foreach (preempt_records[i]) begin
+    hiz_check_record(setup, preempt_records[i], pass, widened);
+    total += widened;
+  end
+  note($sformatf("%0d save records read back, %0d block bounds outside the model's spans",
+                 preempt_records.size(), total));
+  check(preempt_records.size() != 0, "no save record was read back");
+  check(total == 0, $sformatf("%0d HiZ bounds in the save records lie outside the depths their blocks held",
+                              total));
+  passed = (test_failures == 0);
+
+  preempt_watch = 1'b0;
+  preempt_skip_first = 1'b1;
+  render_texel_check = 1'b0;
+  u_mem.clear_latency_overrides();
+endtask
+
+// BLOCKED LOOKUPS
+// Context 0 has a miss share of one entry and line reads that take TexBlockRead clocks, so its
+// lookups of further cold lines allocate nothing until that read ends. Context 1 reads one
+// warm texel over and over, trilinear between levels 0 and 1, from its own ways, offering a
+// request every clock for TexBlockClocks clocks, alone and then beside context 0. Beside it,
+// context 1 must keep at least 90% of the requests it was served alone, the isolation figure
+// of the requirements.
+localparam int unsigned TexBlockClocks = 4000;
+localparam int unsigned TexBlockDepth = 16;  // requests of context 1 kept queued
+localparam int unsigned TexBlockCold = 3;    // requests of context 0, one cold line each
+localparam int unsigned TexBlockRead = 4000;
+
+function automatic tex_req_t mutants_tex_block_request();
+  tex_req_t request;
+  request = tex_iso_request(1, 0, 16, 1.5, 1.5);
+  request.lod = 16'sh0080;
+  return request;
+endfunction
+
+task automatic mutants_tex_block_flood(input int unsigned clocks, output int unsigned sent);
+  sent = 0;
+  for (int unsigned i = 0; i < clocks; i++) begin
+    @(negedge clk);
+    if (u_shader.tex_issue_q[TexIsoUnit][1].size() < TexBlockDepth) begin
+      tex_iso_send(mutants_tex_block_request());
+      sent++;
+    end
+  end
+endtask
+
+task automatic test_mutants_tex_blocked(output bit passed);
+  chr_scene_pkg::scene_texture_t textures[NumContexts][$];
+  chr_scene_pkg::scene_texture_t texture;
+  bit active[NumContexts];
+  int unsigned sent[3];
+  for (int c = 0; c < NumContexts; c++) active[c] = (c < 2);
+  textures[0].push_back(chr_scene_pkg::texture_default(256, 256));
+  texture = chr_scene_pkg::texture_default(16, 16);
+  texture.mip_mode = MIP_LINEAR;
+  texture.levels = 0;
+  textures[1].push_back(texture);
+  tex_iso_start(textures, active, 571);
+  render_write_list('{ctx_reg(0, TEX_WAYS), ctx_reg(1, TEX_WAYS), ctx_reg(0, MISS_SHARE)},
+                    '{32'h0F, 32'hF0, 32'd1});
+
+  // Descriptors of both contexts and the warm lines of context 1
+  tex_iso_send(tex_iso_request(0, 0, 256, 1.5, 1.5));
+  tex_iso_send(mutants_tex_block_request());
+  tex_iso_wait_answers(20_000);
+
+  for (int phase = 1; phase <= 2; phase++) begin
+    tex_iso_phase = phase;
+    if (phase == 2) begin
+      u_mem.set_id_latency(0, TexBlockRead, TexBlockRead);
+      for (int unsigned i = 0; i < TexBlockCold; i++) begin
+        tex_iso_send(tex_iso_request(0, 0, 256, real'(8 * i) + 1.5, 201.5));
+      end
+      wait_cycles(200);
+    end
+    mutants_tex_block_flood(TexBlockClocks, sent[phase]);
+    tex_iso_wait_answers((TexBlockCold + 2) * TexBlockRead);
+  end
+  tex_iso_finish();
+  note($sformatf("context 1 was served %0d requests in %0d clocks alone and %0d beside context 0",
+                 sent[1], TexBlockClocks, sent[2]));
+  check(10 * sent[2] >= 9 * sent[1],
+        $sformatf("context 1 kept %0d of its %0d requests beside context 0", sent[2], sent[1]));
+  u_mem.clear_latency_overrides();
+  passed = (test_failures == 0);
+endtask
