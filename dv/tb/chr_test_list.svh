@@ -63,6 +63,7 @@ bit    review_passed;
 `CHR_TEST("mutants_depth_slope", test_mutants_depth_slope)
 `CHR_TEST("mutants_hiz_tie", test_mutants_hiz_tie)
 `CHR_TEST("mutants_tex_blocked", test_mutants_tex_blocked)
+`CHR_TEST("mutants_tex_blocked_half", test_mutants_tex_blocked_half)
 
 initial begin
   render_request = "";
@@ -118,7 +119,8 @@ function automatic void own_test_names(output string names[$]);
     "mutants_bad_src_factor",
     "mutants_depth_slope",
     "mutants_hiz_tie",
-    "mutants_tex_blocked"
+    "mutants_tex_blocked",
+    "mutants_tex_blocked_half"
   };
 endfunction
 

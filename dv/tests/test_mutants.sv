@@ -165,9 +165,10 @@ endtask
 // Context 0 has a miss share of one entry and line reads that take TexBlockRead clocks, so its
 // lookups of further cold lines allocate nothing until that read ends. Context 1 reads one
 // warm texel over and over, trilinear between levels 0 and 1, from its own ways, offering a
-// request every clock for TexBlockClocks clocks, alone and then beside context 0. Beside it,
-// context 1 must keep at least 90% of the requests it was served alone, the isolation figure
-// of the requirements.
+// request every gap clocks for TexBlockClocks clocks, alone and then beside context 0. Beside
+// it, context 1 must keep at least 90% of the requests it was served alone, the isolation
+// figure of the requirements. mutants_tex_blocked offers a request every clock, the rate of
+// the request port, and mutants_tex_blocked_half every other clock.
 localparam int unsigned TexBlockClocks = 4000;
 localparam int unsigned TexBlockDepth = 16;  // requests of context 1 kept queued
 localparam int unsigned TexBlockCold = 3;    // requests of context 0, one cold line each
@@ -180,18 +181,19 @@ function automatic tex_req_t mutants_tex_block_request();
   return request;
 endfunction
 
-task automatic mutants_tex_block_flood(input int unsigned clocks, output int unsigned sent);
+task automatic mutants_tex_block_flood(input int unsigned clocks, input int unsigned gap,
+                                       output int unsigned sent);
   sent = 0;
   for (int unsigned i = 0; i < clocks; i++) begin
     @(negedge clk);
-    if (u_shader.tex_issue_q[TexIsoUnit][1].size() < TexBlockDepth) begin
+    if (i % gap == 0 && u_shader.tex_issue_q[TexIsoUnit][1].size() < TexBlockDepth) begin
       tex_iso_send(mutants_tex_block_request());
       sent++;
     end
   end
 endtask
 
-task automatic test_mutants_tex_blocked(output bit passed);
+task automatic mutants_tex_blocked(input int unsigned gap, output bit passed);
   chr_scene_pkg::scene_texture_t textures[NumContexts][$];
   chr_scene_pkg::scene_texture_t texture;
   bit active[NumContexts];
@@ -220,7 +222,7 @@ task automatic test_mutants_tex_blocked(output bit passed);
       end
       wait_cycles(200);
     end
-    mutants_tex_block_flood(TexBlockClocks, sent[phase]);
+    mutants_tex_block_flood(TexBlockClocks, gap, sent[phase]);
     tex_iso_wait_answers((TexBlockCold + 2) * TexBlockRead);
   end
   tex_iso_finish();
@@ -230,4 +232,12 @@ task automatic test_mutants_tex_blocked(output bit passed);
         $sformatf("context 1 kept %0d of its %0d requests beside context 0", sent[2], sent[1]));
   u_mem.clear_latency_overrides();
   passed = (test_failures == 0);
+endtask
+
+task automatic test_mutants_tex_blocked(output bit passed);
+  mutants_tex_blocked(1, passed);
+endtask
+
+task automatic test_mutants_tex_blocked_half(output bit passed);
+  mutants_tex_blocked(2, passed);
 endtask
