@@ -85,6 +85,15 @@ Missed targets
   cost (R4-7, R4-8), the regulator's window bound (R4-9), preemption with an empty priority
   bucket (R4-10) and a take-back that stops the current tile (R4-11). Each needs a directed
   test and a fix.
+- Mutants (``make mutants``): m43 survives every test, beyond the two waived rows m16 and
+  m33, so the target fails. m43 puts m22's subtract on the count of a lookup's allocations in
+  the split texture tag stage. That count is two bits wide and wraps, so the fault never lets
+  a context exceed its miss share. It only lowers the allocations of one lookup to one when
+  two or three entries of the share are left, and the lookup takes the rest on later turns.
+  This changes timing only, and the specification gives no figure that bounds it, so no test
+  at the ports can fail on it. It is not equivalent either, so no proof can be given. It
+  survived the texture cache unit bench on both builds, four texture isolation tests and
+  ``fill_rate``.
 
 Failing tests
 =============
@@ -92,6 +101,14 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
+- ``mutants_tex_blocked`` on both builds. A context that offers a trilinear request on warm
+  lines of its own ways every clock was served 4,000 requests in 4,000 clocks alone, and
+  3,045 (3,046 on the small build) beside a context with a miss share of one, whose lookups
+  allocate nothing while its one line read takes 4,000 clocks. That is 76% against the 90% of
+  the isolation requirement. A blocked context is woken by every release of a line's last
+  pin, the measured context's included, which may let it take turns of the tag stage again.
+  This was not traced in the waveforms. At a request every other clock (``mutants_tex_blocked_half``) the
+  measured context kept 1,843 of 2,000 on the large build and 2,000 on the small.
 - ``shared_tex_lines`` on both builds. Context 0's texture misses take a mean of 324.6 clocks
   (worst 520) beside a context regulated to 1 byte per clock, against 110.0 alone (330.6 and
   526 against 112.0 on the small build). Both contexts keep MISS_SHARE at its reset value of
@@ -117,9 +134,11 @@ CI time
 =======
 
 - ``make test`` now needs 8,960 s of user CPU (9,255 s with system time) over its 334 runs,
-  and the whole mutant table 1,716 s (``make test`` and ``make mutants`` on the merged RTL,
-  24 and 14 minutes of wall time with 8 and 3 jobs run side by side). With lint, elab and the
-  proofs, ``.ci/run`` comes to about 100 minutes on a 2-core machine by that count, inside
+  and the whole mutant table of 30 rows 1,716 s (``make test`` and ``make mutants`` on the
+  merged RTL, 24 and 14 minutes of wall time with 8 and 3 jobs run side by side). The table of
+  33 rows with its proof now takes 2,275 s, and the six ``mutants_*`` runs added to the list
+  238 s. With lint, elab and the proofs, ``.ci/run`` comes to about 107 minutes on a 2-core
+  machine by that count, inside
   CI's 120 but not well inside it, and it was not run on two cores. On 8 cores it takes about
   half an hour. The shortened scenes and the two-state start below brought the list down from
   16,686 s, and the suite remains bound by the design's simulation.
@@ -267,6 +286,9 @@ Weaknesses
   kills m42 only at some seeds, because that fault shows only where updates of different
   depths reach one block in the same clock before a cut: on the present RTL seeds 2, 4, 6, 7
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
+- ``mutants_tex_blocked_half`` passes with a thin margin on the large build, where the
+  measured context kept 1,843 of its 2,000 requests against the 1,800 it needs. m44 leaves it
+  1,420.
 - ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
   fault record only where another context's fault is held in the same clocks. On the present
   RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The

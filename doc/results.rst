@@ -258,17 +258,23 @@ Verification
        1,870 and 10,241 on the small), and the third round reset during a save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 30 rows: 27 killed, m03 proved equivalent by eqy, m16 and m33 survived and are waived
-       with their reasons. m42 runs ``preempt_hiz_record`` at seed 2 and m29
+     - 33 rows: 29 killed, m03 proved equivalent by its yosys proof (77 s of CPU), m16 and
+       m33 survived and are waived with their reasons, and m43 survived, so the target fails
+       (``doc/known_issues.rst``). m43, m44 and m45 put back the faults of m22, m23 and m14,
+       which left the table when their lines went (``doc/test_plan.rst``). m44 is killed by
+       ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 1,843 on the RTL)
+       and m45 by ``mutants_hiz_tie``. m42 runs ``preempt_hiz_record`` at seed 2 and m29
        ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
-       ``.ci/run`` runs the whole table.
-     - ``make mutants``, ``make mutants-equiv``
+       ``.ci/run`` runs the whole table with its proof.
+     - ``make mutants``
    * - CI time, 8 cores
      - ``make test`` 24 minutes of wall time with 8 jobs (while the mutant table ran beside it
        with 3), 8,960 s of user CPU (9,255 s with system time over 334 runs); the whole
-       mutant table 14 minutes with 3 jobs, 1,716 s of user CPU; lint, elab, formal and the
-       mutant table together 8 minutes with 6 jobs beside a synthesis run. With two cores this
-       adds up to about 100 minutes, inside CI's 120 but not by the margin we aim for
+       mutant table of 33 rows with its proof 41 minutes with 2 jobs on a shared machine,
+       2,275 s of user CPU; lint, elab, formal and the earlier table of 30 rows together 8
+       minutes with 6 jobs beside a synthesis run.
+       The six runs of the ``mutants_*`` tests added since take 238 s more. With two cores this
+       adds up to about 107 minutes, inside CI's 120 but not by the margin we aim for
      - ``make test``, ``make mutants``, ``.ci/run``
    * - line and branch coverage
      - 54 of the list's 316 runs (25 of the large build, 27 of the small, 2 of

@@ -217,6 +217,46 @@ in simulation.
 
 Each of these assertions was seen to fire on a copy of the RTL with a planted fault.
 
+Planted faults
+==============
+
+``make mutants`` runs the table of planted faults, ``dv/mutants/mutants.tsv``. Each row names
+a line, its old and new text and the test that must fail once the new text is applied to a
+copy of the RTL. A row marked equivalent is proved instead, by a yosys script of its own
+(``dv/mutants/<id>.ys``) that pairs the registers and wires of one name in the two copies and
+proves each pair over five clocks and then by induction. The target prints how many rows were
+killed, proved, waived and survived. It fails on a survivor without a waiver, a missing or
+failed proof, a timeout, a build error, a line that is gone and a test that fails on the
+unchanged RTL. At most two rows may be waived, each with its reason. The directed tests
+written for faults that the other tests let through are the ``mutants_*`` tests of
+``dv/tests/test_mutants.sv``. ``mutants_hiz_tie`` checks the HiZ bounds of the save records
+as the preemption tests do, with the victim's target cleared to the farthest depth and flat
+rectangles, so that tied minima reach the HiZ fold. ``mutants_tex_blocked`` and
+``mutants_tex_blocked_half`` require a context to keep 90% of the texture requests it was
+served alone, at one request every clock and every other clock, beside a context whose
+lookups allocate nothing because its miss share of one entry waits on a slow line read.
+
+``dv/mutants/draw.py`` drew the first 30 rows. Rows left the table when their lines went, and
+new rows were drawn in their place:
+
+- m12 never ran, because its old text did not match the RTL it was drawn from. m31 was drawn
+  in its place.
+- m13, m14, m22 and m23 left when the rasterizer's corner test, the HiZ fold and the texture
+  tag stage were rebuilt, and m32 to m35 were drawn. m13 had been killed, m14 had been proved
+  equivalent on its old line, m22 survived and m23 was waived.
+- m24 to m27, m31 and m35 left when the texture filter, the ROP and the tile buffer took every
+  format, and m36 to m41 were drawn. Each had been killed.
+- m07 left with the rewrite of the scheduler's grant while it survived, and m42 was drawn.
+- m38 was rewritten when its line went. Its fault turned the add of the corner sum into a
+  subtract, and now drops a term of the carry of the same sum. m06, m37 and m40 kept their
+  faults while their lines moved to other files or had signals renamed.
+
+m43, m44 and m45 put the faults of m22, m23 and m14 back, on the lines that now do the same
+jobs. m07 and m12 stay out. m07's fault set the found flag of a search for the highest
+credit, and the grant now compares every pair of contexts at once, with no such flag. m12's
+fault set the top bit of a widened block row, and the block row is now a two-bit select of
+the coefficient multiples, with no bit to set.
+
 Gate level
 ==========
 

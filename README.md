@@ -88,7 +88,8 @@ make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
-make mutants     # the 30 planted faults (deliberate test bugs), each against its test
+make mutants     # the 33 planted faults (deliberate test bugs), each against its test or
+                 # its equivalence proof, with the counts of the table
 make coverage    # line and branch coverage in Verilator, with the test plan's cover points
                  # (outside CI; COV_REUSE=1 reuses a built model, COV_KEEP=1 the runs that passed)
 make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
