@@ -271,11 +271,11 @@ Verification
    * - CI time, 8 cores
      - ``make test`` 24 minutes of wall time with 8 jobs (while the mutant table ran beside it
        with 3), 8,960 s of user CPU (9,255 s with system time over 334 runs); the whole
-       mutant table of 33 rows with its proof 41 minutes with 2 jobs on a shared machine,
-       2,275 s of user CPU; lint, elab, formal and the earlier table of 30 rows together 8
-       minutes with 6 jobs beside a synthesis run.
-       The six runs of the ``mutants_*`` tests added since take 266 s more. With two cores this
-       adds up to about 107 minutes, inside CI's 120 but not by the margin we aim for
+       mutant table of 33 rows with its proof 19 minutes with 2 jobs on a shared machine,
+       2,060 s of user CPU; lint, elab, formal and the earlier table of 30 rows together 8
+       minutes with 6 jobs beside a synthesis run. The six runs of the ``mutants_*`` tests
+       added since take 266 s more. With two cores this adds up to about 105 minutes, inside
+       CI's 120 but not by the margin we aim for
      - ``make test``, ``make mutants``, ``.ci/run``
    * - line and branch coverage
      - 54 of the list's 316 runs (25 of the large build, 27 of the small, 2 of

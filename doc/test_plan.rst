@@ -240,13 +240,13 @@ lookups allocate nothing because its miss share of one entry waits on a slow lin
 ``dv/mutants/draw.py`` drew the first 30 rows. Rows left the table when their lines went, and
 new rows were drawn in their place:
 
-- m12 never ran, because its old text did not match the RTL it was drawn from. m31 was drawn
-  in its place.
+- m12 never ran, because its old text matched no committed version of its line. m31 was
+  drawn in its place.
 - m13, m14, m22 and m23 left when the rasterizer's corner test, the HiZ fold and the texture
-  tag stage were rebuilt, and m32 to m35 were drawn. m13 had been killed, m14 had been proved
-  equivalent on its old line, m22 survived and m23 was waived.
+  tag stage were rebuilt, and m32 to m35 were drawn. m13 was recorded as killed, m14 had
+  been proved equivalent on its old line, m22 survived and m23 was waived.
 - m24 to m27, m31 and m35 left when the texture filter, the ROP and the tile buffer took every
-  format, and m36 to m41 were drawn. Each had been killed.
+  format, and m36 to m41 were drawn. The table recorded each of them as killed.
 - m07 left with the rewrite of the scheduler's grant while it survived, and m42 was drawn.
 - m38 was rewritten when its line went. Its fault turned the add of the corner sum into a
   subtract, and now drops a term of the carry of the same sum. m06, m37 and m40 kept their
