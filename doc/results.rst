@@ -258,9 +258,11 @@ Verification
        1,870 and 10,241 on the small), and the third round reset during a save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 30 rows: 27 killed, m03 proved equivalent by eqy, m16 and m33 survived and are waived
-       with their reasons. m42 runs ``preempt_hiz_record`` at seed 2 and m29
-       ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
+     - 30 rows: 27 killed, m03 and m16 proved equivalent by yosys proofs, m33 survived and is
+       waived with its reason. The m16 proof takes 14 s of CPU, and it fails when the reset
+       value of ``s2_valid_q`` or the mux of m15 is changed instead. m42 runs
+       ``preempt_hiz_record`` at seed 2 and m29 ``closure_fault_pairs`` at seed 2, the seeds
+       at which those tests reach the faults.
        ``.ci/run`` runs the whole table.
      - ``make mutants``, ``make mutants-equiv``
    * - CI time, 8 cores
