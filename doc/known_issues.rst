@@ -329,11 +329,6 @@ Weaknesses
   The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.
-- Mutant m16, the reset value of chr_zs's stage-6 forwarding flag, survives and is waived. No
-  input can show it: the flag is used only with a valid op in stage 2, and none can be there
-  before the second clock after reset, by which time the flag has been reloaded. ``tb_chr_zs``
-  offers a quad at both ports in the first clock after reset and still passes with the mutant
-  (``make mutants``).
 - Mutant m43, which puts m22's subtract on the count of a lookup's allocations in the split
   texture tag stage, survives and is waived. That count is two bits wide and wraps, so the
   fault never lets a context exceed its miss share. It only lowers the allocations of one

@@ -258,15 +258,16 @@ Verification
        1,870 and 10,241 on the small), and the third round reset during a save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 33 rows: 30 killed, m03 proved equivalent by its yosys proof (77 s of CPU), m16 and
-       m43 survived and are waived with their reasons (``doc/known_issues.rst``). m33 and m16
-       run on the unit benches ``tb_chr_hiz`` and ``tb_chr_zs``. m43, m44 and m45 put back
-       the faults of m22, m23 and m14, which left the table when their lines went
-       (``doc/test_plan.rst``). m44 is killed by ``mutants_tex_blocked_half`` (1,420 of 2,000
-       requests kept, against 1,843 on the RTL) and m45 by ``mutants_hiz_tie``. m42 runs
-       ``preempt_hiz_record`` at seed 2 and m29
+     - 33 rows: 30 killed, m03 and m16 proved equivalent by yosys proofs (77 s and 14 s of
+       CPU), and m43 survived and is waived with its reason (``doc/known_issues.rst``). The m16
+       proof fails when the reset value of ``s2_valid_q`` or the mux of m15 is changed instead,
+       and the m03 proof fails with m04's fault. m33 is killed by the unit bench
+       ``tb_chr_hiz``. m43, m44 and m45 put back the faults of m22, m23 and m14, which left the
+       table when their lines went (``doc/test_plan.rst``). m44 is killed by
+       ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 1,843 on the RTL)
+       and m45 by ``mutants_hiz_tie``. m42 runs ``preempt_hiz_record`` at seed 2 and m29
        ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
-       ``.ci/run`` runs the whole table with its proof.
+       ``.ci/run`` runs the whole table with its proofs.
      - ``make mutants``
    * - CI time, 8 cores
      - ``make test`` 24 minutes of wall time with 8 jobs (while the mutant table ran beside it
