@@ -227,7 +227,8 @@ Planted faults
 a line, its old and new text and the test that must fail once the new text is applied to a
 copy of the RTL. A row marked equivalent is proved instead, by a yosys script of its own
 (``dv/mutants/<id>.ys``) that pairs the registers and wires of one name in the two copies and
-proves each pair over five clocks and then by induction. The target prints how many rows were
+proves each pair, over five clocks and then by induction for m03, and over one clock after the
+identical logic of the two copies is merged for m16. The target prints how many rows were
 killed, proved, waived and survived. It fails on a survivor without a waiver, a missing or
 failed proof, a timeout, a build error, a line that is gone and a test that fails on the
 unchanged RTL. At most two rows may be waived, each with its reason. The directed tests
