@@ -585,10 +585,16 @@ module tb_chr_rop;
       end
       quad.ctx = ctx_t'(rng_next(rng));
       quad.late = rng_next(rng) % 2;
+      // Valid falls only before a gap. Verilator 5.052 keeps the first of two nonblocking
+      // writes to one variable in one time step of a process, so a fall and a rise in the
+      // same clock would leave the quad unsent there.
       if (mix == MIX_RANDOM) begin
         int gap;
         gap = rng_percent(rng, 70) ? 0 : rng_range(rng, 1, 6);
-        repeat (gap) @(posedge clk_i);
+        if (gap != 0) begin
+          in_valid <= 1'b0;
+          repeat (gap) @(posedge clk_i);
+        end
       end
       in_quad <= quad;
       in_valid <= 1'b1;
@@ -600,7 +606,6 @@ module tb_chr_rop;
       @(posedge clk_i);
       model_quad(quad, tile_x, tile_y);
       quads_accepted++;
-      in_valid <= 1'b0;
     end
     in_valid <= 1'b0;
     repeat (20) @(posedge clk_i);
