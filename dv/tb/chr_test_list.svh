@@ -18,6 +18,7 @@
 `include "test_preempt_order.sv"
 `include "test_shared_iso.sv"
 `include "test_store_ack.sv"
+`include "test_cover.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -90,6 +91,7 @@ initial begin
     if (!review_found) run_closure_test(review_request, review_found, review_passed);
     if (!review_found) run_shared_iso_test(review_request, review_found, review_passed);
     if (!review_found) run_store_ack_test(review_request, review_found, review_passed);
+    if (!review_found) run_cover_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -152,6 +154,8 @@ task automatic all_test_names(output string names[$]);
   shared_iso_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   store_ack_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  cover_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
