@@ -50,8 +50,14 @@ build_one() {
     echo "BUILT $name (reused)"
     return
   fi
-  rm -f "$dir/V$top"
-  if ! verilator --main --exe --timing --assert --coverage-line --coverage-user \
+  rm -f "$dir/V$top" "$out/log/build-$name.time"
+  # CPU seconds and peak memory of each step go to build-NAME.time
+  local -a timer=() timer_cc=()
+  if [ -x /usr/bin/time ]; then
+    timer=(/usr/bin/time -a -o "$out/log/build-$name.time" -f "verilator %U %S %M")
+    timer_cc=(/usr/bin/time -a -o "$out/log/build-$name.time" -f "compile %U %S %M")
+  fi
+  if ! "${timer[@]}" verilator --main --exe --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
        --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
        --output-groups "${COV_OUTPUT_GROUPS:-40}" -f "$flist" "$vlt" --top-module "$top" \
@@ -68,7 +74,7 @@ build_one() {
     find "$dir" -maxdepth 1 -name "V${top}_*.cpp" -size +8M -printf '%f\n' |
       sed -E "s/(.*)\.cpp$/\1.o: OPT_FAST = -O0\n\1.o: VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)\n\1.o: V${top}__pch.h.slow.gch/"
   } >"$dir/cov_opt.mk"
-  if make -C "$dir" -f "V$top.mk" -f cov_opt.mk -j "$threads" >>"$log" 2>&1 &&
+  if "${timer_cc[@]}" make -C "$dir" -f "V$top.mk" -f cov_opt.mk -j "$threads" >>"$log" 2>&1 &&
      [ -x "$dir/V$top" ]; then
     echo "BUILT $name $(($(date +%s) - start))s"
   else

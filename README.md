@@ -91,6 +91,8 @@ make formal      # SymbiYosys proofs of retirement order and the texture miss tr
 make mutants     # the 30 planted faults (deliberate test bugs), each against its test
 make coverage    # line and branch coverage in Verilator, with the test plan's cover points
                  # (outside CI; COV_REUSE=1 reuses a built model, COV_KEEP=1 the runs that passed)
+make coverage-points  # the same over the runs of the tests that the test plan names for its
+                 # cover points, both builds: the cheapest run that checks the target
 make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
 make pnr         # each unit of the top placed and routed at both corners, and its routed
