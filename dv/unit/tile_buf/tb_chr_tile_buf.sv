@@ -556,17 +556,21 @@ module tb_chr_tile_buf;
       jobs[index].flag[depth][lane][word] = 1'b0;
       if (depth) begin
         jobs[index].depth[lane][word] = data;
-        zwr_valid[lane] <= 1'b1;
         zwr[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word), data: data};
       end else begin
         jobs[index].color[lane][word] = data;
-        cwr_valid[lane] <= 1'b1;
         cwr[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word), data: data};
       end
+
+      // Each valid vector is written once a clock. Verilator 5.052 keeps the first of two
+      // nonblocking writes to one variable in one time step of a process, so a clear and a
+      // set in the same clock would lose the write.
+      zwr_valid <= depth ? (NumLanes'(1) << lane) : '0;
+      cwr_valid <= depth ? '0 : (NumLanes'(1) << lane);
       @(posedge clk_i);
-      zwr_valid <= '0;
-      cwr_valid <= '0;
     end
+    zwr_valid <= '0;
+    cwr_valid <= '0;
   endtask
 
   task automatic store(input int index);

@@ -93,12 +93,21 @@ package tb_chr_tile_buf_model_pkg;
   endfunction
 
   // FP16
+  // Powers of two by steps, because Verilator 5.052 stops on a real base raised to an int.
+  function automatic real power_of_two(input int exponent);
+    real value;
+    value = 1.0;
+    for (int step = 0; step < exponent; step++) value = value * 2.0;
+    for (int step = 0; step > exponent; step--) value = value / 2.0;
+    return value;
+  endfunction
+
   function automatic real half_value(input logic [15:0] value);
     real magnitude;
     if (value[14:10] == 5'd0) begin
       magnitude = 0.0;
     end else begin
-      magnitude = (1.0 + real'(value[9:0]) / 1024.0) * 2.0 ** (int'(value[14:10]) - 15);
+      magnitude = (1.0 + real'(value[9:0]) / 1024.0) * power_of_two(int'(value[14:10]) - 15);
     end
     return value[15] ? -magnitude : magnitude;
   endfunction
@@ -150,13 +159,13 @@ package tb_chr_tile_buf_model_pkg;
     sign = (total < 0.0);
     magnitude = (sign ? -total : total) / 4.0;
     exponent = 0;
-    while (magnitude >= 2.0 ** (exponent + 1)) begin
+    while (magnitude >= power_of_two(exponent + 1)) begin
       exponent++;
     end
-    while (magnitude < 2.0 ** exponent) begin
+    while (magnitude < power_of_two(exponent)) begin
       exponent--;
     end
-    scaled = magnitude / 2.0 ** (exponent - 10);
+    scaled = magnitude / power_of_two(exponent - 10);
     kept = $floor(scaled);
     if ((scaled - kept > 0.5) || ((scaled - kept == 0.5) && (int'(kept) % 2 == 1))) begin
       kept += 1.0;
