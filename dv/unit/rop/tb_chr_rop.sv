@@ -585,9 +585,9 @@ module tb_chr_rop;
       end
       quad.ctx = ctx_t'(rng_next(rng));
       quad.late = rng_next(rng) % 2;
-      // Valid falls only before a gap. Verilator 5.052 keeps the first of two nonblocking
-      // writes to one variable in one time step of a process, so a fall and a rise in the
-      // same clock would leave the quad unsent there.
+      // Valid falls only before a gap. In a process that a clock edge has resumed, Verilator
+      // 5.052 keeps the first of two nonblocking writes to one variable in that time step, so
+      // a fall and a rise in the same clock would leave the quad unsent there.
       if (mix == MIX_RANDOM) begin
         int gap;
         gap = rng_percent(rng, 70) ? 0 : rng_range(rng, 1, 6);

@@ -562,9 +562,9 @@ module tb_chr_tile_buf;
         cwr[lane] <= '{slot: jobs[index].job.slot, word: word_addr_t'(word), data: data};
       end
 
-      // Each valid vector is written once a clock. Verilator 5.052 keeps the first of two
-      // nonblocking writes to one variable in one time step of a process, so a clear and a
-      // set in the same clock would lose the write.
+      // Each valid vector is written once a clock. In a process that a clock edge has
+      // resumed, Verilator 5.052 keeps the first of two nonblocking writes to one variable in
+      // that time step, so a clear and a set in the same clock would lose the write.
       zwr_valid <= depth ? (NumLanes'(1) << lane) : '0;
       cwr_valid <= depth ? '0 : (NumLanes'(1) << lane);
       @(posedge clk_i);
