@@ -306,8 +306,8 @@ tests may hit it too. Points are named by the file's module and the property.
      - a faulted read answered inside the block
      - ``mem_ring_window_fault``
    * - ``chr_mem_port_rd.contention``
-     - read clients competing for the bus
-     - ``mem_passes_random``
+     - an internal answer and an AXI beat ready in one clock
+     - ``cover_read_contention``
    * - ``chr_mem_port_wr.write_dropped``
      - a faulted write's data consumed and dropped
      - ``mem_store_window_fault``
@@ -350,11 +350,29 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_tile_buf_load_data.stale_beat``
      - a load beat of a dropped tile discarded
      - ``preempt_drop_prepare``
-   * - ``chr_tile_buf_load.orphan_read``
+   * - ``chr_tile_buf_load_slot.orphan_read``
      - a load read left by a dropped tile
-     - ``preempt_drop_prepare``
-   * - ``chr_tile_buf_load.reuse_wait_seen``
+     - ``tb_chr_tile_buf``
+   * - ``chr_tile_buf_load_slot.reuse_wait_seen``
      - a slot's next load waiting for the reads of its dropped jobs
+     - ``tb_chr_tile_buf``
+   * - ``chr_tile_buf_load_slot.bound_held``
+     - a slot's HiZ bound held for the HiZ port
+     - ``tb_chr_tile_buf``
+   * - ``chr_tile_buf_load.both_slots_loading``
+     - both slots preparing tiles at once
+     - ``render_load_store``
+   * - ``chr_tile_buf_load.drop_pulse_waits``
+     - a read drop waiting behind a read already offered to the port
+     - ``preempt_drop_prepare``
+   * - ``chr_tile_buf_load.both_done``
+     - both slots finishing their preparation in one clock
+     - ``tb_chr_tile_buf``
+   * - ``chr_tile_buf_load.both_bounds``
+     - HiZ bounds of both slots in one clock
+     - ``tb_chr_tile_buf``
+   * - ``chr_tile_buf_load.both_clears``
+     - HiZ clears of both slots in one clock
      - ``tb_chr_tile_buf``
    * - ``chr_tile_buf_store.depth_burst_crosses_page``
      - a depth store request across a 4 KiB page
