@@ -57,19 +57,21 @@ Missed targets
   store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
   preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
   3,039 alone on the large build.
-- Coverage (``make coverage``) was measured on 54 of the list's 316 runs, the tests meant for
-  the cover points on both builds: lines 95.4% and branches 93.6% against 90%, with 52 of 55
-  cover points hit (``doc/results.rst``). The rest of the list was not run for lack of CPU
-  time, so the target's pass over the whole list is not shown. ``chr_mem_port_rd.contention``
-  and ``chr_tile_buf_load.orphan_read`` were missed by ``mem_passes_random`` and
-  ``preempt_drop_prepare`` on both builds, and no other run hit them.
-- Two unit benches do not run in Verilator 5.052, so ``make coverage`` over the whole list
-  fails on them. ``tb_chr_tile_buf`` (both builds) stops Verilator with an internal error
-  ("Unexpected Call") at the real power ``2.0 ** (...)`` in line 101 of
-  ``dv/unit/tile_buf/tb_chr_tile_buf_model_pkg.sv``, so ``chr_tile_buf_load.reuse_wait_seen``
-  is never counted. ``tb_chr_rop`` stops after 4,265 ns with 390 writes and 399 commits
-  missing, at every random reset value, while it passes in the simulator. The cause was not
-  found.
+- Coverage (``make coverage``) was measured on 59 of the list's 320 runs: 26 runs of the
+  large build and 28 of the small (the tests named in the test plan and those of the earlier
+  measurement), and 5 runs of ``tb_chr_tile_buf`` and ``tb_chr_rop``. Lines 95.4% and
+  branches 94.0% against 90%, with 56 of 61 cover points hit (``doc/results.rst``). The rest
+  of the list was not run for lack of CPU, so the target's pass over the whole list is not
+  shown. The large build's model took 90 minutes of wall time, because the compile of its
+  testbench object (6.3 GB) was killed once for lack of memory beside a whole-block synthesis
+  and then held back until memory was free.
+- Five cover points that came with the per-slot preparation engines were missed:
+  ``chr_tile_buf_load.both_done``, ``both_bounds``, ``both_clears`` and ``drop_pulse_waits``,
+  and ``chr_tile_buf_load_slot.bound_held``. The first three need both slots to act in one
+  clock, the fourth a drop of one slot while the other's read waits at the port, and the fifth
+  a bound that waits while the HiZ port takes the other slot's. ``tb_chr_tile_buf`` prepares
+  one slot at a time, so it cannot reach them, and no top-level run lined the two slots up.
+  ``make coverage`` fails on them until the bench prepares both slots together.
 - ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
   slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
   bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
@@ -152,15 +154,13 @@ CI time
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
-- Coverage is not in ``.ci/run``. Each chip model is built alone: Verilator takes 80 to 115 s
-  of CPU and 1.5 to 2.2 GB, and the C++ (184 and 265 MB) is compiled in 100 to 130 objects.
-  The longest single compile is the testbench's initial block, one coroutine of 50 MB of C++
-  that cannot be split and takes 5 to 6 GB at -O0. On the shared machine a build took 25
-  minutes of wall time or more, against the 10 minutes on 8 cores that coverage may add to
-  CI. The runs take about 0.81 times the simulator's seconds, so the runs of the list with a
-  recorded time would need about 13,500 s of CPU besides the builds, more than CI's 120
-  minutes on 2 cores can hold beside ``make test``. CI can run neither the list nor a smoke
-  run of a few tests, since the two builds alone exceed that budget.
+- ``.ci/run`` does not run coverage, and we did not add it. The cheapest check that still
+  enforces the target is ``make coverage-points``: the 46 runs of the tests that the test plan
+  names for its cover points, on both builds, since coverage only grows with more runs. It
+  needs two chip models and two tile buffer bench models, about 3,230 s of CPU, and its runs
+  about 2,540 s more (2,465 s measured, ``doc/results.rst``). That is about 48 minutes on two
+  cores beside the 100 that CI already takes of its 120, and the testbench object of a chip
+  model alone needs 6.3 GB. The small build alone would still need about 22 minutes.
 - The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
   state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
   took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
@@ -278,8 +278,14 @@ Weaknesses
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
 - The test named for each cover point in ``doc/test_plan.rst`` hit it in the runs of ``make
-  coverage``, except for the three points missed. Tests outside those 54 runs were not
+  coverage``, except for the five points missed. Tests outside those 59 runs were not
   checked. Coverage exclusions are by line number, so they drift when the RTL changes.
+- Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
+  in which a clock edge resumed the process, where the language keeps the last. A bench that
+  clears a valid after a clock and sets it again for the next transfer loses that transfer in
+  Verilator only. ``tb_chr_tile_buf`` and ``tb_chr_rop`` failed in Verilator for this reason
+  and now write each valid once a clock. The other unit benches were not searched for the
+  pattern.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
   half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells and 88,341

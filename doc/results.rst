@@ -271,11 +271,11 @@ Verification
        adds up to about 100 minutes, inside CI's 120 but not by the margin we aim for
      - ``make test``, ``make mutants``, ``.ci/run``
    * - line and branch coverage
-     - 54 of the list's 316 runs (25 of the large build, 27 of the small, 2 of
-       ``tb_chr_order``): lines 95.4% (4,150 of 4,350), branches 93.6% (1,756 of 1,876), 52 of
-       55 cover points, against 90% and every point. The rest of the list was not run
-       (``doc/known_issues.rst``). Per unit below
-     - ``make coverage COV_LIST=<54 runs> COV_REUSE=1 COV_KEEP=1``
+     - 59 of the list's 320 runs (26 of the large build, 28 of the small, 2 of
+       ``tb_chr_tile_buf`` and 3 of ``tb_chr_rop``): lines 95.4% (4,209 of 4,414), branches
+       94.0% (1,826 of 1,942), 56 of 61 cover points, against 90% and every point. The
+       rest of the list was not run (``doc/known_issues.rst``). Per unit below
+     - ``make coverage COV_LIST=<59 runs>``
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass with the netlists of 11 units
        (about 1.73 M cells) inside the RTL of the rest of the block, in 289 s; the memory
@@ -285,11 +285,13 @@ Verification
 Coverage
 ========
 
-Line and branch coverage per unit of the top over the 54 runs above, with the exclusions of
-``dv/cov/exclusions.txt`` (``make coverage``). The runs were chosen to reach the cover points
-of ``doc/test_plan.rst``, on both builds. The models ran at about 1,180 clocks a second on
-average over the 52 runs of the chip, in 0.81 times the seconds of the same runs in
-``dv/tests/tests.weights``.
+Line and branch coverage per unit of the top over the 59 runs above, with the exclusions of
+``dv/cov/exclusions.txt`` (``make coverage`` on a list of those runs). They are the chip runs
+of the earlier measurement with ``cover_read_contention`` added, and the tile buffer and ROP
+benches, and they hold every run of ``make coverage-points``' list but the large build's
+``format_clear_load``. The 54 chip runs took 2,976 s of CPU in Verilator. The 52 of them that
+have a time in ``dv/tests/tests.weights`` took 1.33 times that time, on a machine loaded by
+other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -310,13 +312,13 @@ average over the 52 runs of the chip, in 0.81 times the seconds of the same runs
      - 100.0% (97 of 97)
      - 100.0% (40 of 40)
    * - chr_mem_port
-     - 97.7% (167 of 171)
-     - 89.9% (160 of 178)
+     - 97.8% (182 of 186)
+     - 91.7% (187 of 204)
    * - chr_order
-     - 99.0% (196 of 198)
+     - 99.0% (198 of 200)
      - 90.7% (107 of 118)
    * - chr_raster
-     - 96.5% (386 of 400)
+     - 96.4% (406 of 421)
      - 96.6% (85 of 88)
    * - chr_rbe (top)
      - 100.0% (3 of 3)
@@ -325,17 +327,17 @@ average over the 52 runs of the chip, in 0.81 times the seconds of the same runs
      - 74.7% (112 of 150)
      - 89.1% (41 of 46)
    * - chr_rop
-     - 89.8% (351 of 391)
-     - 93.8% (75 of 80)
+     - 89.9% (355 of 395)
+     - 95.0% (76 of 80)
    * - chr_setup
-     - 98.6% (287 of 291)
-     - 97.3% (107 of 110)
+     - 96.0% (288 of 300)
+     - 97.4% (111 of 114)
    * - chr_tex_unit
      - 95.7% (1,169 of 1,222)
      - 86.0% (356 of 414)
    * - chr_tile_buf
-     - 98.4% (485 of 493)
-     - 97.4% (259 of 266)
+     - 99.2% (502 of 506)
+     - 98.3% (297 of 302)
    * - chr_tile_fetch
      - 98.3% (291 of 296)
      - 96.3% (129 of 134)
@@ -346,9 +348,39 @@ average over the 52 runs of the chip, in 0.81 times the seconds of the same runs
      - 100.0% (87 of 87)
      - 100.0% (62 of 62)
 
-The cover points missed were ``chr_mem_port_rd.contention`` (``mem_passes_random`` on both
-builds), ``chr_tile_buf_load.orphan_read`` (``preempt_drop_prepare`` on both builds) and
-``chr_tile_buf_load.reuse_wait_seen``, whose unit bench does not build in Verilator.
+``chr_mem_port_rd.contention`` was hit by ``cover_read_contention`` alone, 20 times on the
+large build and 32 times on the small.
+``chr_tile_buf_load_slot.orphan_read`` and ``reuse_wait_seen`` were hit by ``tb_chr_tile_buf``
+on both builds, 16 and 1,813 times, and by no top-level run. The five points missed are
+listed in ``doc/known_issues.rst``.
+
+The cost of a coverage job was measured on the same machine, in CPU seconds and peak memory
+(``make coverage``, whose build logs hold them in ``build-<model>.time``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - step
+     - large build
+     - small build
+   * - Verilator, chip model
+     - 152 s, 3.6 GB
+     - 110 s, 2.2 GB
+   * - C++ compile, chip model
+     - 1,398 s or more, 6.3 GB (testbench object 357 s)
+     - 1,071 s, 6.0 GB
+   * - Verilator and compile, ``tb_chr_tile_buf`` model
+     - 262 s, 0.6 GB
+     - 240 s, 0.5 GB
+   * - Verilator and compile, ``tb_chr_rop`` model
+     - 379 s, 1.1 GB
+     - 382 s, 1.1 GB
+   * - runs of ``make coverage-points``' list
+     - 1,277 s for 21 of its 22 runs (``format_clear_load`` was not run)
+     - 1,172 s for its 22 runs, and 16 s for ``tb_chr_tile_buf``
+
+The large build's compile was stopped once for memory and resumed, and one of its pieces was
+not timed, so its figure is a lower bound.
 
 Synthesis
 =========
