@@ -57,10 +57,10 @@ Missed targets
   store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
   preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
   3,039 alone on the large build.
-- Coverage (``make coverage``) was measured on 59 of the list's 320 runs: 26 runs of the
-  large build and 28 of the small (the tests named in the test plan and those of the earlier
-  measurement), and 5 runs of ``tb_chr_tile_buf`` and ``tb_chr_rop``. Lines 95.4% and
-  branches 94.0% against 90%, with 56 of 61 cover points hit (``doc/results.rst``). The rest
+- Coverage (``make coverage``) was measured on 93 of the list's 320 runs: 33 runs of the
+  large build and 55 of the small (the tests named in the test plan, those of the earlier
+  measurement and a sample), and 5 runs of ``tb_chr_tile_buf`` and ``tb_chr_rop``. Lines 97.2%
+  and branches 96.0% against 90%, with 56 of 61 cover points hit (``doc/results.rst``). The rest
   of the list was not run for lack of CPU, so the target's pass over the whole list is not
   shown. The large build's model took 90 minutes of wall time, because the compile of its
   testbench object (6.3 GB) was killed once for lack of memory beside a whole-block synthesis
@@ -278,7 +278,7 @@ Weaknesses
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
 - The test named for each cover point in ``doc/test_plan.rst`` hit it in the runs of ``make
-  coverage``, except for the five points missed. Tests outside those 59 runs were not
+  coverage``, except for the five points missed. Tests outside those 93 runs were not
   checked. Coverage exclusions are by line number, so they drift when the RTL changes.
 - Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
   in which a clock edge resumed the process, where the language keeps the last. A bench that

@@ -271,11 +271,11 @@ Verification
        adds up to about 100 minutes, inside CI's 120 but not by the margin we aim for
      - ``make test``, ``make mutants``, ``.ci/run``
    * - line and branch coverage
-     - 59 of the list's 320 runs (26 of the large build, 28 of the small, 2 of
-       ``tb_chr_tile_buf`` and 3 of ``tb_chr_rop``): lines 95.4% (4,209 of 4,414), branches
-       94.0% (1,826 of 1,942), 56 of 61 cover points, against 90% and every point. The
-       rest of the list was not run (``doc/known_issues.rst``). Per unit below
-     - ``make coverage COV_LIST=<59 runs>``
+     - 93 of the list's 320 runs (33 of the large build, 55 of the small, 2 of
+       ``tb_chr_tile_buf`` and 3 of ``tb_chr_rop``): lines 97.2% (4,291 of 4,414), branches
+       96.0% (1,865 of 1,942), 56 of 61 cover points, against 90% and every point. The rest of
+       the list was not run (``doc/known_issues.rst``). Per unit below
+     - ``make coverage COV_LIST=<93 runs>``
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass with the netlists of 11 units
        (about 1.73 M cells) inside the RTL of the rest of the block, in 289 s; the memory
@@ -285,13 +285,15 @@ Verification
 Coverage
 ========
 
-Line and branch coverage per unit of the top over the 59 runs above, with the exclusions of
+Line and branch coverage per unit of the top over the 93 runs above, with the exclusions of
 ``dv/cov/exclusions.txt`` (``make coverage`` on a list of those runs). They are the chip runs
-of the earlier measurement with ``cover_read_contention`` added, and the tile buffer and ROP
-benches, and they hold every run of ``make coverage-points``' list but the large build's
-``format_clear_load``. The 54 chip runs took 2,976 s of CPU in Verilator. The 52 of them that
-have a time in ``dv/tests/tests.weights`` took 1.33 times that time, on a machine loaded by
-other jobs.
+of the earlier measurement with ``cover_read_contention`` added, the tile buffer and ROP
+benches, and a sample of 34 further runs of both builds, every fourth of the unmeasured runs
+by their time in ``dv/tests/tests.weights``, the shortest first, up to 694 s. They hold every run of ``make coverage-points``'
+list but the large build's ``format_clear_load``. The 54 chip runs without the sample took
+2,976 s of CPU in Verilator, 1.33 times the time in ``dv/tests/tests.weights`` of the 52 of
+them that have one, and the sample 553 s, 0.80 times, on a machine whose load fell from about
+35 to 8 meanwhile.
 
 .. list-table::
    :header-rows: 1
@@ -313,19 +315,19 @@ other jobs.
      - 100.0% (40 of 40)
    * - chr_mem_port
      - 97.8% (182 of 186)
-     - 91.7% (187 of 204)
+     - 98.0% (200 of 204)
    * - chr_order
      - 99.0% (198 of 200)
      - 90.7% (107 of 118)
    * - chr_raster
-     - 96.4% (406 of 421)
+     - 97.1% (409 of 421)
      - 96.6% (85 of 88)
    * - chr_rbe (top)
      - 100.0% (3 of 3)
      - 100.0% (0 of 0)
    * - chr_regs
-     - 74.7% (112 of 150)
-     - 89.1% (41 of 46)
+     - 98.7% (148 of 150)
+     - 97.8% (45 of 46)
    * - chr_rop
      - 89.9% (355 of 395)
      - 95.0% (76 of 80)
@@ -333,17 +335,17 @@ other jobs.
      - 96.0% (288 of 300)
      - 97.4% (111 of 114)
    * - chr_tex_unit
-     - 95.7% (1,169 of 1,222)
-     - 86.0% (356 of 414)
+     - 98.9% (1,209 of 1,222)
+     - 90.8% (376 of 414)
    * - chr_tile_buf
      - 99.2% (502 of 506)
      - 98.3% (297 of 302)
    * - chr_tile_fetch
-     - 98.3% (291 of 296)
-     - 96.3% (129 of 134)
+     - 99.3% (294 of 296)
+     - 97.0% (130 of 134)
    * - chr_zs
      - 83.6% (153 of 183)
-     - 96.8% (60 of 62)
+     - 98.4% (61 of 62)
    * - common
      - 100.0% (87 of 87)
      - 100.0% (62 of 62)
