@@ -19,6 +19,7 @@
 `include "test_shared_iso.sv"
 `include "test_store_ack.sv"
 `include "test_review4.sv"
+`include "test_cover.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -95,6 +96,7 @@ initial begin
     if (!review_found) run_shared_iso_test(review_request, review_found, review_passed);
     if (!review_found) run_store_ack_test(review_request, review_found, review_passed);
     if (!review_found) run_review4_test(review_request, review_found, review_passed);
+    if (!review_found) run_cover_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -162,6 +164,7 @@ task automatic all_test_names(output string names[$]);
   store_ack_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
   review4_test_names(render_names);
+  cover_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 
