@@ -58,6 +58,8 @@ module chr_tex_cache_tag
   line_addr_t [TexBanks-1:0][TexLinesPerBank-1:0] tag_q;
   logic [TexBanks-1:0][TexLinesPerBank-1:0][PinWidth-1:0] pin_d;
   logic [TexBanks-1:0][TexLinesPerBank-1:0][PinWidth-1:0] pin_q;
+  logic [TexBanks-1:0][TexLinesPerBank-1:0] pinned_d;
+  logic [TexBanks-1:0][TexLinesPerBank-1:0] pending_alloc;  // written in this clock
   logic [TexBanks-1:0][WayWidth-1:0] victim_ptr_d;
   logic [TexBanks-1:0][WayWidth-1:0] victim_ptr_q;
   logic [NumContexts-1:0][TexBanks-1:0] served_d;  // lines of the head already tagged
@@ -85,10 +87,14 @@ module chr_tex_cache_tag
   // is dropped when the tagged part does not finish.
   logic t2_valid_d;
   logic t2_valid_q;
+  logic [NumContexts-1:0] t2_in_tag_d;  // one-hot t2_ctx_q while t2_valid_q
+  logic [NumContexts-1:0] t2_in_tag_q;
   ctx_t t2_ctx_d;
   ctx_t t2_ctx_q;
   logic [TexBanks-1:0][SetHiWidth-1:0] t2_set_d;
   logic [TexBanks-1:0][SetHiWidth-1:0] t2_set_q;
+  logic [TexBanks-1:0] t2_same_set_d;  // the set of the part in the tag stage
+  logic [TexBanks-1:0] t2_same_set_q;
   tex_sub_t t2_head_d;
   tex_sub_t t2_head_q;
   logic [TexBanks-1:0] t2_todo_d;
@@ -103,8 +109,6 @@ module chr_tex_cache_tag
   logic [TexBanks-1:0][TexWays-1:0] t2_line_valid_q;
   logic [TexBanks-1:0][TexWays-1:0] t2_pinned_d;
   logic [TexBanks-1:0][TexWays-1:0] t2_pinned_q;
-  logic [TexBanks-1:0][TexWays-1:0] t2_pin_one_d;  // pinned by exactly one step
-  logic [TexBanks-1:0][TexWays-1:0] t2_pin_one_q;
 
   logic [NumContexts-1:0] in_tag;
   logic [NumContexts-1:0] eligible;
@@ -116,7 +120,7 @@ module chr_tex_cache_tag
   always_comb begin
     for (int c = 0; c < NumContexts; c++) begin
       logic entry;
-      in_tag[c] = t2_valid_q && (t2_ctx_q == ctx_t'(c));
+      in_tag[c] = t2_in_tag_q[c];
       entry = win_head_q[c] ^ in_tag[c];
       eligible[c] = step_room_i[c] && !blocked_q[c] &&
           (in_tag[c] ? (win_count_q[c] == 2'd2) : (win_count_q[c] != 2'd0));
@@ -144,40 +148,34 @@ module chr_tex_cache_tag
     for (int b = 0; b < TexBanks; b++) begin
       // A part read behind its own context's finishing part starts afresh.
       t2_set_d[b]  = t2_head_d.lines[b].set_hi;
+      t2_same_set_d[b] = (t2_set_d[b] == t2_set_q[b]);
       t2_todo_d[b] = t2_head_d.lines[b].valid && (in_tag[gnt_idx] || !served_q[gnt_idx][b]);
     end
+    // The set is read as the line update of this clock leaves it.
     for (int b = 0; b < TexBanks; b++) begin
       for (int w = 0; w < TexWays; w++) begin
-        t2_tag_d[b][w]        = tag_q[b][{t2_set_d[b], WayWidth'(w)}];
-        t2_owner_d[b][w]      = owner_q[b][{t2_set_d[b], WayWidth'(w)}];
-        t2_line_valid_d[b][w] = valid_q[b][{t2_set_d[b], WayWidth'(w)}];
-        t2_pinned_d[b][w]     = (pin_q[b][{t2_set_d[b], WayWidth'(w)}] != '0);
-        t2_pin_one_d[b][w]    = (pin_q[b][{t2_set_d[b], WayWidth'(w)}] == PinWidth'(1));
+        t2_tag_d[b][w]        = tag_d[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_owner_d[b][w]      = owner_d[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_line_valid_d[b][w] = valid_d[b][{t2_set_d[b], WayWidth'(w)}];
+        t2_pinned_d[b][w]     = pinned_d[b][{t2_set_d[b], WayWidth'(w)}];
       end
     end
   end
 
   // TAG STAGE
-  // The part is still the head of its context's window. The lines written by
-  // the previous clock's allocation were not in the read, so they are
-  // patched in. The valid and pinned flags of the set are read with its tags
-  // and patched with every update of the previous clock, which keeps the set's
-  // multiplexers off the path to the allocation.
+  // The part is still the head of its context's window. The previous clock's
+  // allocation and steps are written into the lines only in this clock, a
+  // clock after their lookup, so the lookup does not drive every line's
+  // update. The read missed them and they are patched in here.
   logic [TexBanks-1:0] last_alloc_q;
   logic [TexBanks-1:0] last_served_q;
   logic [TexBanks-1:0][LineIdxWidth-1:0] last_slot_q;
   line_addr_t [TexBanks-1:0] last_line_q;
+  logic [TexBanks-1:0][TexWays-1:0] last_way_q;  // one-hot way of last_slot_q
   ctx_t last_ctx_q;
   logic [NumContexts-1:0] last_invalidate_q;
   logic [TexBanks-1:0] unpin_valid_q;
   logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot_q;
-  logic [TexBanks-1:0] last_unpin_valid_q;
-  logic [TexBanks-1:0][LineIdxWidth-1:0] last_unpin_slot_q;
-  logic last_done_valid_q;
-  logic [BankWidth-1:0] last_done_bank_q;
-  logic [LineIdxWidth-1:0] last_done_slot_q;
-  logic last_done_err_q;
-  logic [TexBanks-1:0][TexLinesPerBank-1:0] pinned;
   logic [TexBanks-1:0][TexWays-1:0] set_valid;
   logic [TexBanks-1:0][TexWays-1:0] set_pinned;
   logic active;
@@ -190,44 +188,19 @@ module chr_tex_cache_tag
   assign head = t2_head_q;
   assign active = t2_valid_q && step_room_i[ctx_idx];
 
-  always_comb begin
-    for (int b = 0; b < TexBanks; b++) begin
-      for (int l = 0; l < TexLinesPerBank; l++) begin
-        pinned[b][l] = (pin_q[b][l] != '0);
-      end
-    end
-  end
-
   // SET FLAGS
-  // The previous clock's allocation, fill error, invalidation, step and
-  // release are applied as the line update applied them.
+  // The read saw every other update of the previous clock. The previous lookup's lines lie in
+  // the set it tagged, which the read compared with its own.
+  logic [TexBanks-1:0][TexWays-1:0] last_way;
+  logic [TexBanks-1:0][TexWays-1:0] patch;
+
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
       for (int w = 0; w < TexWays; w++) begin
-        logic [LineIdxWidth-1:0] idx;
-        logic alloc_here;
-        logic serve_here;
-        logic unpin_here;
-        logic err_here;
-        idx = {t2_set_q[b], WayWidth'(w)};
-        alloc_here = last_alloc_q[b] && (last_slot_q[b] == idx);
-        serve_here = last_served_q[b] && (last_slot_q[b] == idx);
-        unpin_here = last_unpin_valid_q[b] && (last_unpin_slot_q[b] == idx);
-        err_here = last_done_valid_q && last_done_err_q &&
-            (last_done_bank_q == BankWidth'(b)) && (last_done_slot_q == idx);
-        if (alloc_here) begin
-          set_valid[b][w] = !last_invalidate_q[last_ctx_q];
-        end else begin
-          set_valid[b][w] = t2_line_valid_q[b][w] && !err_here &&
-              !last_invalidate_q[t2_owner_q[b][w]];
-        end
-        if (serve_here && !unpin_here) begin
-          set_pinned[b][w] = 1'b1;
-        end else if (unpin_here && !serve_here) begin
-          set_pinned[b][w] = t2_pinned_q[b][w] && !t2_pin_one_q[b][w];
-        end else begin
-          set_pinned[b][w] = t2_pinned_q[b][w];
-        end
+        last_way[b][w] = t2_same_set_q[b] && last_way_q[b][w];
+        patch[b][w] = last_alloc_q[b] && last_way[b][w];
+        set_valid[b][w] = patch[b][w] ? !last_invalidate_q[last_ctx_q] : t2_line_valid_q[b][w];
+        set_pinned[b][w] = (last_served_q[b] && last_way[b][w]) || t2_pinned_q[b][w];
       end
     end
   end
@@ -245,18 +218,14 @@ module chr_tex_cache_tag
       logic [TexWays-1:0] hit_vec;
       logic [TexWays-1:0] empty_vec;
       logic [2*TexWays-1:0] rotated;
-      logic [LineIdxWidth-1:0] idx;
-      logic patch;
-      line_addr_t tag;
-      ctx_t owner;
+      logic last_match;
 
+      // The patched way is compared apart, so the patch picks a result rather than a tag.
       todo[b] = t2_todo_q[b];
+      last_match = (last_ctx_q == ctx) && (last_line_q[b] == head.lines[b].line);
       for (int w = 0; w < TexWays; w++) begin
-        idx = {t2_set_q[b], WayWidth'(w)};
-        patch = last_alloc_q[b] && (last_slot_q[b] == idx);
-        tag = patch ? last_line_q[b] : t2_tag_q[b][w];
-        owner = patch ? last_ctx_q : t2_owner_q[b][w];
-        hit_vec[w] = set_valid[b][w] && (owner == ctx) && (tag == head.lines[b].line);
+        hit_vec[w] = set_valid[b][w] && (patch[b][w] ? last_match :
+            (t2_owner_q[b][w] == ctx) && (t2_tag_q[b][w] == head.lines[b].line));
         way_free[b][w] = t2_way_mask_q[w] && !set_pinned[b][w];
         empty_vec[w] = way_free[b][w] && !set_valid[b][w];
       end
@@ -334,12 +303,15 @@ module chr_tex_cache_tag
 
   assign bank_room = bank_room_all[ctx_idx];
 
+  logic [TexBanks-1:0] can_alloc;
+
+  assign can_alloc = todo & ~hit & victim_ok & bank_free_i & bank_room;
+
   always_comb begin
     logic [BankWidth-1:0] taken;
     taken = '0;
     for (int b = 0; b < TexBanks; b++) begin
-      alloc[b] = active && todo[b] && !hit[b] && victim_ok[b] && bank_free_i[b] &&
-          bank_room[b] && room_above[taken];
+      alloc[b] = active && can_alloc[b] && room_above[taken];
       taken = taken + BankWidth'(alloc[b]);
       served[b] = active && todo[b] && (hit[b] || alloc[b]);
       way[b] = hit[b] ? hit_way[b] : victim_way[b];
@@ -348,7 +320,11 @@ module chr_tex_cache_tag
 
   assign any_todo = (todo != '0);
   assign remaining = todo & ~served;
-  assign push = active && ((served != '0) || !any_todo);
+
+  // Some bank is served if one hits, or if one can allocate while the share has room for
+  // one line. This is the allocation order above without its count.
+  assign push = active && (((todo & hit) != '0) || ((can_alloc != '0) && room_above[0]) ||
+      !any_todo);
   assign finish = push && (remaining == '0);
 
   always_comb begin
@@ -358,6 +334,7 @@ module chr_tex_cache_tag
   end
 
   assign t2_valid_d = granted && !(in_tag[gnt_idx] && !finish);
+  assign t2_in_tag_d = t2_valid_d ? gnt : '0;
 
   // WINDOW UPDATE
   // The free entry does not depend on this clock's finish, only whether it
@@ -435,8 +412,10 @@ module chr_tex_cache_tag
   logic [TexBanks-1:0] unpin_last;
 
   always_comb begin
+    // A step of the previous clock on the same line holds it pinned.
     for (int b = 0; b < TexBanks; b++) begin
-      unpin_last[b] = unpin_valid_q[b] && (pin_q[b][unpin_slot_q[b]] == PinWidth'(1));
+      unpin_last[b] = unpin_valid_q[b] && (pin_q[b][unpin_slot_q[b]] == PinWidth'(1)) &&
+          !(last_served_q[b] && (last_slot_q[b] == unpin_slot_q[b]));
     end
   end
 
@@ -455,9 +434,11 @@ module chr_tex_cache_tag
   end
 
   // LINE UPDATE
-  // Invalidation applies after this clock's allocation, so a line tagged for
-  // a request still in flight is not left valid for the next pass. Lines
-  // stay pinned and readable until their steps have read them.
+  // The allocation and steps are those of the previous clock's lookup.
+  // Invalidation applies after the allocation, so a line tagged for a request
+  // still in flight is not left valid for the next pass, and an allocation
+  // also takes the invalidation of its own clock. Lines stay pinned and
+  // readable until their steps have read them.
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
       victim_ptr_d[b] = alloc[b] ? victim_ptr_q[b] + 1'b1 : victim_ptr_q[b];
@@ -466,8 +447,8 @@ module chr_tex_cache_tag
         logic serve_here;
         logic unpin_here;
         logic done_here;
-        alloc_here = alloc[b] && (alloc_slot_o[b] == LineIdxWidth'(l));
-        serve_here = served[b] && (alloc_slot_o[b] == LineIdxWidth'(l));
+        alloc_here = pending_alloc[b][l];
+        serve_here = last_served_q[b] && (last_slot_q[b] == LineIdxWidth'(l));
         unpin_here = unpin_valid_q[b] && (unpin_slot_q[b] == LineIdxWidth'(l));
         done_here = done_valid_i && (done_bank_i == BankWidth'(b)) &&
             (done_slot_i == LineIdxWidth'(l));
@@ -479,8 +460,8 @@ module chr_tex_cache_tag
         if (alloc_here) begin
           valid_d[b][l] = 1'b1;
           present_d[b][l] = 1'b0;
-          owner_d[b][l] = ctx;
-          tag_d[b][l] = head.lines[b].line;
+          owner_d[b][l] = last_ctx_q;
+          tag_d[b][l] = last_line_q[b];
         end
 
         pin_d[b][l] = pin_q[b][l];
@@ -498,9 +479,19 @@ module chr_tex_cache_tag
           end
         end
 
-        if (alloc_here ? invalidate_i[ctx] : invalidate_i[owner_q[b][l]]) begin
+        if (alloc_here ? (invalidate_i[last_ctx_q] || last_invalidate_q[last_ctx_q]) :
+                         invalidate_i[owner_q[b][l]]) begin
           valid_d[b][l] = 1'b0;
         end
+        pinned_d[b][l] = (pin_d[b][l] != '0);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      for (int l = 0; l < TexLinesPerBank; l++) begin
+        pending_alloc[b][l] = last_alloc_q[b] && (last_slot_q[b] == LineIdxWidth'(l));
       end
     end
   end
@@ -517,11 +508,10 @@ module chr_tex_cache_tag
       win_head_q         <= '0;
       win_count_q        <= '0;
       t2_valid_q         <= 1'b0;
+      t2_in_tag_q        <= '0;
       last_alloc_q       <= '0;
       last_served_q      <= '0;
       unpin_valid_q      <= '0;
-      last_unpin_valid_q <= '0;
-      last_done_valid_q  <= 1'b0;
       last_invalidate_q  <= '0;
     end else begin
       valid_q            <= valid_d;
@@ -534,11 +524,10 @@ module chr_tex_cache_tag
       win_head_q         <= win_head_d;
       win_count_q        <= win_count_d;
       t2_valid_q         <= t2_valid_d;
+      t2_in_tag_q        <= t2_in_tag_d;
       last_alloc_q       <= alloc;
       last_served_q      <= served;
       unpin_valid_q      <= unpin_valid_i;
-      last_unpin_valid_q <= unpin_valid_q;
-      last_done_valid_q  <= done_valid_i;
       last_invalidate_q  <= invalidate_i;
     end
   end
@@ -554,6 +543,7 @@ module chr_tex_cache_tag
     win_q             <= win_d;
     t2_ctx_q          <= t2_ctx_d;
     t2_set_q          <= t2_set_d;
+    t2_same_set_q     <= t2_same_set_d;
     t2_head_q         <= t2_head_d;
     t2_todo_q         <= t2_todo_d;
     t2_way_mask_q     <= t2_way_mask_d;
@@ -561,18 +551,17 @@ module chr_tex_cache_tag
     t2_owner_q        <= t2_owner_d;
     t2_line_valid_q   <= t2_line_valid_d;
     t2_pinned_q       <= t2_pinned_d;
-    t2_pin_one_q      <= t2_pin_one_d;
-    last_unpin_slot_q <= unpin_slot_q;
-    last_done_bank_q  <= done_bank_i;
-    last_done_slot_q  <= done_slot_i;
-    last_done_err_q   <= done_err_i;
     last_slot_q       <= alloc_slot_o;
     last_line_q       <= alloc_line_o;
+    for (int b = 0; b < TexBanks; b++) begin
+      last_way_q[b] <= TexWays'(1) << way[b];
+    end
     last_ctx_q        <= ctx;
     unpin_slot_q      <= unpin_slot_i;
   end
 
-  assign present_o = present_q;
+  // A line allocated in the previous clock is not present yet.
+  assign present_o = present_q & ~pending_alloc;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -603,6 +592,24 @@ module chr_tex_cache_tag
   logic [TexBanks-1:0] stale_flags;
   logic [TexBanks-1:0] double_alloc;
 
+  // The lines as they stand once the previous clock's lookup is written
+  logic [TexBanks-1:0][TexLinesPerBank-1:0] line_valid;
+  logic [TexBanks-1:0][TexLinesPerBank-1:0] line_pinned;
+  ctx_t [TexBanks-1:0][TexLinesPerBank-1:0] line_owner;
+  line_addr_t [TexBanks-1:0][TexLinesPerBank-1:0] line_tag;
+
+  always_comb begin
+    for (int b = 0; b < TexBanks; b++) begin
+      for (int l = 0; l < TexLinesPerBank; l++) begin
+        line_valid[b][l] = pending_alloc[b][l] ? !last_invalidate_q[last_ctx_q] : valid_q[b][l];
+        line_owner[b][l] = pending_alloc[b][l] ? last_ctx_q : owner_q[b][l];
+        line_tag[b][l] = pending_alloc[b][l] ? last_line_q[b] : tag_q[b][l];
+        line_pinned[b][l] = (pin_q[b][l] != '0) ||
+            (last_served_q[b] && (last_slot_q[b] == LineIdxWidth'(l)));
+      end
+    end
+  end
+
   // The patched read must agree with the lines, and a miss must not have a
   // copy of its line in the set.
   always_comb begin
@@ -613,20 +620,20 @@ module chr_tex_cache_tag
       double_alloc[b] = 1'b0;
       for (int w = 0; w < TexWays; w++) begin
         logic [LineIdxWidth-1:0] idx;
-        logic patch;
+        logic pending;
         idx   = {t2_set_q[b], WayWidth'(w)};
-        patch = last_alloc_q[b] && (last_slot_q[b] == idx);
-        if (t2_valid_q && valid_q[b][idx] && (patch ? (last_line_q[b] != tag_q[b][idx] ||
-            last_ctx_q != owner_q[b][idx]) : (t2_tag_q[b][w] != tag_q[b][idx] ||
-            t2_owner_q[b][w] != owner_q[b][idx]))) begin
+        pending = last_alloc_q[b] && (last_slot_q[b] == idx);
+        if (t2_valid_q && line_valid[b][idx] && ((pending ? last_line_q[b] : t2_tag_q[b][w]) !=
+            line_tag[b][idx] || (pending ? last_ctx_q : t2_owner_q[b][w]) != line_owner[b][idx]))
+        begin
           stale_way[b] = 1'b1;
         end
-        if (t2_valid_q && ((set_valid[b][w] != valid_q[b][idx]) ||
-            (set_pinned[b][w] != pinned[b][idx]))) begin
+        if (t2_valid_q && ((set_valid[b][w] != line_valid[b][idx]) ||
+            (set_pinned[b][w] != line_pinned[b][idx]))) begin
           stale_flags[b] = 1'b1;
         end
-        if (alloc[b] && valid_q[b][idx] && (owner_q[b][idx] == ctx) &&
-            (tag_q[b][idx] == head.lines[b].line)) begin
+        if (alloc[b] && line_valid[b][idx] && (line_owner[b][idx] == ctx) &&
+            (line_tag[b][idx] == head.lines[b].line)) begin
           double_alloc[b] = 1'b1;
         end
       end
@@ -635,8 +642,8 @@ module chr_tex_cache_tag
 
   always_comb begin
     for (int b = 0; b < TexBanks; b++) begin
-      served_foreign[b] = served[b] && (owner_d[b][alloc_slot_o[b]] != ctx);
-      victim_pinned[b] = alloc[b] && (pin_q[b][alloc_slot_o[b]] != '0);
+      served_foreign[b] = served[b] && !alloc[b] && (line_owner[b][alloc_slot_o[b]] != ctx);
+      victim_pinned[b] = alloc[b] && line_pinned[b][alloc_slot_o[b]];
       victim_outside_mask[b] = alloc[b] && !t2_way_mask_q[way[b]];
       unpin_of_unpinned[b] = unpin_valid_q[b] && (pin_q[b][unpin_slot_q[b]] == '0);
     end
@@ -651,6 +658,7 @@ module chr_tex_cache_tag
   `CHR_ASSERT(fill_of_pending_line, done_valid_i |-> !present_q[done_bank_i][done_slot_i])
   `CHR_ASSERT(served_line_owned, served_foreign == '0)
   `CHR_ASSERT(push_has_room, push |-> step_room_i[ctx_idx])
+  `CHR_ASSERT(push_when_served, push == (active && ((served != '0) || !any_todo)))
   `CHR_ASSERT(one_context_granted, $onehot0(gnt))
   `CHR_ASSERT(tagged_part_in_window, t2_valid_q |-> (win_count_q[ctx_idx] != 2'd0))
   `CHR_ASSERT(
@@ -658,6 +666,8 @@ module chr_tex_cache_tag
       t2_valid_q |-> (t2_set_q == part_set) && (t2_head_q == win_q[ctx_idx][win_head_q[ctx_idx]]))
   `CHR_ASSERT(read_matches_lines, stale_way == '0)
   `CHR_ASSERT(flags_match_lines, stale_flags == '0)
+  `CHR_ASSERT(tagged_context_one_hot,
+              t2_in_tag_q == (t2_valid_q ? (NumContexts'(1) << t2_ctx_q) : '0))
   `CHR_ASSERT(line_allocated_once, double_alloc == '0)
   `CHR_ASSERT_KNOWN(head_valid_known, head_valid_i)
   `CHR_ASSERT_KNOWN(invalidate_known, invalidate_i)
