@@ -477,9 +477,13 @@ module chr_tex_addr_desc
     index_d = index_q;
     desc_d = desc_q;
 
-    if (req_take) begin
-      fill_addr_d[req_pick] = table_q[req_pick] + {19'd0, fill_index_q[req_pick], 5'd0};
-      fill_exempt_d[req_pick] = exempt_i[req_pick];
+    // Every waiting context forms its address each clock until it is chosen, so the pick
+    // never selects an adder's input.
+    for (int c = 0; c < NumContexts; c++) begin
+      if ((state_q[c] == ST_REQ) && !(req_busy_q && (req_ctx_q == ctx_t'(c)))) begin
+        fill_addr_d[c] = table_q[c] + {19'd0, fill_index_q[c], 5'd0};
+        fill_exempt_d[c] = exempt_i[c];
+      end
     end
 
     for (int c = 0; c < NumContexts; c++) begin
