@@ -32,9 +32,9 @@ module chr_tex_addr_texel
 
   localparam int unsigned Stages = 8;
   localparam int unsigned OffsetShift = MaxProbeLog + 1;  // the offset is product / 2^OffsetShift
-  localparam int unsigned DiffLowBits = 17;
+  localparam int unsigned DiffLowBits = 11;
   localparam int unsigned LowProductWidth = DiffLowBits + 7;
-  localparam int unsigned HighProductWidth = DiffWidth - DiffLowBits + 6;
+  localparam int unsigned DiffMidBits = 11;
   localparam int unsigned CoordLowBits = 17;  // probe coordinate bits below the held carry
   localparam int unsigned CoordHighBits = 34 - CoordLowBits;
   localparam int unsigned ProbeWidth = 4;
@@ -259,18 +259,26 @@ module chr_tex_addr_texel
     end
   end
 
-  // The difference is multiplied in two parts, so neither product holds a carry chain
-  // across the full width. The scale already holds the division by the probe count, so
-  // the offset needs only a fixed shift.
+  // The difference is multiplied in three parts, so no product holds a carry chain of
+  // more than 18 bits. The scale already holds the division by the probe count, so the
+  // offset needs only a fixed shift.
+  localparam int unsigned DiffHighLow = DiffLowBits + DiffMidBits;  // low bit of the high part
+  localparam int unsigned MidProductWidth = DiffMidBits + 7;
+  localparam int unsigned HighProductWidth = DiffWidth - DiffHighLow + 6;
+
   logic signed [LowProductWidth-1:0] low_product_s;
   logic signed [LowProductWidth-1:0] low_product_t;
+  logic signed [MidProductWidth-1:0] mid_product_s;
+  logic signed [MidProductWidth-1:0] mid_product_t;
   logic signed [HighProductWidth-1:0] high_product_s;
   logic signed [HighProductWidth-1:0] high_product_t;
 
   assign low_product_s  = $signed({1'b0, p1_ds_q[DiffLowBits-1:0]}) * $signed(p1_scale_q);
   assign low_product_t  = $signed({1'b0, p1_dt_q[DiffLowBits-1:0]}) * $signed(p1_scale_q);
-  assign high_product_s = $signed(p1_ds_q[DiffWidth-1:DiffLowBits]) * $signed(p1_scale_q);
-  assign high_product_t = $signed(p1_dt_q[DiffWidth-1:DiffLowBits]) * $signed(p1_scale_q);
+  assign mid_product_s  = $signed({1'b0, p1_ds_q[DiffHighLow-1:DiffLowBits]}) * $signed(p1_scale_q);
+  assign mid_product_t  = $signed({1'b0, p1_dt_q[DiffHighLow-1:DiffLowBits]}) * $signed(p1_scale_q);
+  assign high_product_s = $signed(p1_ds_q[DiffWidth-1:DiffHighLow]) * $signed(p1_scale_q);
+  assign high_product_t = $signed(p1_dt_q[DiffWidth-1:DiffHighLow]) * $signed(p1_scale_q);
 
   // P2: PROBE PRODUCTS
   info_t p2_info_q;
@@ -280,6 +288,8 @@ module chr_tex_addr_texel
   logic [3:0][31:0] p2_t_q;
   logic signed [LowProductWidth-1:0] p2_low_product_s_q;
   logic signed [LowProductWidth-1:0] p2_low_product_t_q;
+  logic signed [MidProductWidth-1:0] p2_mid_product_s_q;
+  logic signed [MidProductWidth-1:0] p2_mid_product_t_q;
   logic signed [HighProductWidth-1:0] p2_high_product_s_q;
   logic signed [HighProductWidth-1:0] p2_high_product_t_q;
 
@@ -292,25 +302,31 @@ module chr_tex_addr_texel
       p2_t_q              <= p1_t_q;
       p2_low_product_s_q  <= low_product_s;
       p2_low_product_t_q  <= low_product_t;
+      p2_mid_product_s_q  <= mid_product_s;
+      p2_mid_product_t_q  <= mid_product_t;
       p2_high_product_s_q <= high_product_s;
       p2_high_product_t_q <= high_product_t;
     end
   end
 
   // P3: PROBE COORDINATES, LEVEL SIZES AND WRAPPED FRACTIONS
-  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate. The high
-  // part's weight 2^DiffLowBits is a multiple of 2^OffsetShift, so only the low part
-  // is rounded down. The sum is registered as a low and a high part, and the carry of
-  // up to 2 between them is added ahead of the wrap, which needs few bits of it.
+  // The offset stays below 2^31, so 34 bits hold its sum with the coordinate. The weights
+  // of the middle and high parts are multiples of 2^OffsetShift, so only the low part is
+  // rounded down. The sum is registered as a low and a high part, and the carry of up to 3
+  // between them is added ahead of the wrap, which needs few bits of it.
   logic [33:0] p2_offset_low_s;
   logic [33:0] p2_offset_low_t;
+  logic [33:0] p2_offset_mid_s;
+  logic [33:0] p2_offset_mid_t;
   logic [33:0] p2_offset_high_s;
   logic [33:0] p2_offset_high_t;
 
   assign p2_offset_low_s  = 34'(p2_low_product_s_q >>> OffsetShift);
   assign p2_offset_low_t  = 34'(p2_low_product_t_q >>> OffsetShift);
-  assign p2_offset_high_s = 34'(p2_high_product_s_q) << (DiffLowBits - OffsetShift);
-  assign p2_offset_high_t = 34'(p2_high_product_t_q) << (DiffLowBits - OffsetShift);
+  assign p2_offset_mid_s  = 34'(p2_mid_product_s_q) << (DiffLowBits - OffsetShift);
+  assign p2_offset_mid_t  = 34'(p2_mid_product_t_q) << (DiffLowBits - OffsetShift);
+  assign p2_offset_high_s = 34'(p2_high_product_s_q) << (DiffHighLow - OffsetShift);
+  assign p2_offset_high_t = 34'(p2_high_product_t_q) << (DiffHighLow - OffsetShift);
 
   info_t p3_info_q;
   logic [DescIdxWidth-1:0] p3_entry_q;
@@ -332,14 +348,16 @@ module chr_tex_addr_texel
         t = 34'($signed(p2_t_q[p]));
         p3_s_low_q[p] <= (CoordLowBits + 2)'(s[CoordLowBits-1:0]) +
             (CoordLowBits + 2)'(p2_offset_high_s[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_mid_s[CoordLowBits-1:0]) +
             (CoordLowBits + 2)'(p2_offset_low_s[CoordLowBits-1:0]);
         p3_t_low_q[p] <= (CoordLowBits + 2)'(t[CoordLowBits-1:0]) +
             (CoordLowBits + 2)'(p2_offset_high_t[CoordLowBits-1:0]) +
+            (CoordLowBits + 2)'(p2_offset_mid_t[CoordLowBits-1:0]) +
             (CoordLowBits + 2)'(p2_offset_low_t[CoordLowBits-1:0]);
         p3_s_high_q[p] <= s[33:CoordLowBits] + p2_offset_high_s[33:CoordLowBits] +
-            p2_offset_low_s[33:CoordLowBits];
+            p2_offset_mid_s[33:CoordLowBits] + p2_offset_low_s[33:CoordLowBits];
         p3_t_high_q[p] <= t[33:CoordLowBits] + p2_offset_high_t[33:CoordLowBits] +
-            p2_offset_low_t[33:CoordLowBits];
+            p2_offset_mid_t[33:CoordLowBits] + p2_offset_low_t[33:CoordLowBits];
       end
     end
   end
