@@ -9,16 +9,18 @@ Missed targets
 ==============
 
 - Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 246.6 ps (total negative
-  slack 93,022 ps) in ``make synth``, on one path only: the texture cache's tag stage, from the
-  lookup through the allocation into the line valid flags and pin counts. Every other unit now
-  meets the clock in the whole block, by 45 ps (chr_zs) or more (``doc/results.rst``). The
-  lookup, the allocation and the line update share one clock. A version that read the pinned
-  flags before the grant moved the miss onto this same path in unit synthesis (-106.9 ps) and
-  was not merged. The fix is to update the pin counts a clock after the lookup and patch them
-  into the next read like the other line updates. The small build misses by 89.7 ps (total
-  negative slack 560 ps) on the texel address stage's probe offset product, which had 13.1 ps in
-  unit synthesis, and by 39.5 ps on a path from the scheduler's slot job into the tile buffer's
-  clear flags, which runs between two units.
+  slack 93,022 ps) in ``make synth``, on the texture cache's tag stage, from the lookup through
+  the allocation into the line valid flags and pin counts. That run was made on the RTL before
+  the tag stage wrote its lines a clock after the lookup, and its figures stand until the whole
+  block is synthesized again. Every other unit meets the clock in the whole block, by 45 ps
+  (chr_zs) or more (``doc/results.rst``). In unit synthesis (``make synth-unit
+  UNIT=chr_tex_unit``) the texture unit now meets the clock by 33.5 ps on the large build and
+  by 93.6 ps on the small. Its worst path on the large build runs from the tag stage's
+  registered allocation through the presence of the lines that the data stage reads into a step
+  queue's read pointer. The small build misses by 89.7 ps (total negative slack 560 ps) in
+  ``make synth``, also on the earlier RTL, on the texel address stage's probe offset product,
+  which now has 376.6 ps in unit synthesis, and by 39.5 ps on a path from the scheduler's slot
+  job into the tile buffer's clear flags, which runs between two units.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup and hold at both
   corners with no router DRC fault, no unrouted net and a proof of equivalence (``make
@@ -229,18 +231,11 @@ Weaknesses
   context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
   4 that add up to 64 or less. The descriptor client's room check is never exercised at the
   top, because each context has at most one descriptor read outstanding.
-- The probe products of the texture unit's texel address stage met the clock by 13.1 ps in a
-  unit synthesis of the small build (of a version that was not merged). Unit synthesis
-  results move by up to about 200 ps between runs of nearly the same RTL, because the
-  synthesis tool spends spare time on area, so small margins are not a guarantee.
-- chr_tex_unit misses the clock by 21.3 ps in unit synthesis of the large build
-  (``make synth-unit UNIT=chr_tex_unit``) on the descriptor fill address, where the request
-  arbiter's pick selects the address sum. A version that summed each context's address from its
-  own registers and read the tag stage's pinned flags before the grant took both paths out of
-  the worst endpoints, but then missed by 106.9 ps on the tag stage's lookup through the
-  allocation into the lines' pin counts, and was not merged. Moving the pin-count update a
-  clock after the lookup, patched into the next read like the other line updates, would take
-  the increment off that path.
+- Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
+  because the synthesis tool spends spare time on area, so small margins are not a guarantee.
+  The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build
+  when only the tag stage had changed. A regrouping of its operands gave +50.9 ps on the large
+  build and -152.3 ps on the small, against +270.1 ps and +368.4 ps without it.
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of

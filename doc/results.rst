@@ -518,10 +518,10 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - 
      - 126,282
    * - chr_tex_unit
-     - -21.3 on the descriptor fill address (the tag stage's pinned flags at +85.6)
-     - not run
-     - descriptor fill address
-     - area 108,595 um2
+     - +33.5 (-187.4 before the tag stage wrote its lines a clock after the lookup)
+     - +93.6 (+93.9 before)
+     - tag stage's registered allocation into a step queue's read pointer
+     - 573,634
    * - chr_ctx_sched
      - met, +95 at the worst endpoint
      - not run
@@ -530,6 +530,79 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
 
 The synthesis tool spends spare time on area, so every path lands near zero, and the same
 logic was seen to move by up to about 200 ps between runs.
+
+The texture unit's tag stage now writes the allocation and the steps of a lookup into the
+cache lines a clock later, and patches them into the next lookup. The descriptor fill address
+is summed before the request arbiter picks a context, and the texel address stage multiplies
+the probe differences in three parts. Unit synthesis of chr_tex_unit before and after these
+changes (``make synth-unit UNIT=chr_tex_unit``, ``BUILD=small`` for the small build), slack in
+ps at the worst endpoint of each path:
+
+.. list-table::
+   :header-rows: 1
+
+   * - path or figure
+     - large, before
+     - large, after
+     - small, before
+     - small, after
+   * - tag stage lookup into the line flags and pin counts
+     - -187.4
+     - not among the 20,000 worst (above +844.1)
+     - +93.9
+     - not among the 20,000 worst (above +1,076.4)
+   * - tag stage into the step queues, also through the data stage
+     - +39.9
+     - +33.5
+     - +363.4
+     - +140.6
+   * - tag stage read of the set
+     - +237.6
+     - +347.9
+     - +437.7
+     - +535.6
+   * - FP16 filter texel weight product
+     - -51.3
+     - +270.1
+     - +270.2
+     - +368.4
+   * - texel address probe offset product
+     - -11.4
+     - +391.3
+     - +213.0
+     - +376.6
+   * - descriptor fill address
+     - +12.6
+     - not among the 20,000 worst (above +844.1)
+     - +395.6
+     - +1,011.1
+   * - worst slack
+     - -187.4
+     - +33.5
+     - +93.9
+     - +93.6
+   * - total negative slack
+     - -8,624.3
+     - 0
+     - 0
+     - 0
+   * - cells
+     - 568,183
+     - 573,634
+     - 475,496
+     - 473,747
+   * - area (um2)
+     - 108,466.6
+     - 108,591.8
+     - 86,931.7
+     - 86,746.3
+
+The worst path of the large build runs from the tag stage's registered allocation through the
+presence of the lines that the data stage reads into a step queue's read pointer. The worst of
+the small build is the FP16 filter's partial products (+93.6 ps). A version that multiplied the
+FP16 filter's column and level weights a stage ahead of the row weight had +50.9 ps on the
+large build but -152.3 ps on the small, where the synthesis tool merged the row weight of every
+second texel with the unorm filter's row fraction, and was not kept.
 
 The paths of setup, the scoreboard, the rasterizer and tile fetch's request queue that missed
 in the whole-block run were restructured after it. On these paths a stage now holds at most
