@@ -11,17 +11,18 @@ Missed targets
 - Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 131.0 ps (total negative
   slack 2,829 ps over 57 endpoints) in ``make synth`` on the RTL of commit ff3f450, on three
   paths (``doc/results.rst``). The texture cache's tag stage misses from the head register
-  through the lookup and allocation into the pin counts (12 endpoints, -131.0 ps). The lookup,
-  the allocation and the line update share one clock. A version that read the pinned flags
-  before the grant moved the miss onto this same path in unit synthesis (-106.9 ps) and was
-  not merged. The fix is to update the pin counts a clock after the lookup and patch them into
-  the next read like the other line updates. The memory port misses from the read credit into
-  the queue heads of read client 4 (43 endpoints, -59.6 ps), and the tile buffer from the store
-  data into the resolve's partial sum (2 endpoints, -85.0 ps). Both met the clock in the
-  previous whole-block run, by 91.8 ps and 50.1 ps, and neither has been traced to a change. The
-  small build misses by 42.2 ps (total negative slack 100 ps over 5 endpoints), in the texture
-  cache's tag stage on the same path and in the depth evaluation, from the stage 1 plane into
-  the x multiples (-16.8 ps).
+  through the lookup and allocation into the pin counts (12 endpoints, -131.0 ps). The memory
+  port misses from the read credit into the queue heads of read client 4 (43 endpoints, -59.6
+  ps), and the tile buffer from the store data into the resolve's partial sum (2 endpoints,
+  -85.0 ps). Both met the clock in the previous whole-block run, by 91.8 ps and 50.1 ps, and
+  neither has been traced to a change. The small build misses by 42.2 ps (total negative slack
+  100 ps over 5 endpoints), in the texture cache's tag stage on the same path and in the depth
+  evaluation, from the stage 1 plane into the x multiples (-16.8 ps). Since that run the tag
+  stage writes its lines a clock after the lookup, and in unit synthesis (``make synth-unit
+  UNIT=chr_tex_unit``) the texture unit now meets the clock by 33.5 ps on the large build and
+  by 93.6 ps on the small. Its worst path on the large build runs from the tag stage's
+  registered allocation through the presence of the lines that the data stage reads into a step
+  queue's read pointer. The whole block has not been synthesized on this RTL.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup
   and hold at both corners with no router DRC fault, no unrouted net and a proof of equivalence
@@ -263,18 +264,11 @@ Weaknesses
   context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
   4 that add up to 64 or less. The descriptor client's room check is never exercised at the
   top, because each context has at most one descriptor read outstanding.
-- The probe products of the texture unit's texel address stage met the clock by 13.1 ps in a
-  unit synthesis of the small build (of a version that was not merged). Unit synthesis
-  results move by up to about 200 ps between runs of nearly the same RTL, because the
-  synthesis tool spends spare time on area, so small margins are not a guarantee.
-- chr_tex_unit misses the clock by 21.3 ps in unit synthesis of the large build
-  (``make synth-unit UNIT=chr_tex_unit``) on the descriptor fill address, where the request
-  arbiter's pick selects the address sum. A version that summed each context's address from its
-  own registers and read the tag stage's pinned flags before the grant took both paths out of
-  the worst endpoints, but then missed by 106.9 ps on the tag stage's lookup through the
-  allocation into the lines' pin counts, and was not merged. Moving the pin-count update a
-  clock after the lookup, patched into the next read like the other line updates, would take
-  the increment off that path.
+- Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
+  because the synthesis tool spends spare time on area, so small margins are not a guarantee.
+  The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build
+  when only the tag stage had changed. A regrouping of its operands gave +50.9 ps on the large
+  build and -152.3 ps on the small, against +270.1 ps and +368.4 ps without it.
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
