@@ -702,6 +702,28 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
+   * - chr_raster
+     - 199,225
+     - 26,164.1
+     - 50.5%
+     - +536.5
+     - +33.5
+     - +1,433.2
+     - +17.3
+     - 0
+     - 0
+     - proved
+   * - chr_setup
+     - 200,102
+     - 26,883.2
+     - 49.5%
+     - +525.9
+     - +47.5
+     - +1,549.9
+     - +16.9
+     - 0
+     - 0
+     - proved
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -716,5 +738,8 @@ commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_di
 out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
 tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
 chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
-9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_raster,
-chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
+9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine.
+
+chr_raster and chr_setup were laid out whole from the RTL of commit 1f79ecb, with the same
+settings. Synthesis gave them 165,236 and 171,952 cells, of which hold repair added 17,774 and
+18,378, and a run took 16.8 and 14.6 minutes on 3 threads. chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
