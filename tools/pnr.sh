@@ -103,6 +103,8 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   fi
   eq_libs+=("'in/lib/$name'")
 done
+# The reference of chr_rop is 188,156,859 in eqcheck's measure of a flat design, past its
+# default limit of 2^27, so the limit is raised to 2^29.
 # Both designs are compared from the reset on, as the block is always reset before use.
 # Where the reference holds x (a read past the end of an array, an undriven net or a case that
 # names no default), the netlist may give any value there. Such a pass is marked in the verdict.
@@ -127,6 +129,7 @@ reset: {rst_ni: 0}
 reset_cycles: 2
 hints: ['in/stages']
 threads: $cores
+max_size: 536870912
 budget_wall_s: 3600
 report_json: 'report.json'
 JOB
