@@ -29,9 +29,16 @@ Missed targets
     of the buffer that holds each record's second beat, because nothing reads their data. The
     reference keeps them, so eqcheck finds two RAMs without a partner. Narrowing that buffer to
     the bits that are read would remove them from the RTL too and save their area.
-  - chr_tile_buf, chr_rop and chr_tex_unit have not been laid out. Each is laid out whole,
-    as no parameter brings it near 40,000 cells, and chr_order (228,000 cells from synthesis)
-    took 39 minutes, so they did not fit the time. The small build was not tried.
+  - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
+    at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
+    reference is 188,156,859 in the equivalence checker's measure of a flat design, past its
+    default limit of 2^27, so the check was refused. With the limit raised to 2^29 the check
+    held 15 GB after four minutes and still grew, and it was stopped to keep the shared
+    machine's memory. The fix is to check the unit part by part (chr_rop_fp16, chr_rop_unorm
+    and the rest), each against its own netlist.
+  - chr_tile_buf and chr_tex_unit have not been laid out. Each is laid out whole, as no
+    parameter brings it near 40,000 cells, and chr_order (228,000 cells from synthesis) took 39
+    minutes, so they did not fit the time. The small build was not tried.
 - Gate level (``make gate``): the reset check from unknown values and
   ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
   the block. The memory port, the scheduler and the texture units stayed RTL there, and the

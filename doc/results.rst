@@ -724,6 +724,17 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
+   * - chr_rop
+     - 349,740
+     - 43,700.3
+     - 49.5%
+     - +673.0
+     - +34.2
+     - +1,268.3
+     - +15.8
+     - 0
+     - 0
+     - stopped (memory)
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -740,6 +751,8 @@ tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_z
 chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
 9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine.
 
-chr_raster and chr_setup were laid out whole from the RTL of commit 1f79ecb, with the same
-settings. Synthesis gave them 165,236 and 171,952 cells, of which hold repair added 17,774 and
-18,378, and a run took 16.8 and 14.6 minutes on 3 threads. chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
+chr_raster, chr_setup and chr_rop were laid out whole from the RTL of commit 1f79ecb, with the
+same settings. Synthesis gave them 165,236, 171,952 and 305,305 cells, to which hold repair added
+17,774, 18,378 and 27,010. A run took 16.8 and 14.6 minutes for chr_raster and chr_setup, and
+chr_rop took 25 minutes up to its equivalence check, which was stopped (``doc/known_issues.rst``).
+chr_tile_buf and chr_tex_unit were not laid out.
