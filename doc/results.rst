@@ -749,7 +749,9 @@ commit c314838 with the hold repair above. chr_cmd, chr_regs, chr_hiz and chr_di
 out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
 tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
 chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
-9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine.
+9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_ctx_sched was
+laid out again from the RTL of commit 1f79ecb, whose scheduler files are those of c314838, and
+gave the same figures in 4.5 minutes on 2 threads.
 
 chr_raster, chr_setup and chr_rop were laid out whole from the RTL of commit 1f79ecb, with the
 same settings. Synthesis gave them 165,236, 171,952 and 305,305 cells, to which hold repair added
