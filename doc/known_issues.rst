@@ -20,9 +20,9 @@ Missed targets
   unit synthesis, and by 39.5 ps on a path from the scheduler's slot job into the tile buffer's
   clear flags, which runs between two units.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster and chr_setup meet
-  setup and hold at both corners with no router DRC fault, no unrouted net and a proof of
-  equivalence (``make pnr-unit``). The others miss:
+  chr_ctx_sched, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster, chr_setup and
+  chr_tile_buf meet setup and hold at both corners with no router DRC fault, no unrouted net
+  and a proof of equivalence (``make pnr-unit``). The others miss:
 
   - chr_tile_fetch meets timing and routes clean, but its equivalence check ends with no
     answer. Synthesis removes two of its 16 RAMs, the top 64-bit column (in both depth halves)
@@ -36,9 +36,8 @@ Missed targets
     held 15 GB after four minutes and still grew, and it was stopped to keep the shared
     machine's memory. The fix is to check the unit part by part (chr_rop_fp16, chr_rop_unorm
     and the rest), each against its own netlist.
-  - chr_tile_buf and chr_tex_unit have not been laid out. Each is laid out whole, as no
-    parameter brings it near 40,000 cells, and chr_order (228,000 cells from synthesis) took 39
-    minutes, so they did not fit the time. The small build was not tried.
+  - chr_tex_unit has not been laid out. No parameter brings it near 40,000 cells, and
+    chr_tile_buf (312,354 cells from synthesis) took 58 minutes, so it did not fit the time.
 - Gate level (``make gate``): the reset check from unknown values and
   ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
   the block. The memory port, the scheduler and the texture units stayed RTL there, and the

@@ -735,6 +735,17 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - stopped (memory)
+   * - chr_tile_buf (64 RAMs)
+     - 406,151
+     - 67,949.9
+     - 51.7%
+     - +557.6
+     - +16.0
+     - +1,158.1
+     - +14.0
+     - 0
+     - 0
+     - proved, x as don't care
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -753,8 +764,10 @@ chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sch
 laid out again from the RTL of commit 1f79ecb, whose scheduler files are those of c314838, and
 gave the same figures in 4.5 minutes on 2 threads.
 
-chr_raster, chr_setup and chr_rop were laid out whole from the RTL of commit 1f79ecb, with the
-same settings. Synthesis gave them 165,236, 171,952 and 305,305 cells, to which hold repair added
-17,774, 18,378 and 27,010. A run took 16.8 and 14.6 minutes for chr_raster and chr_setup, and
-chr_rop took 25 minutes up to its equivalence check, which was stopped (``doc/known_issues.rst``).
-chr_tile_buf and chr_tex_unit were not laid out.
+chr_raster, chr_setup, chr_rop and chr_tile_buf were laid out whole from the RTL of commit
+1f79ecb, with the same settings. Synthesis gave them 165,236, 171,952, 305,305 and 312,354 cells,
+to which hold repair added 17,774, 18,378, 27,010 and 57,372. A run took 16.8 minutes for
+chr_raster, 14.6 for chr_setup and 58.3 for chr_tile_buf, of which 14.2 went to its equivalence
+check. chr_rop took 25 minutes up to its equivalence check, which was stopped
+(``doc/known_issues.rst``). The reference of chr_tile_buf holds an x constant, so its proof takes
+x as don't care. chr_tex_unit was not laid out.
