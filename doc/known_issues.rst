@@ -36,8 +36,11 @@ Missed targets
     held 15 GB after four minutes and still grew, and it was stopped to keep the shared
     machine's memory. The fix is to check the unit part by part (chr_rop_fp16, chr_rop_unorm
     and the rest), each against its own netlist.
-  - chr_tex_unit has not been laid out. No parameter brings it near 40,000 cells, and
-    chr_tile_buf (312,354 cells from synthesis) took 58 minutes, so it did not fit the time.
+  - chr_tex_unit has not been laid out. Alone it has 568,183 cells from synthesis and misses
+    the clock by 187.4 ps, from the tag stage's head register into the pin counts (``make
+    synth-unit UNIT=chr_tex_unit``). The small build still has 475,496 cells and meets the
+    clock (``BUILD=small``), so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58
+    minutes, so neither build fitted the time.
 - Gate level (``make gate``): the reset check from unknown values and
   ``render_texture_random`` pass with the netlists of 11 units inside the RTL of the rest of
   the block. The memory port, the scheduler and the texture units stayed RTL there, and the
