@@ -34,8 +34,9 @@ Missed targets
     reference is 188,156,859 in the equivalence checker's measure of a flat design, past its
     default limit of 2^27, so the check was refused. With the limit raised to 2^29 the check
     held 12 to 17 GB and had no answer after six and a half minutes, and it was stopped to keep
-    the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is to check the unit part by part (chr_rop_fp16, chr_rop_unorm
-    and the rest), each against its own netlist.
+    the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is
+    to check the unit part by part (chr_rop_fp16, chr_rop_unorm and the rest), each against its
+    own netlist.
   - chr_tex_unit has not been laid out. Alone it has 568,183 cells from synthesis and misses
     the clock by 187.4 ps, from the tag stage's head register into the pin counts (``make
     synth-unit UNIT=chr_tex_unit``). The small build still has 475,496 cells and meets the
