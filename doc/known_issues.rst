@@ -24,12 +24,23 @@ Missed targets
   registered allocation through the presence of the lines that the data stage reads into a step
   queue's read pointer. The whole block has not been synthesized on this RTL.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port and chr_order meet setup
-  and hold at both corners with no router DRC fault, no unrouted net and a proof of equivalence
-  (``make pnr-unit``). chr_raster, chr_setup, chr_tile_buf, chr_rop and chr_tex_unit have not
-  been laid out. Each is laid out whole, as no parameter brings it near 40,000 cells, and
-  chr_order (228,000 cells from synthesis) took 39 minutes, so they did not fit the time. The
-  small build was not tried.
+  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster,
+  chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no
+  unrouted net and a proof of equivalence (``make pnr-unit``). The others miss:
+
+  - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
+    at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
+    reference is 188,156,859 in the equivalence checker's measure of a flat design, past its
+    default limit of 2^27, so the check was refused. With the limit raised to 2^29 the check
+    held 12 to 17 GB and had no answer after six and a half minutes, and it was stopped to keep
+    the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is
+    to check the unit part by part (chr_rop_fp16, chr_rop_unorm and the rest), each against its
+    own netlist.
+  - chr_tex_unit has not been laid out. Alone it has 573,634 cells from synthesis and meets the
+    clock by 33.5 ps since its tag stage writes its lines a clock after the lookup (``make
+    synth-unit UNIT=chr_tex_unit``). The small build still has 473,747 cells (``BUILD=small``),
+    so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58 minutes, so neither
+    build fitted the time.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
   clocks after its doorbell on the large build and 12,550 on the small, against 6,000
   (``+iso_split`` of ``isolation``). A stop leaves the victim's blocks already queued in the

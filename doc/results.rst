@@ -880,6 +880,50 @@ padding on nearly every port path at the fast corner.
      - 0
      - 0
      - proved
+   * - chr_raster
+     - 199,225
+     - 26,164.1
+     - 50.5%
+     - +536.5
+     - +33.5
+     - +1,433.2
+     - +17.3
+     - 0
+     - 0
+     - proved
+   * - chr_setup
+     - 200,102
+     - 26,883.2
+     - 49.5%
+     - +525.9
+     - +47.5
+     - +1,549.9
+     - +16.9
+     - 0
+     - 0
+     - proved
+   * - chr_rop
+     - 349,740
+     - 43,700.3
+     - 49.5%
+     - +673.0
+     - +34.2
+     - +1,268.3
+     - +15.8
+     - 0
+     - 0
+     - stopped (memory)
+   * - chr_tile_buf (64 RAMs)
+     - 406,151
+     - 67,949.9
+     - 51.7%
+     - +557.6
+     - +16.0
+     - +1,158.1
+     - +14.0
+     - 0
+     - 0
+     - proved, x as don't care
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -897,5 +941,14 @@ the RTL kept, and the check gave no answer. chr_cmd, chr_regs, chr_hiz and chr_d
 out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
 tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
 chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
-9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_raster,
-chr_setup, chr_tile_buf, chr_rop and chr_tex_unit were not laid out (``doc/known_issues.rst``).
+9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_ctx_sched was
+laid out again from the RTL of commit 1f79ecb, whose scheduler files are those of c314838, and
+gave the same figures in 4.5 minutes on 2 threads.
+
+chr_raster, chr_setup, chr_rop and chr_tile_buf were laid out whole from the RTL of commit
+1f79ecb, with the same settings. Synthesis gave them 165,236, 171,952, 305,305 and 312,354 cells,
+to which hold repair added 17,774, 18,378, 27,010 and 57,372. A run took 16.8 minutes for
+chr_raster, 14.6 for chr_setup and 58.3 for chr_tile_buf, of which 14.2 went to its equivalence
+check. chr_rop took 25 minutes up to its equivalence check, which was stopped
+(``doc/known_issues.rst``). The reference of chr_tile_buf holds an x constant, so its proof takes
+x as don't care. chr_tex_unit was not laid out.
