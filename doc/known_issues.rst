@@ -89,7 +89,13 @@ Missed targets
   - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
     the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
     of 3 on the small). The cut tiles were saved and restored, and the images match the
-    model.
+    model. A scheduler that keeps such a tile, as Preemption requires, takes the next tile
+    back only once its slot is in DRAIN, as for a move (Cheonan-RBE interface, chr_ctx_sched).
+    With it the test sees no take-back pulse beside a tile in RASTER and fails its own check
+    that one came, and ``preempt_restart`` fails on both builds, because the one stop after a
+    PRIM_END that it requires was, on each build, of a tile that had a next tile or whose
+    context had a tile to grant again. The other preemption tests pass with it, so the
+    scheduler is left as it is until both tests follow the rule.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
     pixel with 16 probes on two levels, and the priority tile entered RASTER 13,560 and
     12,291 clocks after its doorbells, against 6,000. The stopped tiles had no triangle left,
