@@ -92,7 +92,12 @@ Missed targets
     and 31,124 clocks on the small build in ``review4_regulated_protect``. In
     ``review4_regulated_store`` on the small build the second doorbell came while the first
     save was still being written, and the priority tile waited 12,402 clocks, while the
-    victim's dropped tile, protected, loaded in PREPARE at the victim's rate.
+    victim's dropped tile, protected, loaded in PREPARE at the victim's rate. A trial
+    scheduler that lets a context hold one protected tile at a time, and lets a priority tile
+    in PREPARE enter RASTER ahead of an older tile still in PREPARE, passed
+    ``review4_regulated_protect`` on both builds (412 and 536 clocks) and the preemption tests.
+    It was not merged, because the specification keeps tiles in grant order into RASTER and the
+    victim's cost bound was not rechecked with its grant held back.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in
     PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
