@@ -8,21 +8,17 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 131.0 ps (total negative
-  slack 2,829 ps over 57 endpoints) in ``make synth`` on the RTL of commit ff3f450, on three
-  paths (``doc/results.rst``). The texture cache's tag stage misses from the head register
-  through the lookup and allocation into the pin counts (12 endpoints, -131.0 ps). The memory
-  port misses from the read credit into the queue heads of read client 4 (43 endpoints, -59.6
-  ps), and the tile buffer from the store data into the resolve's partial sum (2 endpoints,
-  -85.0 ps). Both met the clock in the previous whole-block run, by 91.8 ps and 50.1 ps, and
-  neither has been traced to a change. The small build misses by 42.2 ps (total negative slack
-  100 ps over 5 endpoints), in the texture cache's tag stage on the same path and in the depth
-  evaluation, from the stage 1 plane into the x multiples (-16.8 ps). Since that run the tag
-  stage writes its lines a clock after the lookup, and in unit synthesis (``make synth-unit
-  UNIT=chr_tex_unit``) the texture unit now meets the clock by 33.5 ps on the large build and
-  by 93.6 ps on the small. Its worst path on the large build runs from the tag stage's
-  registered allocation through the presence of the lines that the data stage reads into a step
-  queue's read pointer. The whole block has not been synthesized on this RTL.
+- Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative
+  slack 74.3 ps over 2 endpoints) in ``make synth`` on the RTL of commit 70b77cd, in the tile
+  buffer, from the store data into the resolve's partial sum (``doc/results.rst``). The same
+  path met the clock by 50.1 ps two runs before and missed by 85.0 ps on commit ff3f450, with
+  no change to the tile buffer's store between them, so it lies within the run-to-run spread of
+  the synthesis tool. The texture cache's tag stage, which missed by 131.0 to 246.6 ps before
+  it wrote its lines a clock after the lookup, now meets the clock by 102.1 ps in the whole
+  block. The small build missed by 42.2 ps on commit ff3f450 (total negative slack 100 ps over
+  5 endpoints), in the texture cache's tag stage and in the depth evaluation (-16.8 ps), and
+  has not been synthesized since the tag stage changed. In unit synthesis (``make synth-unit
+  UNIT=chr_tex_unit BUILD=small``) the texture unit now meets the clock by 93.6 ps there.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster,
   chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no

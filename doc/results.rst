@@ -493,6 +493,14 @@ build has 3,061,222 cells in 557,768 um2 with a total negative slack of 93,022 p
 negative slack of 560 ps, and took 473 s of CPU in 5.0 GB. The earlier run had
 2,985,238 cells (548,580 um2) on the large build and 1,627,602 cells (300,970 um2) on the small.
 
+The large build was synthesized once more on the RTL of commit 70b77cd, after the texture
+tag stage's lines were written a clock after their lookup (``make synth``, large build only).
+It has 3,067,248 cells in 557,576 um2, a worst slack of -42.6 ps and a total negative slack of
+74.3 ps over 2 endpoints, both in the tile buffer, from the store data into the resolve's
+partial sum. Every other unit meets the clock: chr_mem_port by 10.1 ps, chr_tex_unit by 102.1
+ps (its FP16 filter's weight into a partial product), chr_dispatch by 120.2 ps, chr_zs by 143.4
+ps and the rest by more than 150 ps. The small build was not synthesized on this RTL.
+
 Both builds were synthesized again on the RTL of commit ff3f450, whose netlists the
 gate-level runs took (``make synth``). The large build has 3,056,573 cells in 557,495 um2,
 a worst slack of -131.0 ps and a total negative slack of 2,829 ps over 57 endpoints, and took
