@@ -185,5 +185,5 @@ while read -r result id rest; do
 done <"$out/results.txt"
 printf 'rows %s: killed %s, proved equivalent %s, waived %s, survived %s, not run or undecided %s\n' \
   "$rows_run" "$killed" "$proved" "$waived" "$survived" "$undecided" | tee "$out/counts.txt"
-echo "$((killed + proved)) passed, $((waived + survived + undecided)) failed"
+echo "$((killed + proved)) killed or proved, $waived waived, $((survived + undecided)) failed"
 [ "$survived" -eq 0 ] && [ "$undecided" -eq 0 ] && [ "$rows_run" -gt 0 ]
