@@ -15,10 +15,15 @@ Missed targets
   no change to the tile buffer's store between them, so it lies within the run-to-run spread of
   the synthesis tool. The texture cache's tag stage, which missed by 131.0 to 246.6 ps before
   it wrote its lines a clock after the lookup, now meets the clock by 102.1 ps in the whole
-  block. The small build missed by 42.2 ps on commit ff3f450 (total negative slack 100 ps over
-  5 endpoints), in the texture cache's tag stage and in the depth evaluation (-16.8 ps), and
-  has not been synthesized since the tag stage changed. In unit synthesis (``make synth-unit
-  UNIT=chr_tex_unit BUILD=small``) the texture unit now meets the clock by 93.6 ps there.
+  block. The small build misses by 143.5 ps on the same RTL (total negative slack 23,005 ps
+  over 394 endpoints). 388 endpoints lie on the path from the scheduler's slot job into the tile
+  buffer's clear flags, which runs between the two units and missed by 39.5 ps two runs before,
+  and 6 in the texture cache, from the tag stage's registered allocation through the presence
+  mask of the lines into a step queue's read pointer (-66.8 ps), a path that had +93.6 ps in
+  unit synthesis (``make synth-unit UNIT=chr_tex_unit BUILD=small``). Comparing the pending
+  line with each queue head's line in the data stage, instead of masking all 512 lines, would
+  shorten the texture path. The cross path needs the slot job registered on the tile buffer's
+  side.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster,
   chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no

@@ -499,7 +499,13 @@ It has 3,067,248 cells in 557,576 um2, a worst slack of -42.6 ps and a total neg
 74.3 ps over 2 endpoints, both in the tile buffer, from the store data into the resolve's
 partial sum. Every other unit meets the clock: chr_mem_port by 10.1 ps, chr_tex_unit by 102.1
 ps (its FP16 filter's weight into a partial product), chr_dispatch by 120.2 ps, chr_zs by 143.4
-ps and the rest by more than 150 ps. The small build was not synthesized on this RTL.
+ps and the rest by more than 150 ps. The small build on the same RTL has 1,650,184 cells in
+304,275 um2, a worst slack of -143.5 ps and a total negative slack of 23,005 ps over 394
+endpoints, and took 433 s of CPU in 4.4 GB. 388 of them lie on the path from the scheduler's
+slot job into the tile buffer's clear flags, which runs between the two units (-143.5 ps),
+and 6 in the first texture unit, from the tag stage's registered allocation through the
+presence mask of the lines into a step queue's read pointer (-66.8 ps), the path that unit
+synthesis named as the worst with +93.6 ps.
 
 Both builds were synthesized again on the RTL of commit ff3f450, whose netlists the
 gate-level runs took (``make synth``). The large build has 3,056,573 cells in 557,495 um2,
