@@ -135,6 +135,15 @@ Failing tests
 These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite reports them and CI
 does not fail on them.
 
+- ``texture_fmt_two_contexts`` on both builds: the two contexts' texture requests did not
+  overlap. The test passed until the fourth review's tests were added to the testbench, which
+  changed the random draws of the models without changing the scene. With the RTL and
+  testbench before that change it passes at seeds 1, 2 and 3 and fails at 4, 5 and 6 on the
+  large build, and after it passes at seed 5 only of seeds 1 to 6, so its overlap depends on
+  the draw. Whether the two contexts overlap depends on which context's pass is ready first
+  and on how long the other's first tile waits in PREPARE. The specification does not require
+  the contexts' texture work to overlap, and the test's scene does not force it.
+
 - ``mutants_tex_blocked`` on both builds. A context that offers a trilinear request on warm
   lines of its own ways every clock was served 4,000 requests in 4,000 clocks alone, and
   3,045 (3,046 on the small build) beside a context with a miss share of one, whose lookups
