@@ -183,15 +183,14 @@ does not fail on them.
 CI time
 =======
 
-- ``make test`` now needs 8,960 s of user CPU (9,255 s with system time) over its 334 runs,
-  and the whole mutant table of 30 rows 1,716 s (``make test`` and ``make mutants`` on the
-  merged RTL, 24 and 14 minutes of wall time with 8 and 3 jobs run side by side). The table of
-  33 rows with its proof now takes 2,060 s, and the six ``mutants_*`` runs added to the list
-  266 s. With lint, elab and the proofs, ``.ci/run`` comes to about 105 minutes on a 2-core
-  machine by that count, inside CI's 120 but not well inside it, and it was not run on two
-  cores. On 8 cores it takes about
-  half an hour. The shortened scenes and the two-state start below brought the list down from
-  16,686 s, and the suite remains bound by the design's simulation.
+- ``.ci/run`` took 12,747 s of CPU (user and system) and 33 minutes of wall time on 8 cores,
+  of which ``make test`` took 10,727 s over its 358 runs (``.ci/run`` on a clean clone). On a
+  2-core machine that is at least 106 minutes, inside CI's 120 but not well inside it. A run
+  pinned to two cores was started once and stopped before its tests, when the shared machine
+  ran out of memory, so the 2-core time is not measured. The fourth review's 18 runs (989 s,
+  nine of them known failures that wait out a regulated victim) and the new ``mutants_*`` and
+  cover runs added about 1,400 s. The shortened scenes and the two-state start below brought
+  the list down from 16,686 s, and the suite remains bound by the design's simulation.
 - The target format, texture format, texture and texture isolation runs (86 on both builds)
   were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
   and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``

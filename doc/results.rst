@@ -270,14 +270,12 @@ Verification
        ``.ci/run`` runs the whole table with its proofs.
      - ``make mutants``
    * - CI time, 8 cores
-     - ``make test`` 24 minutes of wall time with 8 jobs (while the mutant table ran beside it
-       with 3), 8,960 s of user CPU (9,255 s with system time over 334 runs); the whole
-       mutant table of 33 rows with its proof 19 minutes with 2 jobs on a shared machine,
-       2,060 s of user CPU; lint, elab, formal and the earlier table of 30 rows together 8
-       minutes with 6 jobs beside a synthesis run. The six runs of the ``mutants_*`` tests
-       added since take 266 s more. With two cores this adds up to about 105 minutes, inside
-       CI's 120 but not by the margin we aim for
-     - ``make test``, ``make mutants``, ``.ci/run``
+     - ``.ci/run`` on a clean clone with an empty HOME: 1,966 s (33 minutes) of wall time on 8
+       cores, 12,747 s of CPU (user and system) for lint, elab, the proofs, the whole mutant
+       table of 33 rows with its two proofs and the 358 runs of the test list, of which
+       ``make test`` took 10,727 s. On two cores this is at least 106 minutes, inside CI's 120
+       but not by the margin we aim for, and it was not measured there
+     - ``.ci/run``, ``make test``
    * - line and branch coverage
      - 93 of the list's 320 runs (33 of the large build, 55 of the small, 2 of
        ``tb_chr_tile_buf`` and 3 of ``tb_chr_rop``): lines 97.2% (4,291 of 4,414), branches
