@@ -183,14 +183,16 @@ does not fail on them.
 CI time
 =======
 
-- ``.ci/run`` took 12,747 s of CPU (user and system) and 33 minutes of wall time on 8 cores,
-  of which ``make test`` took 10,727 s over its 358 runs (``.ci/run`` on a clean clone). On a
-  2-core machine that is at least 106 minutes, inside CI's 120 but not well inside it. A run
-  pinned to two cores was started once and stopped before its tests, when the shared machine
-  ran out of memory, so the 2-core time is not measured. The fourth review's 18 runs (989 s,
-  nine of them known failures that wait out a regulated victim) and the new ``mutants_*`` and
-  cover runs added about 1,400 s. The shortened scenes and the two-state start below brought
-  the list down from 16,686 s, and the suite remains bound by the design's simulation.
+- ``.ci/run`` took 9,793 s of CPU (user and system) and 25.5 minutes of wall time on 8 cores
+  of an otherwise idle machine, of which ``make test`` took 7,718 s over its 358 runs
+  (``.ci/run`` on a clean clone). On a 2-core machine that is at least 82 minutes, and 106 by
+  the 12,747 s of an earlier run beside a synthesis run, so the margin to CI's 120 depends on
+  the machine's load. A run pinned to two cores was started once and stopped before its tests,
+  when the shared machine ran out of memory, so the 2-core time is not measured. The fourth
+  review's 18 runs (989 s, nine of them known failures that wait out a regulated victim) and
+  the new ``mutants_*`` and cover runs added about 1,400 s. The shortened scenes and the
+  two-state start below brought the list down from 16,686 s, and the suite remains bound by the
+  design's simulation.
 - The target format, texture format, texture and texture isolation runs (86 on both builds)
   were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
   and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``

@@ -270,11 +270,12 @@ Verification
        ``.ci/run`` runs the whole table with its proofs.
      - ``make mutants``
    * - CI time, 8 cores
-     - ``.ci/run`` on a clean clone with an empty HOME: 1,966 s (33 minutes) of wall time on 8
-       cores, 12,747 s of CPU (user and system) for lint, elab, the proofs, the whole mutant
-       table of 33 rows with its two proofs and the 358 runs of the test list, of which
-       ``make test`` took 10,727 s. On two cores this is at least 106 minutes, inside CI's 120
-       but not by the margin we aim for, and it was not measured there
+     - ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine: 1,529 s
+       (25.5 minutes) of wall time on 8 cores, 9,793 s of CPU (user and system) for lint,
+       elab, the proofs, the whole mutant table of 33 rows with its two proofs and the 358
+       runs of the test list, of which ``make test`` took 7,718 s. On two cores this is at
+       least 82 minutes. It was not measured there. An earlier run of the same suite beside a
+       synthesis run took 33 minutes and 12,747 s
      - ``.ci/run``, ``make test``
    * - line and branch coverage
      - 93 of the list's 320 runs (33 of the large build, 55 of the small, 2 of
