@@ -212,33 +212,6 @@ module tb_chr_zs;
   endfunction
 
   // RULES
-  function automatic bit compare(input cmp_func_e func, input int a, input int b);
-    case (func)
-      CMP_NEVER:    return 1'b0;
-      CMP_LESS:     return a < b;
-      CMP_EQUAL:    return a == b;
-      CMP_LEQUAL:   return a <= b;
-      CMP_GREATER:  return a > b;
-      CMP_NOTEQUAL: return a != b;
-      CMP_GEQUAL:   return a >= b;
-      default:      return 1'b1;
-    endcase
-  endfunction
-
-  function automatic logic [7:0] stencil_op(input stencil_op_e op, input logic [7:0] old,
-                                            input logic [7:0] ref_value);
-    case (op)
-      SOP_KEEP:      return old;
-      SOP_ZERO:      return 8'd0;
-      SOP_REPLACE:   return ref_value;
-      SOP_INCR:      return (old == 8'hFF) ? old : old + 8'd1;
-      SOP_DECR:      return (old == 8'h00) ? old : old - 8'd1;
-      SOP_INVERT:    return ~old;
-      SOP_INCR_WRAP: return old + 8'd1;
-      default:       return old - 8'd1;
-    endcase
-  endfunction
-
   // The z plane at sample s of pixel p, from the 4x pattern in 1/16 pixel
   function automatic int plane_depth(input plane_t z, input int qx, input int qy, input int sample);
     int sample_x[4];
@@ -284,47 +257,25 @@ module tb_chr_zs;
     for (int i = 0; i < SamplesPerQuad; i++) begin
       int frag;
       int stored;
-      logic [7:0] stencil;
-      logic [7:0] next_stencil;
-      stencil_op_e op;
-      bit pass;
+      logic [31:0] sample;
       if (!coverage[i]) continue;
       frag = shader_depth ? int'(depth[i/4]) : plane_depth(z, qx, qy, i);
-      stored = int'(data[32*i+:24]);
-      stencil = data[32*i+24+:8];
-      pass = 1'b1;
-      op = SOP_KEEP;
-      if (zs.stencil_test && !compare(zs.face.func, int'(zs.face.ref_value & zs.face.read_mask),
-                                      int'(stencil & zs.face.read_mask))) begin
-        pass = 1'b0;
-        op = zs.face.sfail;
-      end else if (zs.z_test && !compare(zs.z_func, frag, stored)) begin
-        pass = 1'b0;
-        op = zs.face.zfail;
-      end else begin
-        op = zs.face.zpass;
-      end
-      if (zs.stencil_test) begin
-        next_stencil = (stencil & ~zs.face.write_mask) |
-            (stencil_op(op, stencil, zs.face.ref_value) & zs.face.write_mask);
-        if (next_stencil != stencil) stencil_writes++;
-        data[32*i+24+:8] = next_stencil;
-      end
-      if (pass) begin
-        a.survive[i] = 1'b1;
-        if (zs.z_test && zs.z_write) begin
-          a.wrote = 1'b1;
-          if (frag < a.write_min) a.write_min = frag;
-          if (frag > a.write_max) a.write_max = frag;
-          if (frag != stored) begin
-            a.changed = 1'b1;
-            if (frag < a.changed_min) a.changed_min = frag;
-            if (frag > a.changed_max) a.changed_max = frag;
-            writes++;
-          end
-          data[32*i+:24] = 24'(frag);
+      sample = data[32*i+:32];
+      stored = int'(sample[23:0]);
+      a.survive[i] = chr_ref_pkg::depth_stencil(zs, 24'(frag), sample);
+      if (sample[31:24] != data[32*i+24+:8]) stencil_writes++;
+      if (a.survive[i] && zs.z_test && zs.z_write) begin
+        a.wrote = 1'b1;
+        if (frag < a.write_min) a.write_min = frag;
+        if (frag > a.write_max) a.write_max = frag;
+        if (frag != stored) begin
+          a.changed = 1'b1;
+          if (frag < a.changed_min) a.changed_min = frag;
+          if (frag > a.changed_max) a.changed_max = frag;
+          writes++;
         end
       end
+      data[32*i+:32] = sample;
     end
     model[slot][word] = data;
     history[slot][word].push_back('{a.id, slot, word});
