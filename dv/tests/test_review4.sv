@@ -406,6 +406,18 @@ task automatic rv4_slot_note(input string when);
   note($sformatf("%s:%s victim bucket %0d bytes", when, text, bucket_level[PreVictim] / 256));
 endtask
 
+// Both contexts' registers and images after a victim pass of one interrupt and a priority
+// pass repeated once a doorbell
+task automatic rv4_check_contexts(inout pre_setup_t setup, input chr_ref_pkg::ref_result_t one,
+                                  input int unsigned bell);
+  pre_common_checks();
+  setup.victim.result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
+  setup.prio.ring.ring_head = bell % 16;
+  setup.prio.result = pre_repeat_result(one, bell);
+  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+endtask
+
 // The victim loads both planes of eight tiles at 4 bytes per clock with REG_BURST 4,096, at
 // 256 clocks of memory latency and 500 of shader latency. Two doorbells of one-tile priority
 // passes are rung: the first soon after a victim tile enters RASTER, which saves it and leaves
@@ -491,12 +503,7 @@ task automatic review4_regulated_latency(input bit stores, output bit passed);
   check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
                                              worst, PreLatencyTarget));
   check(pre_saves != 0, "no RASTER preemption of the victim ended in a save");
-  pre_common_checks();
-  setup.victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
-  setup.prio.ring.ring_head = bell % 16;
-  setup.prio.result = pre_repeat_result(one, bell);
-  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  rv4_check_contexts(setup, one, bell);
   pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
 endtask
@@ -763,12 +770,7 @@ task automatic review4_takeback_cut(output bit passed);
   check(rv4_takebacks_seen != 0, "no doorbell took back a waiting next tile beside its slot's tile in RASTER");
   check(rv4_wrong_cuts == 0,
         $sformatf("%0d victim tiles with a next tile were stopped after their PRIM_END", rv4_wrong_cuts));
-  pre_common_checks();
-  setup.victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
-  setup.prio.ring.ring_head = bell % 16;
-  setup.prio.result = pre_repeat_result(one, bell);
-  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  rv4_check_contexts(setup, one, bell);
   pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
 endtask
@@ -847,12 +849,7 @@ task automatic review4_texture_drain(output bit passed);
   check(pre_raster_preempts(PreVictim) != 0, "no victim tile was stopped in RASTER");
   check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
                                              worst, PreLatencyTarget));
-  pre_common_checks();
-  setup.victim.result.irq_status = 2'b01;
-  render_check_context(PreVictim, setup.victim.ring, setup.victim.result, 1'b0);
-  setup.prio.ring.ring_head = bell % 16;
-  setup.prio.result = pre_repeat_result(one, bell);
-  reg_check_context(PrePriority, setup.prio.ring, setup.prio.result);
+  rv4_check_contexts(setup, one, bell);
   reg_texel_report();
   pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
