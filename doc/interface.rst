@@ -837,8 +837,10 @@ texture units, and the save writes of the tile buffer), so its regulator does no
 and their bytes are charged to its bucket, which may go into debt (Regulators).
 
 The preemption latency is counted from the clock in which the priority doorbell's register
-write is answered to the clock in which the priority context's first tile of the pass enters
-RASTER.
+write is answered to the clock in which the first quad of the priority context's first tile of
+the pass is offered on quad dispatch (``disp_valid_o``). The slot state is not the measure,
+because a slot enters RASTER while the previous tile's triangles still stand ahead of it in
+setup and the rasterizer.
 
 Errors during a preemption end as follows.
 
