@@ -221,7 +221,8 @@ a read returns zero and a write has no effect.
 - A write to a register marked RO.
 - A write to any register of a context whose CTRL.RESET reads 1.
 - A write of an out-of-range value: RING_SIZE above 16, RING_HEAD not below the ring's entry
-  count, WEIGHT of 0, MISS_SHARE of 0 or above 64, QUAD_QUOTA of 0 or above 256.
+  count, WEIGHT of 0, TEX_WAYS of 0, MISS_SHARE of 0 or above 64, QUAD_QUOTA of 0 or above
+  256.
 
 Writing 1 to IRQ_STATUS bits clears them. Writing 1 to CTRL.RESET starts a context reset
 (Resets). Writing 0 to it has no effect. The order between a pending read and a pending write
