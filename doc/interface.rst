@@ -152,9 +152,9 @@ it wants them answered. While the bit of the request's context is low, the core 
 request, withdraw it or present a request of another context in its place, so a context
 whose requests wait in the unit never holds the channel for another context.
 
-The bit of context c is low in reset and in the first clock after it. After that it falls
-only while 16 requests of context c wait in the unit for their descriptor lookup, and the
-requests of other contexts never lower it.
+After a hardware reset the bits rise as Resets gives for every ready output. After that the
+bit of context c falls only while 16 requests of context c wait in the unit for their
+descriptor lookup, and the requests of other contexts never lower it.
 
 Registers
 =========
@@ -923,15 +923,29 @@ Resets
 ======
 
 The hardware reset clears every register and all state. No port accepts a transfer while the
-block is in reset, and every valid and ready output is low during reset.
+block is in reset, and every valid and ready output is low during reset. The release of
+rst_ni passes through a two-stage synchronizer. With rst_ni released just after a rising clock
+edge, every ready output of the block (``s_axil_awready_o``, ``s_axil_wready_o``,
+``s_axil_arready_o``, ``m_axi_rready_o``, ``m_axi_bready_o``, ``ret_ready_o`` and
+``tex_req_ready_o``) is low in that clock and the next two, and high from the third rising
+edge on.
+
+rst_ni must be asserted together with the resets of the memory interconnect, the register
+master and the shader cores, because the block keeps no record of transfers begun before its
+reset. AXI4 write data carries no ID, so after a reset of the block alone in the middle of a
+write burst the interconnect would finish the old burst with the block's next write data. Read
+data and write responses of bursts issued before the reset, and shader returns and texture
+requests of quads dispatched before it, would find no record in the block.
 
 A context reset (CTRL.RESET written with 1) stops the context as a fault does, without the
 interrupt: its tile in RASTER stops, its quads in flight still return and retire but write
 nothing, its slots are released without a store, and every memory request it has outstanding
-completes at its client. Then RING_HEAD, RING_TAIL, CTRL.ENABLE, IRQ_STATUS, FAULT_CAUSE,
-FAULT_ADDR and the counters of the context are cleared, its cached texture lines and
-descriptors are dropped, and CTRL.RESET reads 0 again. Every other register keeps its value.
-Writes to the context's registers get SLVERR while CTRL.RESET reads 1.
+completes at its client. A tile of the context whose store has already started when the
+context faults or its reset is written finishes that store, which TILE_COUNT counts, and the
+reset waits for the store's write responses. Then RING_HEAD, RING_TAIL, CTRL.ENABLE,
+IRQ_STATUS, FAULT_CAUSE, FAULT_ADDR and the counters of the context are cleared, its cached
+texture lines and descriptors are dropped, and CTRL.RESET reads 0 again. Every other register
+keeps its value. Writes to the context's registers get SLVERR while CTRL.RESET reads 1.
 
 Errors
 ======
