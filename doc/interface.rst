@@ -105,7 +105,8 @@ program_id    8      shader program (state word 9)
 constant      32     program constant (state word 10)
 prim_id       24     primitive identifier (triangle record)
 x, y          16+16  render-target coordinates of the quad's top-left pixel
-coverage      16     bit 4p+s: sample s of pixel p is covered
+coverage      16     bit 4p+s: sample s of pixel p is covered, for an early quad after
+                     its early depth and stencil test
 b1, b2        4x17   per pixel, perspective-correct barycentrics of vertices 1 and 2,
                      unsigned with 16 fraction bits (65536 is 1.0)
 inv_w         4x32   per pixel, interpolated 1/w as FP32
@@ -117,9 +118,10 @@ Pixel p of a quad is at (x + (p & 1), y + (p >> 1)). Packed arrays are indexed b
 writes depth) and ``discard`` (bit 4p+s discards sample s of pixel p). A ``color_t`` is 64 bits
 with R, G, B and A in 16-bit fields, R in bits 15:0. For an RGBA16F target the fields are FP16
 values, and for every other target they are unorm16 values, where 65535 is 1.0 (Color formats).
-A quad must be returned
-exactly once, on the lane that dispatched it, and in any order. The block never dispatches a
-tag that is still in flight.
+
+Once ``disp_valid_o[l]`` is high, it stays high with ``disp_o[l]`` unchanged until
+``disp_ready_i[l]`` is high, as in AXI. A quad must be returned exactly once, on the lane that
+dispatched it, and in any order. The block never dispatches a tag that is still in flight.
 
 Texture request and return
 --------------------------
@@ -142,7 +144,8 @@ index ``desc`` (8 bits), ``explicit_lod``, ``lod`` (signed 8.8: the LOD when exp
 bias) and the four pixels' ``s[p]`` and ``t[p]`` as FP32, pixel order as for dispatch.
 ``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, one ``color_t`` per pixel in the form that
 Texture formats gives for the descriptor's format. Returns of one unit leave in request order
-within a context and in any order across contexts.
+within a context and in any order across contexts. Once ``tex_rsp_valid_o[u]`` is high, it
+stays high with ``tex_rsp_o[u]`` unchanged until ``tex_rsp_ready_i[u]`` is high, as in AXI.
 
 The request handshake is per context. ``tex_ready_t`` has one bit per context, and a request
 is accepted in a clock in which ``tex_req_valid_i[u]`` and ``tex_req_ready_o[u][c]`` are both
@@ -155,6 +158,15 @@ whose requests wait in the unit never holds the channel for another context.
 After a hardware reset the bits rise as Resets gives for every ready output. After that the
 bit of context c falls only while 16 requests of context c wait in the unit for their
 descriptor lookup, and the requests of other contexts never lower it.
+
+A context may send texture requests while none of its quads is at the shader cores, once a
+quad of one of its passes has been dispatched. A request is answered with the descriptors of
+the context's pass in progress, or of its last pass when none is in progress. The texture
+units drop a context's descriptors and lines when one of its passes starts (when its previous
+pass ends, or when its pass command is read while no other pass of the context is in
+progress) and when its context reset completes, and no request of the context may be in
+flight then. A core that returns each quad only after the texels of its requests meets this
+for those requests, because both happen only after every quad of the context has returned.
 
 Registers
 =========
