@@ -240,9 +240,12 @@ Writing 1 to IRQ_STATUS bits clears them. Writing 1 to CTRL.RESET starts a conte
 (Resets). Writing 0 to it has no effect. The order between a pending read and a pending write
 is free, and a write's response is sent only after the write has taken effect.
 
-Counters count up from zero and wrap at 2^32. TILE_COUNT counts tiles whose store was issued,
-QUAD_COUNT quads sent on the dispatch ports and TEXEL_COUNT texels fetched as defined in
-Texture filtering. The counters of a context are cleared by its reset.
+Counters count up from zero and wrap at 2^32. TILE_COUNT counts a tile when its store starts,
+also when its writes then fault and when the pass has COLOR_STORE and DEPTH_STORE both 0. A
+save is not counted. QUAD_COUNT counts quads sent on the dispatch ports and TEXEL_COUNT texels
+fetched as defined in Texture filtering. From a fault of a context until its reset,
+TEXEL_COUNT may or may not count the context's requests in flight. The counters of a context
+are cleared by its reset.
 
 Command ring
 ============
