@@ -320,7 +320,8 @@ type name      contents
 State index 0 applies at the start of every tile. A record of another type, an END that is
 not the last record, a last record that is not END, an INV_W that is negative, zero,
 denormal, infinite or NaN, or a state record with an invalid field faults the context with
-BAD_RECORD, and FAULT_ADDR is the record's address.
+BAD_RECORD. FAULT_ADDR is the stream record's address, and for a state record with an invalid
+field the state record's own address, ``STATE_BASE + 64 * STATE_INDEX``.
 
 State record
 ------------
@@ -336,7 +337,7 @@ word    bits      field
 0       8         FRONT_CCW
 0       9         SCISSOR_EN
 0       10        DITHER
-1       2:0       front stencil FUNC
+1       2:0       front stencil FUNC (``cmp_func_e``)
 1       5:3       front SFAIL (``stencil_op_e``)
 1       8:6       front ZFAIL
 1       11:9      front ZPASS
@@ -365,7 +366,27 @@ word    bits      field
 11-15             reserved, ignored
 ======= ========= ===========================================================================
 
-An equation above 4 or a factor of 15 is invalid.
+An equation above 4 or a factor of 15 is invalid. The enumerations have these codes.
+
+==== ====== ========== ============ ========== ========================
+code cull_e cmp_func_e stencil_op_e blend_eq_e blend_factor_e
+==== ====== ========== ============ ========== ========================
+0    NONE   NEVER      KEEP         ADD        ZERO
+1    BACK   LESS       ZERO         SUB        ONE
+2    FRONT  EQUAL      REPLACE      REV_SUB    SRC_COLOR
+3    ALL    LEQUAL     INCR         MIN        ONE_MINUS_SRC_COLOR
+4           GREATER    DECR         MAX        DST_COLOR
+5           NOTEQUAL   INVERT                  ONE_MINUS_DST_COLOR
+6           GEQUAL     INCR_WRAP               SRC_ALPHA
+7           ALWAYS     DECR_WRAP               ONE_MINUS_SRC_ALPHA
+8                                              DST_ALPHA
+9                                              ONE_MINUS_DST_ALPHA
+10                                             CONSTANT_COLOR
+11                                             ONE_MINUS_CONSTANT_COLOR
+12                                             CONSTANT_ALPHA
+13                                             ONE_MINUS_CONSTANT_ALPHA
+14                                             SRC_ALPHA_SATURATE
+==== ====== ========== ============ ========== ========================
 
 Texture descriptor
 ------------------
@@ -398,6 +419,22 @@ request is answered with zero texels. A MAX_ANISO above the build's ``MaxAniso``
 it. A descriptor read that gets an error response answers the request with zero texels and
 raises no BAD_DESC, because the memory port has already faulted the context.
 
+The enumerations of the descriptor have these codes.
+
+==== ======== ====== ==========
+code format_e wrap_e mip_mode_e
+==== ======== ====== ==========
+0    RGBA8    REPEAT NONE
+1    SRGB8_A8 MIRROR NEAREST
+2    RGB565   CLAMP  LINEAR
+3    RGBA4
+4    RGB10A2
+5    R8
+6    RG8
+7    RGBA16F
+8    D24S8
+==== ======== ====== ==========
+
 Texture layout
 --------------
 
@@ -413,10 +450,17 @@ Render target and depth layout
 ------------------------------
 
 The resolved color of pixel (x, y) is at ``COLOR_BASE + y*COLOR_PITCH + b*x``, with b the
-format's bytes per pixel, in the fields of Color formats. Depth and
-stencil are stored per sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad
-(qx, qy) of the tile at offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at
-``4*(4p + s)`` within it, with depth in bits 23:0 and stencil in bits 31:24.
+format's bytes per pixel, in the fields of Color formats. Depth and stencil are stored per
+sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad (qx, qy) of the tile at
+offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at ``4*(4p + s)`` within it,
+with depth in bits 23:0 and stencil in bits 31:24.
+
+A store writes the color of the pixels inside the render area only. Each row of a tile below
+HEIGHT is written in one burst over the tile's 32 pixels, with the strobes of the pixels at or
+beyond WIDTH low, and a color load reads the same rows in full. Windows are checked over whole
+bursts, so they must cover these rows to the tile's right edge. The depth store writes the
+depth plane of the whole tile (of the half's rows for RGBA16F), pixels outside the render
+area included.
 
 Save area
 ---------
