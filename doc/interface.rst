@@ -643,8 +643,9 @@ FP16 arithmetic in blending and resolve takes a denormal operand as zero of its 
 is the exact value rounded to FP16 to nearest, ties to even, with an unbounded exponent. A
 rounded magnitude of 2^16 or more becomes infinity and one below 2^-14 becomes zero with the
 result's sign. Every NaN result is 0x7E00. An operation on a NaN, ``inf * 0`` and the sum of
-opposite infinities give NaN. An exact zero result is -0 only when every term is -0 (or a
-denormal taken as -0), and +0 otherwise.
+opposite infinities give NaN. An exact zero sum is -0 only when every term is -0 (or a
+denormal taken as -0), and +0 otherwise. The sign of a product is the exclusive or of its
+factors' signs, for a zero and an underflow too, as in IEEE 754.
 
 Blending
 --------
@@ -766,7 +767,8 @@ Shader programs of the testbench
 --------------------------------
 
 The testbench's shader-core model and reference model share these programs. K is the program
-constant, (x, y) the quad's top-left pixel and p the pixel index.
+constant, (x, y) the quad's top-left pixel and p the pixel index. K and the 32-bit colors of
+the table are RGBA8 values with R in bits 7:0.
 
 ========== =======================================================================================
 program    result
