@@ -1473,3 +1473,24 @@ latency of ``RecipLatency`` clocks and one input per clock. ``chr_log2 #(InWidth
 ``valid_i``, ``value_i``, ``valid_o``, ``zero_o`` and ``log_o`` (unsigned, 8 fraction bits, width
 ``$clog2(InWidth) + 9``), with a latency of ``Log2Latency`` clocks. Both follow Reciprocal
 and log2 units above.
+
+RAM wrappers
+------------
+
+Both wrappers take ``Width`` and ``Depth``, with ``clk_i`` and ``rst_ni``. Their contents are
+not reset, and an address must be below ``Depth``.
+
+================ ==============================================================================
+module           behaviour
+================ ==============================================================================
+``chr_ram_1rw``  Single-port RAM (``req_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``).
+                 Read data appears the clock after a request with ``we_i`` low and holds until
+                 the next read, and a write leaves it unchanged.
+``chr_ram_1r1w`` RAM with one read port (``re_i``, ``raddr_i``, ``rdata_o``) and one write port
+                 (``we_i``, ``waddr_i``, ``wdata_i``). Read data appears the clock after
+                 ``re_i`` and holds until the next read, and a read and a write of the same
+                 address in one clock return the old data.
+================ ==============================================================================
+
+An array of more than 4096 bits is built from the PDK's memory macros when ``CHR_USE_MACROS``
+is defined, as it is for synthesis, and from flops otherwise.
