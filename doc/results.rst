@@ -16,12 +16,17 @@ Performance
      - small build
      - target
      - measured by
-   * - fill, pixels per clock (four times quads retired)
+   * - fill, pixels per clock (four times quads retired). A 256x256 RGBA8 target, color
+       stored and depth not, is covered three times, back to front, by 64-pixel triangles with
+       depth LESS, textured bilinear from a 64x64 RGBA8 texture at one texel per pixel that the
+       cache holds after the first tiles. Shader latency is 100 clocks and memory latency 256.
+       The span runs from the first color write burst of the first tile to that of the
+       second-to-last, which mark the ends of their rendering.
      - 7.44
      - 3.82
      - 7.2 and 3.6
      - ``make test`` (``fill_rate``)
-   * - fill, covered pixels per clock
+   * - fill, covered pixels per clock, same scene and span
      - 5.82
      - 2.99
      - reported only
