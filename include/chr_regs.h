@@ -175,6 +175,77 @@
 #define CHR_FAULT_BAD_RECORD 6u
 #define CHR_FAULT_BAD_DESC 7u
 
+/* CULL MODES */
+#define CHR_CULL_NONE 0u
+#define CHR_CULL_BACK 1u
+#define CHR_CULL_FRONT 2u
+#define CHR_CULL_ALL 3u
+
+/* COMPARE FUNCTIONS */
+#define CHR_CMP_NEVER 0u
+#define CHR_CMP_LESS 1u
+#define CHR_CMP_EQUAL 2u
+#define CHR_CMP_LEQUAL 3u
+#define CHR_CMP_GREATER 4u
+#define CHR_CMP_NOTEQUAL 5u
+#define CHR_CMP_GEQUAL 6u
+#define CHR_CMP_ALWAYS 7u
+
+/* STENCIL OPERATIONS */
+#define CHR_SOP_KEEP 0u
+#define CHR_SOP_ZERO 1u
+#define CHR_SOP_REPLACE 2u
+#define CHR_SOP_INCR 3u
+#define CHR_SOP_DECR 4u
+#define CHR_SOP_INVERT 5u
+#define CHR_SOP_INCR_WRAP 6u
+#define CHR_SOP_DECR_WRAP 7u
+
+/* BLEND EQUATIONS */
+#define CHR_BEQ_ADD 0u
+#define CHR_BEQ_SUB 1u
+#define CHR_BEQ_REV_SUB 2u
+#define CHR_BEQ_MIN 3u
+#define CHR_BEQ_MAX 4u
+
+/* BLEND FACTORS */
+#define CHR_BF_ZERO 0u
+#define CHR_BF_ONE 1u
+#define CHR_BF_SRC_COLOR 2u
+#define CHR_BF_ONE_MINUS_SRC_COLOR 3u
+#define CHR_BF_DST_COLOR 4u
+#define CHR_BF_ONE_MINUS_DST_COLOR 5u
+#define CHR_BF_SRC_ALPHA 6u
+#define CHR_BF_ONE_MINUS_SRC_ALPHA 7u
+#define CHR_BF_DST_ALPHA 8u
+#define CHR_BF_ONE_MINUS_DST_ALPHA 9u
+#define CHR_BF_CONSTANT_COLOR 10u
+#define CHR_BF_ONE_MINUS_CONSTANT_COLOR 11u
+#define CHR_BF_CONSTANT_ALPHA 12u
+#define CHR_BF_ONE_MINUS_CONSTANT_ALPHA 13u
+#define CHR_BF_SRC_ALPHA_SATURATE 14u
+
+/* FORMATS */
+#define CHR_FMT_RGBA8 0u
+#define CHR_FMT_SRGB8_A8 1u
+#define CHR_FMT_RGB565 2u
+#define CHR_FMT_RGBA4 3u
+#define CHR_FMT_RGB10A2 4u
+#define CHR_FMT_R8 5u
+#define CHR_FMT_RG8 6u
+#define CHR_FMT_RGBA16F 7u
+#define CHR_FMT_D24S8 8u
+
+/* WRAP MODES */
+#define CHR_WRAP_REPEAT 0u
+#define CHR_WRAP_MIRROR 1u
+#define CHR_WRAP_CLAMP 2u
+
+/* MIP MODES */
+#define CHR_MIP_NONE 0u
+#define CHR_MIP_NEAREST 1u
+#define CHR_MIP_LINEAR 2u
+
 /* AXI4-LITE RESPONSES */
 #define CHR_RESP_OKAY 0u
 #define CHR_RESP_SLVERR 2u
