@@ -105,7 +105,8 @@ program_id    8      shader program (state word 9)
 constant      32     program constant (state word 10)
 prim_id       24     primitive identifier (triangle record)
 x, y          16+16  render-target coordinates of the quad's top-left pixel
-coverage      16     bit 4p+s: sample s of pixel p is covered
+coverage      16     bit 4p+s: sample s of pixel p is covered, for an early quad after
+                     its early depth and stencil test
 b1, b2        4x17   per pixel, perspective-correct barycentrics of vertices 1 and 2,
                      unsigned with 16 fraction bits (65536 is 1.0)
 inv_w         4x32   per pixel, interpolated 1/w as FP32
@@ -117,9 +118,10 @@ Pixel p of a quad is at (x + (p & 1), y + (p >> 1)). Packed arrays are indexed b
 writes depth) and ``discard`` (bit 4p+s discards sample s of pixel p). A ``color_t`` is 64 bits
 with R, G, B and A in 16-bit fields, R in bits 15:0. For an RGBA16F target the fields are FP16
 values, and for every other target they are unorm16 values, where 65535 is 1.0 (Color formats).
-A quad must be returned
-exactly once, on the lane that dispatched it, and in any order. The block never dispatches a
-tag that is still in flight.
+
+Once ``disp_valid_o[l]`` is high, it stays high with ``disp_o[l]`` unchanged until
+``disp_ready_i[l]`` is high, as in AXI. A quad must be returned exactly once, on the lane that
+dispatched it, and in any order. The block never dispatches a tag that is still in flight.
 
 Texture request and return
 --------------------------
@@ -142,7 +144,8 @@ index ``desc`` (8 bits), ``explicit_lod``, ``lod`` (signed 8.8: the LOD when exp
 bias) and the four pixels' ``s[p]`` and ``t[p]`` as FP32, pixel order as for dispatch.
 ``tex_rsp_t`` carries the ``tag`` and ``texel[p]``, one ``color_t`` per pixel in the form that
 Texture formats gives for the descriptor's format. Returns of one unit leave in request order
-within a context and in any order across contexts.
+within a context and in any order across contexts. Once ``tex_rsp_valid_o[u]`` is high, it
+stays high with ``tex_rsp_o[u]`` unchanged until ``tex_rsp_ready_i[u]`` is high, as in AXI.
 
 The request handshake is per context. ``tex_ready_t`` has one bit per context, and a request
 is accepted in a clock in which ``tex_req_valid_i[u]`` and ``tex_req_ready_o[u][c]`` are both
@@ -152,9 +155,18 @@ it wants them answered. While the bit of the request's context is low, the core 
 request, withdraw it or present a request of another context in its place, so a context
 whose requests wait in the unit never holds the channel for another context.
 
-The bit of context c is low in reset and in the first clock after it. After that it falls
-only while 16 requests of context c wait in the unit for their descriptor lookup, and the
-requests of other contexts never lower it.
+After a hardware reset the bits rise as Resets gives for every ready output. After that the
+bit of context c falls only while 16 requests of context c wait in the unit for their
+descriptor lookup, and the requests of other contexts never lower it.
+
+A context may send texture requests while none of its quads is at the shader cores, once a
+quad of one of its passes has been dispatched. A request is answered with the descriptors of
+the context's pass in progress, or of its last pass when none is in progress. The texture
+units drop a context's descriptors and lines when one of its passes starts (when its previous
+pass ends, or when its pass command is read while no other pass of the context is in
+progress) and when its context reset completes, and no request of the context may be in
+flight then. A core that returns each quad only after the texels of its requests meets this
+for those requests, because both happen only after every quad of the context has returned.
 
 Registers
 =========
@@ -228,9 +240,12 @@ Writing 1 to IRQ_STATUS bits clears them. Writing 1 to CTRL.RESET starts a conte
 (Resets). Writing 0 to it has no effect. The order between a pending read and a pending write
 is free, and a write's response is sent only after the write has taken effect.
 
-Counters count up from zero and wrap at 2^32. TILE_COUNT counts tiles whose store was issued,
-QUAD_COUNT quads sent on the dispatch ports and TEXEL_COUNT texels fetched as defined in
-Texture filtering. The counters of a context are cleared by its reset.
+Counters count up from zero and wrap at 2^32. TILE_COUNT counts a tile when its store starts,
+also when its writes then fault and when the pass has COLOR_STORE and DEPTH_STORE both 0. A
+save is not counted. QUAD_COUNT counts quads sent on the dispatch ports and TEXEL_COUNT texels
+fetched as defined in Texture filtering. From a fault of a context until its reset,
+TEXEL_COUNT may or may not count the context's requests in flight. The counters of a context
+are cleared by its reset.
 
 Command ring
 ============
@@ -305,7 +320,8 @@ type name      contents
 State index 0 applies at the start of every tile. A record of another type, an END that is
 not the last record, a last record that is not END, an INV_W that is negative, zero,
 denormal, infinite or NaN, or a state record with an invalid field faults the context with
-BAD_RECORD, and FAULT_ADDR is the record's address.
+BAD_RECORD. FAULT_ADDR is the stream record's address, and for a state record with an invalid
+field the state record's own address, ``STATE_BASE + 64 * STATE_INDEX``.
 
 State record
 ------------
@@ -321,7 +337,7 @@ word    bits      field
 0       8         FRONT_CCW
 0       9         SCISSOR_EN
 0       10        DITHER
-1       2:0       front stencil FUNC
+1       2:0       front stencil FUNC (``cmp_func_e``)
 1       5:3       front SFAIL (``stencil_op_e``)
 1       8:6       front ZFAIL
 1       11:9      front ZPASS
@@ -350,7 +366,27 @@ word    bits      field
 11-15             reserved, ignored
 ======= ========= ===========================================================================
 
-An equation above 4 or a factor of 15 is invalid.
+An equation above 4 or a factor of 15 is invalid. The enumerations have these codes.
+
+==== ====== ========== ============ ========== ========================
+code cull_e cmp_func_e stencil_op_e blend_eq_e blend_factor_e
+==== ====== ========== ============ ========== ========================
+0    NONE   NEVER      KEEP         ADD        ZERO
+1    BACK   LESS       ZERO         SUB        ONE
+2    FRONT  EQUAL      REPLACE      REV_SUB    SRC_COLOR
+3    ALL    LEQUAL     INCR         MIN        ONE_MINUS_SRC_COLOR
+4           GREATER    DECR         MAX        DST_COLOR
+5           NOTEQUAL   INVERT                  ONE_MINUS_DST_COLOR
+6           GEQUAL     INCR_WRAP               SRC_ALPHA
+7           ALWAYS     DECR_WRAP               ONE_MINUS_SRC_ALPHA
+8                                              DST_ALPHA
+9                                              ONE_MINUS_DST_ALPHA
+10                                             CONSTANT_COLOR
+11                                             ONE_MINUS_CONSTANT_COLOR
+12                                             CONSTANT_ALPHA
+13                                             ONE_MINUS_CONSTANT_ALPHA
+14                                             SRC_ALPHA_SATURATE
+==== ====== ========== ============ ========== ========================
 
 Texture descriptor
 ------------------
@@ -383,6 +419,22 @@ request is answered with zero texels. A MAX_ANISO above the build's ``MaxAniso``
 it. A descriptor read that gets an error response answers the request with zero texels and
 raises no BAD_DESC, because the memory port has already faulted the context.
 
+The enumerations of the descriptor have these codes.
+
+==== ======== ====== ==========
+code format_e wrap_e mip_mode_e
+==== ======== ====== ==========
+0    RGBA8    REPEAT NONE
+1    SRGB8_A8 MIRROR NEAREST
+2    RGB565   CLAMP  LINEAR
+3    RGBA4
+4    RGB10A2
+5    R8
+6    RG8
+7    RGBA16F
+8    D24S8
+==== ======== ====== ==========
+
 Texture layout
 --------------
 
@@ -398,10 +450,17 @@ Render target and depth layout
 ------------------------------
 
 The resolved color of pixel (x, y) is at ``COLOR_BASE + y*COLOR_PITCH + b*x``, with b the
-format's bytes per pixel, in the fields of Color formats. Depth and
-stencil are stored per sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad
-(qx, qy) of the tile at offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at
-``4*(4p + s)`` within it, with depth in bits 23:0 and stencil in bits 31:24.
+format's bytes per pixel, in the fields of Color formats. Depth and stencil are stored per
+sample in a tile-major layout: tile k at ``DEPTH_BASE + 16384k``, quad (qx, qy) of the tile at
+offset ``64*(16*qy + qx)``, and sample s of pixel p of the quad at ``4*(4p + s)`` within it,
+with depth in bits 23:0 and stencil in bits 31:24.
+
+A store writes the color of the pixels inside the render area only. Each row of a tile below
+HEIGHT is written in one burst over the tile's 32 pixels, with the strobes of the pixels at or
+beyond WIDTH low, and a color load reads the same rows in full. Windows are checked over whole
+bursts, so they must cover these rows to the tile's right edge. The depth store writes the
+depth plane of the whole tile (of the half's rows for RGBA16F), pixels outside the render
+area included.
 
 Save area
 ---------
@@ -584,8 +643,9 @@ FP16 arithmetic in blending and resolve takes a denormal operand as zero of its 
 is the exact value rounded to FP16 to nearest, ties to even, with an unbounded exponent. A
 rounded magnitude of 2^16 or more becomes infinity and one below 2^-14 becomes zero with the
 result's sign. Every NaN result is 0x7E00. An operation on a NaN, ``inf * 0`` and the sum of
-opposite infinities give NaN. An exact zero result is -0 only when every term is -0 (or a
-denormal taken as -0), and +0 otherwise.
+opposite infinities give NaN. An exact zero sum is -0 only when every term is -0 (or a
+denormal taken as -0), and +0 otherwise. The sign of a product is the exclusive or of its
+factors' signs, for a zero and an underflow too, as in IEEE 754.
 
 Blending
 --------
@@ -707,7 +767,8 @@ Shader programs of the testbench
 --------------------------------
 
 The testbench's shader-core model and reference model share these programs. K is the program
-constant, (x, y) the quad's top-left pixel and p the pixel index.
+constant, (x, y) the quad's top-left pixel and p the pixel index. K and the 32-bit colors of
+the table are RGBA8 values with R in bits 7:0.
 
 ========== =======================================================================================
 program    result
@@ -923,15 +984,29 @@ Resets
 ======
 
 The hardware reset clears every register and all state. No port accepts a transfer while the
-block is in reset, and every valid and ready output is low during reset.
+block is in reset, and every valid and ready output is low during reset. The release of
+rst_ni passes through a two-stage synchronizer. With rst_ni released just after a rising clock
+edge, every ready output of the block (``s_axil_awready_o``, ``s_axil_wready_o``,
+``s_axil_arready_o``, ``m_axi_rready_o``, ``m_axi_bready_o``, ``ret_ready_o`` and
+``tex_req_ready_o``) is low in that clock and the next two, and high from the third rising
+edge on.
+
+rst_ni must be asserted together with the resets of the memory interconnect, the register
+master and the shader cores, because the block keeps no record of transfers begun before its
+reset. AXI4 write data carries no ID, so after a reset of the block alone in the middle of a
+write burst the interconnect would finish the old burst with the block's next write data. Read
+data and write responses of bursts issued before the reset, and shader returns and texture
+requests of quads dispatched before it, would find no record in the block.
 
 A context reset (CTRL.RESET written with 1) stops the context as a fault does, without the
 interrupt: its tile in RASTER stops, its quads in flight still return and retire but write
 nothing, its slots are released without a store, and every memory request it has outstanding
-completes at its client. Then RING_HEAD, RING_TAIL, CTRL.ENABLE, IRQ_STATUS, FAULT_CAUSE,
-FAULT_ADDR and the counters of the context are cleared, its cached texture lines and
-descriptors are dropped, and CTRL.RESET reads 0 again. Every other register keeps its value.
-Writes to the context's registers get SLVERR while CTRL.RESET reads 1.
+completes at its client. A tile of the context whose store has already started when the
+context faults or its reset is written finishes that store, which TILE_COUNT counts, and the
+reset waits for the store's write responses. Then RING_HEAD, RING_TAIL, CTRL.ENABLE,
+IRQ_STATUS, FAULT_CAUSE, FAULT_ADDR and the counters of the context are cleared, its cached
+texture lines and descriptors are dropped, and CTRL.RESET reads 0 again. Every other register
+keeps its value. Writes to the context's registers get SLVERR while CTRL.RESET reads 1.
 
 Errors
 ======
@@ -1398,3 +1473,24 @@ latency of ``RecipLatency`` clocks and one input per clock. ``chr_log2 #(InWidth
 ``valid_i``, ``value_i``, ``valid_o``, ``zero_o`` and ``log_o`` (unsigned, 8 fraction bits, width
 ``$clog2(InWidth) + 9``), with a latency of ``Log2Latency`` clocks. Both follow Reciprocal
 and log2 units above.
+
+RAM wrappers
+------------
+
+Both wrappers take ``Width`` and ``Depth``, with ``clk_i`` and ``rst_ni``. Their contents are
+not reset, and an address must be below ``Depth``.
+
+================ ==============================================================================
+module           behaviour
+================ ==============================================================================
+``chr_ram_1rw``  Single-port RAM (``req_i``, ``we_i``, ``addr_i``, ``wdata_i``, ``rdata_o``).
+                 Read data appears the clock after a request with ``we_i`` low and holds until
+                 the next read, and a write leaves it unchanged.
+``chr_ram_1r1w`` RAM with one read port (``re_i``, ``raddr_i``, ``rdata_o``) and one write port
+                 (``we_i``, ``waddr_i``, ``wdata_i``). Read data appears the clock after
+                 ``re_i`` and holds until the next read, and a read and a write of the same
+                 address in one clock return the old data.
+================ ==============================================================================
+
+An array of more than 4096 bits is built from the PDK's memory macros when ``CHR_USE_MACROS``
+is defined, as it is for synthesis, and from flops otherwise.
