@@ -272,6 +272,7 @@ module chr_regs
       REG_RING_SIZE:  wr_range_error = (wdata[4:0] > MaxRingLog2);
       REG_RING_HEAD:  wr_range_error = ((32'(wdata[15:0]) >> wr_ring_log2) != '0);
       REG_WEIGHT:     wr_range_error = (wdata[3:0] == '0);
+      REG_TEX_WAYS:   wr_range_error = (wdata[7:0] == '0);  // each bit names one of eight ways
       REG_MISS_SHARE: wr_range_error = (wdata[6:0] == '0) || (wdata[6:0] > MaxMissShare);
       REG_QUAD_QUOTA: wr_range_error = (wdata[8:0] == '0) || (wdata[8:0] > MaxQuadQuota);
       default:        wr_range_error = 1'b0;
@@ -583,6 +584,14 @@ module chr_regs
   `CHR_ASSERT(write_answered_next, write_fire |=> s_axil_bvalid_o)
   `CHR_ASSERT(error_reads_zero,
               s_axil_rvalid_o && s_axil_rresp_o != RespOkay |-> s_axil_rdata_o == '0)
+  for (genvar c = 0; c < NumContexts; c++) begin : g_cfg_check
+    `CHR_ASSERT(weight_in_range, cfg_q[c].weight != '0)
+    `CHR_ASSERT(ways_in_range, cfg_q[c].way_mask != '0)
+    `CHR_ASSERT(miss_share_in_range,
+                (cfg_q[c].miss_share != '0) && (cfg_q[c].miss_share <= MaxMissShare))
+    `CHR_ASSERT(quad_quota_in_range,
+                (cfg_q[c].quad_quota != '0) && (cfg_q[c].quad_quota <= MaxQuadQuota))
+  end
   `CHR_ASSERT_KNOWN(aw_valid_known, s_axil_awvalid_i)
   `CHR_ASSERT_KNOWN(w_valid_known, s_axil_wvalid_i)
   `CHR_ASSERT_KNOWN(ar_valid_known, s_axil_arvalid_i)

@@ -119,6 +119,7 @@ int main(void)
     constant("HdrRingTail", CHR_REG_RING_TAIL);
     constant("HdrCtrl", CHR_REG_CTRL);
     constant("HdrWeight", CHR_REG_WEIGHT);
+    constant("HdrTexWays", CHR_REG_TEX_WAYS);
     constant("HdrMissShare", CHR_REG_MISS_SHARE);
     constant("HdrQuadQuota", CHR_REG_QUAD_QUOTA);
     constant("HdrIrqStatus", CHR_REG_IRQ_STATUS);
@@ -136,6 +137,8 @@ int main(void)
     constant("HdrRingHeadMask", CHR_RING_HEAD_INDEX_MASK);
     constant("HdrWeightMin", CHR_WEIGHT_MIN);
     constant("HdrWeightMask", CHR_WEIGHT_VALUE_MASK);
+    constant("HdrTexWaysMin", CHR_TEX_WAYS_MIN);
+    constant("HdrTexWaysMask", CHR_TEX_WAYS_MASK_MASK);
     constant("HdrMissShareMin", CHR_MISS_SHARE_MIN);
     constant("HdrMissShareMax", CHR_MISS_SHARE_MAX);
     constant("HdrMissShareMask", CHR_MISS_SHARE_ENTRIES_MASK);

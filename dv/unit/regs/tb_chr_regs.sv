@@ -196,6 +196,8 @@ module tb_chr_regs;
             (64'd1 << field_of(ctx, HdrRingSize, HdrRingSizeMask));
       end else if (offset == HdrWeight) begin
         range_error = (data & HdrWeightMask) < HdrWeightMin;
+      end else if (offset == HdrTexWays) begin
+        range_error = (data & HdrTexWaysMask) < HdrTexWaysMin;
       end else if (offset == HdrMissShare) begin
         range_error = (data & HdrMissShareMask) < HdrMissShareMin ||
             (data & HdrMissShareMask) > HdrMissShareMax;
@@ -616,6 +618,10 @@ module tb_chr_regs;
       wr(page + HdrWeight, HdrWeightMin);
       wr(page + HdrWeight, 0);
       wr(page + HdrWeight, 32'hFFFF_FFF0);
+      wr(page + HdrTexWays, 0);
+      wr(page + HdrTexWays, HdrTexWaysMin);
+      wr(page + HdrTexWays, 32'hFFFF_FF00);
+      wr(page + HdrTexWays, 32'h80);
       op(OP_READ_ALL);
     end
     op(OP_OUTPUTS);
