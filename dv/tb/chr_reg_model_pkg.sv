@@ -259,6 +259,7 @@ package chr_reg_model_pkg;
         return 32'(data[15:0]) >= entries;
       end
       WEIGHT: return data[3:0] == 4'd0;
+      TEX_WAYS: return data[7:0] == 8'd0;
       MISS_SHARE: return data[6:0] == 7'd0 || data[6:0] > 7'd64;
       QUAD_QUOTA: return data[8:0] == 9'd0 || data[8:0] > 9'd256;
       default: return 1'b0;

@@ -48,6 +48,15 @@ task automatic regs_range_checks(input int unsigned ctx);
   write_reg(ctx_reg(ctx, WEIGHT), 32'd1);
   check_reg(ctx_reg(ctx, WEIGHT));
 
+  // TEX_WAYS nonzero, and a refused zero keeps the previous mask
+  write_reg(ctx_reg(ctx, TEX_WAYS), 32'h81);
+  write_reg(ctx_reg(ctx, TEX_WAYS), 32'h0);
+  check_reg(ctx_reg(ctx, TEX_WAYS));
+  write_reg(ctx_reg(ctx, TEX_WAYS), 32'hFFFF_FF00);
+  check_reg(ctx_reg(ctx, TEX_WAYS));
+  write_reg(ctx_reg(ctx, TEX_WAYS), 32'd1);
+  check_reg(ctx_reg(ctx, TEX_WAYS));
+
   // MISS_SHARE 1 to 64
   write_reg(ctx_reg(ctx, MISS_SHARE), 32'd64);
   write_reg(ctx_reg(ctx, MISS_SHARE), 32'd65);
@@ -178,6 +187,11 @@ function automatic logic [31:0] register_value(input logic [11:0] offset,
     RING_SIZE: return 32'(tb_random(0, 16));
     RING_HEAD: return 32'(tb_random(0, (1 << mirror_value(ctx, RING_SIZE)) - 1));
     WEIGHT: return 32'(tb_random(1, 15));
+    TEX_WAYS: begin
+      // A third are zero masks, half of them with bits set above the field
+      if (tb_random(0, 2) != 0) return 32'(tb_random(1, 255));
+      return (tb_random(0, 1) == 0) ? 32'h0 : value & 32'hFFFF_FF00;
+    end
     MISS_SHARE: return 32'(tb_random(1, 64));
     QUAD_QUOTA: return 32'(tb_random(1, 256));
     default: return value;
@@ -201,6 +215,7 @@ task automatic test_regs_random(output bit passed);
   int read_resp;
   reg_desc_t desc;
   int ctx;
+  int unsigned refused [string];  // out-of-range writes drawn, by register
 
   set_budget(600_000);
   all_addresses(addrs);
@@ -225,6 +240,10 @@ task automatic test_regs_random(output bit passed);
                                          : addrs[tb_random(0, addrs.size() - 1)];
     end while (read_addr[11:2] == write_addr[11:2]);
     expected_read = predict_read(read_addr, expected, unknown);
+    if (ctx >= 0 && strb == 4'hF && out_of_range(ctx, desc.offset, write_data)) begin
+      if (refused.exists(desc.name)) refused[desc.name]++;
+      else refused[desc.name] = 1;
+    end
     expected_write = predict_write(write_addr, write_data, strb);
 
     fork
@@ -244,6 +263,7 @@ task automatic test_regs_random(output bit passed);
     if (test_failures > 10) break;
   end
 
+  foreach (refused[name]) note($sformatf("%0d out-of-range writes of %s", refused[name], name));
   foreach (addrs[i]) check_reg(addrs[i]);
   passed = (test_failures == 0);
 endtask
