@@ -73,9 +73,10 @@ Test groups
      - two contexts texturing at once with different way masks and miss shares on a texture
        larger than the cache, texels per pixel for bilinear and trilinear read from
        TEXEL_COUNT, back-to-back passes with different descriptor tables, a repeat-wrapped
-       footprint joining two lines of one set with a one-way mask
+       footprint joining two lines of one set with a one-way mask, a refused TEX_WAYS write of
+       zero that keeps the earlier mask while two contexts texture under a quota of 64 quads
      - ``texture_multi_context``, ``texture_texel_count``, ``texture_back_to_back``,
-       ``texture_wrap_260``
+       ``texture_wrap_260``, ``texture_ways_zero``
    * - malformed input
      - bad records, bad state records, bad commands fault their context alone
      - ``render_bad_record``, ``render_bad_state``, ``mem_bad_command``

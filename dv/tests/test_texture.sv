@@ -336,6 +336,26 @@ function automatic void texture_scene_wrap_260(inout render_setup_t setup, input
   render_add_pass(setup, pass, 0);
 endfunction
 
+// One 64x32 pass per context over a 64x64 RGBA8 bilinear texture at one texel per pixel, one
+// TEXTURE request per quad.
+function automatic void texture_scene_ways_zero(inout render_setup_t setup,
+                                                input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_texture_t texture;
+  for (int c = 0; c < 2; c++) begin
+    pass = chr_scene_pkg::pass_default(64, 32);
+    pass.seed = seed + 10 * c;
+    texture = chr_scene_pkg::texture_default(64, 64);
+    texture.seed = seed + 10 * c + 1;
+    pass.textures.push_back(texture);
+    pass.states.push_back(texture_state(texture_constant(0, 6, 6, 0, 1'b0, 1'b0, 1'b0)));
+    chr_scene_pkg::add_rect(pass, 0, 0, 64, 32, 1, 0);
+    render_add_pass(setup, pass, c);
+    setup.quad_quota[c] = 64;
+  end
+endfunction
+
 // TESTS
 task automatic texture_multi_context(output bit passed);
   render_setup_t setup;
@@ -625,13 +645,101 @@ task automatic texture_wrap_260(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// A TEX_WAYS write of zero is refused and the context keeps its earlier mask, so its texture
+// requests are answered. Context 0 is rung first and context 1 200 clocks later.
+task automatic texture_ways_zero(output bit passed);
+  render_setup_t setup;
+  chr_ref_pkg::image_t input_image;
+  chr_ref_pkg::image_t expected;
+  chr_ref_pkg::ref_ctx_t rings[NumContexts];
+  chr_ref_pkg::ref_ctx_t idle_rings[NumContexts];
+  chr_ref_pkg::ref_result_t results[NumContexts];
+  render_target_t targets[$];
+  logic [7:0] ways;
+  longint unsigned deadline;
+  int unsigned answered[2];
+  int unsigned open_requests;
+  int unsigned mismatches;
+  bit ok;
+
+  // Build and model
+  setup = render_setup_new();
+  texture_scene_ways_zero(setup, 101);
+  for (int c = 0; c < 2; c++) rings[c] = chr_scene_pkg::build_scene(input_image, setup.scenes[c], c);
+  expected = input_image;
+  for (int c = 0; c < 2; c++) begin
+    results[c] = chr_ref_pkg::run_context(expected, rings[c]);
+    check(results[c].fault_cause == FAULT_NONE && results[c].tex_requests != 0,
+          $sformatf("ctx %0d: the model faults or samples nothing", c));
+    note($sformatf("ctx %0d: %0d tiles, %0d to %0d quads, %0d texture requests", c,
+                   results[c].tile_count, results[c].quad_count_min, results[c].quad_count_max,
+                   results[c].tex_requests));
+  end
+  render_targets(setup, targets);
+  set_budget(400_000);
+
+  // Memory within 60 clocks, shader cores within 60
+  u_mem.set_latency(1, 60, 1, 60);
+  u_mem.set_backpressure(0, 0, 0, 0, 0);
+  u_shader.set_latency(0, 60);
+  render_load(input_image);
+  render_texel_image = input_image;
+
+  // Way mask, then the refused zero
+  ways = 8'(tb_random(1, 255));
+  note($sformatf("ctx 0 TEX_WAYS 0x%02h, then 0", ways));
+  write_reg(ctx_reg(0, TEX_WAYS), 32'(ways));
+  write_reg_expect(ctx_reg(0, TEX_WAYS), 32'h0, 4'hF, RespSlvErr);
+  expect_reg(ctx_reg(0, TEX_WAYS), 32'(ways), 32'hFFFF_FFFF);
+
+  // Program both contexts with empty rings, then ring them apart
+  idle_rings = rings;
+  for (int c = 0; c < 2; c++) idle_rings[c].ring_head = rings[c].ring_tail;
+  texture_watch_start();
+  render_program(setup, idle_rings);
+  ring_doorbell(0, rings[0].ring_head);
+  wait_cycles(200);
+  ring_doorbell(1, rings[1].ring_head);
+
+  // Both passes end
+  deadline = cycle + 200_000;
+  for (int c = 0; c < 2; c++) begin
+    wait_ring_tail(c, rings[c].ring_head, (deadline > cycle) ? deadline - cycle : 1, ok);
+  end
+  texture_watch = 1'b0;
+
+  // Every accepted request answered with the model's texels
+  open_requests = 0;
+  for (int unit = 0; unit < NumTexUnits; unit++) open_requests += texture_open[unit].size();
+  check(open_requests == 0, $sformatf("%0d accepted texture requests were not answered",
+                                      open_requests));
+  for (int c = 0; c < 2; c++) begin
+    texture_check_pairs(c, setup.scenes[c].passes[0].tex_desc_base, 2, $sformatf("ctx %0d", c),
+                        answered[c]);
+    check(answered[c] == results[c].tex_requests,
+          $sformatf("ctx %0d: %0d texture requests answered, the model gives %0d", c,
+                    answered[c], results[c].tex_requests));
+  end
+  note($sformatf("texture requests answered: ctx 0 %0d, ctx 1 %0d, %0d left open", answered[0],
+                 answered[1], open_requests));
+
+  // Counters, images and the kept mask
+  for (int c = 0; c < 2; c++) render_check_context(c, rings[c], results[c], 1'b0);
+  render_compare(expected, targets, test_name, mismatches);
+  if (mismatches != 0) fail($sformatf("%0d bytes differ from the model", mismatches));
+  expect_reg(ctx_reg(0, TEX_WAYS), 32'(ways), 32'hFFFF_FFFF);
+  expect_reg(ctx_reg(1, TEX_WAYS), 32'hFF, 32'hFFFF_FFFF);
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic texture_test_names(output string names[$]);
   names = '{
     "texture_multi_context",
     "texture_texel_count",
     "texture_back_to_back",
-    "texture_wrap_260"
+    "texture_wrap_260",
+    "texture_ways_zero"
   };
 endtask
 
@@ -643,6 +751,7 @@ task automatic run_texture_test(input string name, output bit found, output bit 
     "texture_texel_count": texture_texel_count(passed);
     "texture_back_to_back": texture_back_to_back(passed);
     "texture_wrap_260": texture_wrap_260(passed);
+    "texture_ways_zero": texture_ways_zero(passed);
     default: found = 1'b0;
   endcase
   if (found) passed = passed && (test_failures == 0);
