@@ -177,21 +177,46 @@ task automatic test_regs_access(output bit passed);
 endtask
 
 // RANDOM ACCESSES
-// A random value that is in range for the register most of the time.
+// A random value. A quarter are any value, a quarter lie outside the register's range where it
+// has one, half of those with bits set above the field, and the rest lie inside the range.
 function automatic logic [31:0] register_value(input logic [11:0] offset,
                                                input int unsigned ctx);
   logic [31:0] value;
+  logic [31:0] above;
+  logic [31:0] high;  // a field value above the range
+  int unsigned entries;
   value = rng_next(tb_rng);
-  if (tb_random(0, 3) == 0) return value;
+  case (tb_random(0, 3))
+    0: return value;
+    1: begin
+      above = (tb_random(0, 1) == 0) ? value : 32'h0;
+      entries = 1 << mirror_value(ctx, RING_SIZE);
+      case (offset)
+        RING_SIZE: return (above & ~32'h1F) | 32'(tb_random(17, 31));
+        RING_HEAD: begin
+          // A ring of 2^16 entries has no refused head, so an in-range one is drawn
+          if (entries < 65536) return (above & ~32'hFFFF) | 32'(tb_random(entries, 65535));
+        end
+        WEIGHT: return above & ~32'hF;
+        TEX_WAYS: return above & ~32'hFF;
+        MISS_SHARE: begin
+          high = 32'(tb_random(65, 127));
+          return (above & ~32'h7F) | ((tb_random(0, 1) == 0) ? 32'h0 : high);
+        end
+        QUAD_QUOTA: begin
+          high = 32'(tb_random(257, 511));
+          return (above & ~32'h1FF) | ((tb_random(0, 1) == 0) ? 32'h0 : high);
+        end
+        default: return value;
+      endcase
+    end
+    default: ;
+  endcase
   case (offset)
     RING_SIZE: return 32'(tb_random(0, 16));
     RING_HEAD: return 32'(tb_random(0, (1 << mirror_value(ctx, RING_SIZE)) - 1));
     WEIGHT: return 32'(tb_random(1, 15));
-    TEX_WAYS: begin
-      // A third are zero masks, half of them with bits set above the field
-      if (tb_random(0, 2) != 0) return 32'(tb_random(1, 255));
-      return (tb_random(0, 1) == 0) ? 32'h0 : value & 32'hFFFF_FF00;
-    end
+    TEX_WAYS: return 32'(tb_random(1, 255));
     MISS_SHARE: return 32'(tb_random(1, 64));
     QUAD_QUOTA: return 32'(tb_random(1, 256));
     default: return value;
@@ -215,7 +240,8 @@ task automatic test_regs_random(output bit passed);
   int read_resp;
   reg_desc_t desc;
   int ctx;
-  int unsigned refused [string];  // out-of-range writes drawn, by register
+  int unsigned written [string];  // full-strobe writes by register name
+  int unsigned refused [string];  // those out of range
 
   set_budget(600_000);
   all_addresses(addrs);
@@ -240,9 +266,13 @@ task automatic test_regs_random(output bit passed);
                                          : addrs[tb_random(0, addrs.size() - 1)];
     end while (read_addr[11:2] == write_addr[11:2]);
     expected_read = predict_read(read_addr, expected, unknown);
-    if (ctx >= 0 && strb == 4'hF && out_of_range(ctx, desc.offset, write_data)) begin
-      if (refused.exists(desc.name)) refused[desc.name]++;
-      else refused[desc.name] = 1;
+    if (ctx >= 0 && strb == 4'hF && desc.name != "") begin
+      if (!written.exists(desc.name)) begin
+        written[desc.name] = 0;
+        refused[desc.name] = 0;
+      end
+      written[desc.name]++;
+      if (out_of_range(ctx, desc.offset, write_data)) refused[desc.name]++;
     end
     expected_write = predict_write(write_addr, write_data, strb);
 
@@ -263,7 +293,11 @@ task automatic test_regs_random(output bit passed);
     if (test_failures > 10) break;
   end
 
-  foreach (refused[name]) note($sformatf("%0d out-of-range writes of %s", refused[name], name));
+  foreach (refused[name]) begin
+    if (refused[name] != 0) begin
+      note($sformatf("%0d of %0d writes of %s out of range", refused[name], written[name], name));
+    end
+  end
   foreach (addrs[i]) check_reg(addrs[i]);
   passed = (test_failures == 0);
 endtask
