@@ -665,7 +665,9 @@ task automatic texture_ways_zero(output bit passed);
   // Build and model
   setup = render_setup_new();
   texture_scene_ways_zero(setup, 101);
-  for (int c = 0; c < 2; c++) rings[c] = chr_scene_pkg::build_scene(input_image, setup.scenes[c], c);
+  for (int c = 0; c < 2; c++) begin
+    rings[c] = chr_scene_pkg::build_scene(input_image, setup.scenes[c], c);
+  end
   expected = input_image;
   for (int c = 0; c < 2; c++) begin
     results[c] = chr_ref_pkg::run_context(expected, rings[c]);
