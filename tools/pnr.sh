@@ -3,7 +3,10 @@
 # routed netlist against the RTL.
 # Words: UNIT FILE_LIST OUT_DIR [NAME=VALUE..], the last parameters of the unit that lay it out
 # at a reduced size. NUM_CORES sets the threads of every step (2 by default). PNR_FROM=eqcheck
-# runs the equivalence check again on the layout of an earlier run.
+# runs the equivalence check and the checks of the figures again on the layout of an earlier run.
+# The run passes only if the routed netlist is proved equal to the RTL and tools/pnr_table.py
+# --check finds no negative slack at either corner, no router DRC violation, no unrouted net
+# and every figure it reads.
 set -euo pipefail
 
 unit=$1
@@ -28,8 +31,9 @@ case $from in
       echo "pnr: $unit: no routed netlist to check" >&2
       exit 1
     fi
-    sed -i '/^eqcheck /d' "$out/times.txt"
-    rm -rf "$out/eq/job.yaml" "$out/eq/report.json" "$out/eq"/eqcheck.work.* "$out/eqcheck.txt"
+    sed -i '/^eqcheck /d; /^check /d' "$out/times.txt"
+    rm -rf "$out/eq/job.yaml" "$out/eq/report.json" "$out/eq"/eqcheck.work.* "$out/eqcheck.txt" \
+      "$out/check.log" "$out/status.txt"
     ;;
   *)
     echo "pnr: PNR_FROM is synth or eqcheck" >&2
@@ -146,5 +150,9 @@ eq_result() {
   return $rc
 }
 step eqcheck eq_result
+
+# CHECKS
+# A figure that is missing or cannot be read fails here as well. check.log lists the faults.
+step check python3 tools/pnr_table.py --check "$out"
 
 echo "passed" > "$out/status.txt"
