@@ -2,7 +2,8 @@
 # Layout of one unit: gatesyn, the OpenROAD flow on laypnr at both corners, and eqcheck of the
 # routed netlist against the RTL.
 # Words: UNIT FILE_LIST OUT_DIR [NAME=VALUE..], the last parameters of the unit that lay it out
-# at a reduced size. NUM_CORES sets the threads of every step (2 by default). PNR_FROM=eqcheck
+# at a reduced size. NUM_CORES sets the threads of every step (2 by default), PNR_EQ_RSS_GB the
+# memory of the equivalence check in GB (no cap by default). PNR_FROM=eqcheck
 # runs the equivalence check and the checks of the figures again on the layout of an earlier run.
 # The run passes only if the routed netlist is proved equal to the RTL and tools/pnr_table.py
 # --check finds no negative slack at either corner, no router DRC violation, no unrouted net
@@ -137,6 +138,10 @@ max_size: 536870912
 budget_wall_s: 3600
 report_json: 'report.json'
 JOB
+# PNR_EQ_RSS_GB caps the check's memory, and a check stopped at the cap gives no answer.
+if [[ -n ${PNR_EQ_RSS_GB:-} ]]; then
+  echo "budget_rss_gb: $PNR_EQ_RSS_GB" >> "$out/eq/job.yaml"
+fi
 # Exit 0 alone is a proof: 1 is a difference, 2 no answer, 3 to 5 a refused input or a crash.
 eq_result() {
   local rc=0
