@@ -95,6 +95,7 @@ task automatic prepare_test();
   u_axil.set_in_flight(2, 2);
   u_shader.set_random_mode();
   u_shader.clear_stats();
+  bell_watch_reset();
   poke_inputs = 1'b0;
   check_ports_in_reset = 1'b0;
   reset_port_reports = 0;
@@ -646,3 +647,122 @@ task automatic run_empty_pass(input int unsigned ctx, input int unsigned index,
     ok = ok && image_ok;
   end
 endtask
+
+// PREEMPTION LATENCY
+// Every answered RING_HEAD write opens a wait of its context, which the first quad of that
+// context offered on quad dispatch in a later clock closes. Both are taken at the block's
+// ports. A doorbell rung while an earlier pass of its context still dispatches would be closed
+// by that pass's quads, so such a test gives each pass its own PRIM_ID range and the wait the
+// range of its pass.
+localparam int unsigned PreLatencyTarget = 6000;
+
+typedef struct {
+  int unsigned     ctx;
+  longint unsigned answered;
+  longint unsigned first_quad;  // 0 while no quad of the context was offered
+  logic [23:0]     prim_low;
+  logic [23:0]     prim_high;
+} bell_wait_t;
+
+logic [23:0] bell_next_low [NumContexts];  // PRIM_ID range of the context's next wait
+logic [23:0] bell_next_high [NumContexts];
+
+bell_wait_t  bell_waits[$];
+int unsigned bell_open [NumContexts][$];  // open waits per context, by index
+logic [11:0] bell_axil_aw[$];             // write addresses awaiting their response
+
+task automatic bell_watch_reset();
+  bell_waits.delete();
+  for (int c = 0; c < NumContexts; c++) begin
+    bell_open[c].delete();
+    bell_next_low[c] = '0;
+    bell_next_high[c] = '1;
+  end
+endtask
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    bell_axil_aw.delete();
+  end else begin
+    // Offers first, so that a wait answered in this clock stays open
+    for (int l = 0; l < NumLanes; l++) begin
+      if (disp_valid[l]) begin
+        int unsigned c;
+        int unsigned still_open[$];
+        c = int'(disp[l].ctx);
+        for (int i = 0; i < bell_open[c].size(); i++) begin
+          if (disp[l].prim_id >= bell_waits[bell_open[c][i]].prim_low &&
+              disp[l].prim_id <= bell_waits[bell_open[c][i]].prim_high) begin
+            bell_waits[bell_open[c][i]].first_quad = cycle;
+          end else begin
+            still_open.push_back(bell_open[c][i]);
+          end
+        end
+        bell_open[c] = still_open;
+      end
+    end
+    if (s_axil_bvalid && s_axil_bready && bell_axil_aw.size() != 0) begin
+      logic [11:0] addr;
+      addr = bell_axil_aw.pop_front();
+      for (int c = 0; c < NumContexts; c++) begin
+        if (addr == ctx_reg(c, RING_HEAD)) begin
+          bell_wait_t item;
+          item.ctx = c;
+          item.answered = cycle;
+          item.first_quad = 0;
+          item.prim_low = bell_next_low[c];
+          item.prim_high = bell_next_high[c];
+          bell_open[c].push_back(bell_waits.size());
+          bell_waits.push_back(item);
+        end
+      end
+    end
+    if (s_axil_awvalid && s_axil_awready) bell_axil_aw.push_back(s_axil_awaddr);
+  end
+end
+
+// Rings the doorbell and returns the index of its wait, or -1 if its answer was not seen.
+// Only quads whose PRIM_ID lies in [prim_low, prim_high] close the wait.
+task automatic bell_ring(input int unsigned ctx, input int unsigned head, output int index,
+                         input logic [23:0] prim_low = '0, input logic [23:0] prim_high = '1);
+  int unsigned count_before;
+  count_before = bell_waits.size();
+  bell_next_low[ctx] = prim_low;
+  bell_next_high[ctx] = prim_high;
+  ring_doorbell(ctx, head);
+  index = -1;
+  for (int i = count_before; i < bell_waits.size(); i++) begin
+    if (index < 0 && bell_waits[i].ctx == ctx) index = i;
+  end
+  bell_next_low[ctx] = '0;
+  bell_next_high[ctx] = '1;
+  if (index < 0) fail($sformatf("the answer to the doorbell of ctx %0d was not seen on the register port", ctx));
+endtask
+
+// Waits at most timeout clocks from the answer for the first quad. Without one, latency is
+// the clocks waited and found is clear.
+task automatic bell_latency(input int index, input longint unsigned timeout,
+                            output longint unsigned latency, output bit found);
+  found = 1'b0;
+  latency = 0;
+  if (index < 0 || index >= bell_waits.size()) return;
+  while (bell_waits[index].first_quad == 0 && cycle - bell_waits[index].answered < timeout) begin
+    @(posedge clk);
+  end
+  found = bell_waits[index].first_quad != 0;
+  latency = found ? bell_waits[index].first_quad - bell_waits[index].answered
+                  : cycle - bell_waits[index].answered;
+endtask
+
+// Worst and mean of a list of latencies
+function automatic void latency_stats(input longint unsigned latencies[$],
+                                      output longint unsigned worst, output real mean);
+  longint unsigned sum;
+  worst = 0;
+  sum = 0;
+  foreach (latencies[i]) begin
+    sum += latencies[i];
+    if (latencies[i] > worst) worst = latencies[i];
+  end
+  mean = (latencies.size() == 0) ? 0.0 : real'(sum) / real'(latencies.size());
+endfunction

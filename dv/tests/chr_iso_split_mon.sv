@@ -57,7 +57,7 @@ module chr_iso_split_mon
   typedef struct {
     longint unsigned clocks;
     longint unsigned sched [SplitSchedCount];
-    longint unsigned first [SplitSchedCount];    // the same before the first tile in RASTER
+    longint unsigned first [SplitSchedCount];    // the same before the first quad on dispatch
     longint unsigned preempts;
     longint unsigned drops;
     longint unsigned cuts;
@@ -81,7 +81,7 @@ module chr_iso_split_mon
   split_t          split_solo;
   split_t          split_shared;
   int unsigned     split_shared_passes;
-  bit              split_started;               // the first tile entered RASTER
+  bit              split_started;               // a context 0 quad was offered on dispatch
   bit              split_left;                  // tiles of the pass not yet granted
   bit              split_prepared [NumSlots];
   addr_t           split_table_first;
@@ -222,7 +222,7 @@ module chr_iso_split_mon
              (NumLanes == 1) ? "small" : "large", split_shared_passes);
     $display("  %12s %12s %12s  %s", "solo", "shared", "extra", "clocks of the pass");
     $display(split_row("total", s.clocks, m.clocks / n));
-    $display("  before the first context 0 tile enters RASTER");
+    $display("  before the first context 0 quad is offered on quad dispatch");
     foreach (names_sched[i]) $display(split_row(names_sched[i], s.first[i], m.first[i] / n));
     $display("  from then on");
     foreach (names_sched[i]) $display(split_row(names_sched[i], s.sched[i], m.sched[i] / n));
@@ -430,7 +430,9 @@ module chr_iso_split_mon
           else if (split_left && !free_slot && slot1) bucket = fed1 ? SplitHeldFed1 : SplitHeldIdle;
           else if (split_left) bucket = SplitGrant;
           else bucket = SplitTail;
-          if (raster0) split_started = 1'b1;
+          for (int l = 0; l < NumLanes; l++) begin
+            if (tb_top.disp_valid[l] && tb_top.disp[l].ctx == 0) split_started = 1'b1;
+          end
           if (split_started) split_now.sched[bucket]++;
           else split_now.first[bucket]++;
         end

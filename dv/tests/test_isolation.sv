@@ -519,8 +519,14 @@ task automatic isolation(output bit passed);
   longint unsigned shared_least;
   longint unsigned shared_most;
   longint unsigned origin;
+  longint unsigned latency;
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  real latency_mean;
   int unsigned rate;
   int unsigned index;
+  int bell;
+  bit measured;
   real solo_mean;
   real shared_mean;
   real ratio;
@@ -564,14 +570,16 @@ task automatic isolation(output bit passed);
     if (k > 0) while (cycle < origin + period * k) @(posedge clk);
     else origin = cycle;
     index++;
-    ring_doorbell(0, index % IsolationRingEntries);
+    bell_ring(0, index % IsolationRingEntries, bell);
     u_iso_split.iso_split_start(k == 0);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
     u_iso_split.iso_split_stop(1'b1);
     if (k == 0) period = 2 * (finish - start);
     solo_sum += finish - start;
-    note($sformatf("solo pass %0d: %0d clocks", k, finish - start));
+    bell_latency(bell, 0, latency, measured);
+    note($sformatf("solo pass %0d: %0d clocks, first quad %0d clocks after the doorbell", k,
+                   finish - start, latency));
   end
 
   // Context 1 runs from here on, and context 0 keeps its period
@@ -585,7 +593,7 @@ task automatic isolation(output bit passed);
   for (int k = 0; k < IsolationSharedPasses; k++) begin
     while (cycle < origin + period * k) @(posedge clk);
     index++;
-    ring_doorbell(0, index % IsolationRingEntries);
+    bell_ring(0, index % IsolationRingEntries, bell);
     u_iso_split.iso_split_start(1'b0);
     start = cycle;
     pass_done_wait(0, index, 1_000_000, finish, ok);
@@ -593,8 +601,10 @@ task automatic isolation(output bit passed);
     shared_sum += finish - start;
     if (finish - start < shared_least) shared_least = finish - start;
     if (finish - start > shared_most) shared_most = finish - start;
-    note($sformatf("shared pass %0d: %0d clocks, ctx 1 has ended %0d passes", k,
-                   finish - start, pass_done_count[1]));
+    bell_latency(bell, 0, latency, measured);
+    if (measured) latencies.push_back(latency);
+    note($sformatf("shared pass %0d: %0d clocks, first quad %0d clocks after the doorbell, ctx 1 has ended %0d passes",
+                   k, finish - start, latency, pass_done_count[1]));
   end
   // The last passes of context 1 may end within one clear of DONE, so RING_TAIL counts them
   iso_feed = 1'b0;
@@ -605,8 +615,15 @@ task automatic isolation(output bit passed);
   solo_mean = real'(solo_sum) / real'(IsolationSoloPasses);
   shared_mean = real'(shared_sum) / real'(IsolationSharedPasses);
   ratio = solo_mean / shared_mean;
+  latency_stats(latencies, worst, latency_mean);
   $display("isolation: build=%s solo_mean=%0.0f shared_mean=%0.0f ratio=%0.3f target=%0.2f",
            (NumLanes == 1) ? "small" : "large", solo_mean, shared_mean, ratio, IsolationTarget);
+  $display("isolation: build=%s preemption latency worst=%0d mean=%0.0f target=%0d doorbells=%0d",
+           (NumLanes == 1) ? "small" : "large", worst, latency_mean, PreLatencyTarget,
+           latencies.size());
+  check(latencies.size() == IsolationSharedPasses,
+        $sformatf("%0d of %0d shared passes offered a quad after their doorbell", latencies.size(),
+                  IsolationSharedPasses));
   note($sformatf("shared passes from %0d to %0d clocks, a spread of %0.1f%% of their mean",
                  shared_least, shared_most,
                  100.0 * real'(shared_most - shared_least) / shared_mean));

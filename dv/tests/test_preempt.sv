@@ -11,7 +11,6 @@
 localparam int unsigned PreVictim = 0;
 localparam int unsigned PrePriority = 1;
 localparam logic [31:0] PreSaveSize = 32'(SaveAreaBytes);
-localparam int unsigned PreLatencyTarget = 6000;
 // C of Preemption, clocks per block of victim triangles: drain and waiting, then the save and
 // the restore at one beat per clock
 localparam longint unsigned PreBlockCost = 1_936 + 2 * SaveAreaBytes / AxiBeatBytes;
@@ -82,8 +81,6 @@ int unsigned     pre_double_saves;    // a save started while another was not re
 int unsigned     pre_late_beats;      // victim load beats returned after a drop of its tile
 int unsigned     pre_tex_open [NumContexts];
 int unsigned     pre_tex_owner [NumTexUnits][logic [TexTagWidth-1:0]];
-logic [11:0]     pre_axil_aw[$];
-longint unsigned pre_bell_answers[$];  // priority RING_HEAD writes answered
 bit              pre_ar_stalled_q;
 longint unsigned pre_last_drop;
 pre_owed_t       pre_owed[$];
@@ -129,8 +126,6 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
   pre_rasters.delete();
   pre_preempts.delete();
   pre_save_writes.delete();
-  pre_axil_aw.delete();
-  pre_bell_answers.delete();
   pre_saves = 0;
   pre_restores = 0;
   pre_restore_reads = 0;
@@ -456,12 +451,6 @@ always @(posedge clk) begin
         pre_restore_reads++;
       end
     end
-
-    // Register writes, answered in order
-    if (s_axil_bvalid && s_axil_bready && pre_axil_aw.size() != 0) begin
-      if (pre_axil_aw.pop_front() == ctx_reg(PrePriority, RING_HEAD)) pre_bell_answers.push_back(cycle);
-    end
-    if (s_axil_awvalid && s_axil_awready) pre_axil_aw.push_back(s_axil_awaddr);
   end
 end
 
@@ -746,15 +735,34 @@ endtask
 // doorbell write was answered.
 task automatic pre_ring_priority(input int unsigned bell, input int unsigned entries,
                                  output longint unsigned answered, output bit ok);
-  int unsigned count_before;
-  count_before = pre_bell_answers.size();
-  ring_doorbell(PrePriority, bell % entries);
-  ok = pre_bell_answers.size() > count_before;
-  answered = ok ? pre_bell_answers[count_before] : cycle;
-  if (!ok) fail("the answer to a priority doorbell was not seen on the register port");
+  int index;
+  bell_ring(PrePriority, bell % entries, index);
+  ok = index >= 0;
+  answered = ok ? bell_waits[index].answered : cycle;
 endtask
 
-// The same, then waits for the pass to end.
+// The same, and returns the preemption latency of the doorbell in measured, then waits for
+// the pass to end.
+task automatic pre_priority_latency(input int unsigned bell, input int unsigned entries,
+                                    output longint unsigned latency, output bit measured,
+                                    output bit ok);
+  int index;
+  longint unsigned finish;
+  measured = 1'b0;
+  latency = 0;
+  bell_ring(PrePriority, bell % entries, index);
+  ok = index >= 0;
+  if (!ok) return;
+  bell_latency(index, 100_000, latency, measured);
+  if (!measured) begin
+    fail($sformatf("doorbell %0d: no quad of the priority context offered in 100000 clocks", bell));
+    ok = 1'b0;
+    return;
+  end
+  pass_done_wait(PrePriority, bell, 200_000, finish, ok);
+endtask
+
+// The same without the latency
 task automatic pre_priority_pass_run(input int unsigned bell, input int unsigned entries,
                                      input longint unsigned timeout, output longint unsigned answered,
                                      output bit ok);
@@ -1266,8 +1274,8 @@ endtask
 
 // The upper half of the fill scene, rendered twice, as the victim with a 500-clock shader
 // latency, and a one-tile priority pass rung at a random point of a victim tile. The latency
-// runs from the answer to the doorbell's register write to the priority tile's entry into
-// RASTER. Half the scene keeps the victim busy for every doorbell.
+// runs from the answer to the doorbell's register write to the first quad of the priority
+// context offered on quad dispatch. Half the scene keeps the victim busy for every doorbell.
 task automatic preempt_latency(output bit passed);
   render_setup_t fill;
   pre_setup_t setup;
@@ -1276,9 +1284,8 @@ task automatic preempt_latency(output bit passed);
   chr_ref_pkg::ref_result_t one;
   longint unsigned latencies[$];
   longint unsigned worst;
-  longint unsigned sum;
+  real mean;
   int unsigned victim_passes;
-  int unsigned scanned;  // RASTER entries already looked at
   bit ok;
   bit done;
 
@@ -1307,49 +1314,24 @@ task automatic preempt_latency(output bit passed);
   pre_start(setup, 1'b1, 1'b0);
 
   for (int k = 1; k <= 18; k++) begin
-    longint unsigned answered;
-    longint unsigned entered;
-    longint unsigned finish;
+    longint unsigned latency;
+    bit measured;
     pre_victim_done(setup.victim.ring, done);
     if (done) break;
     pre_wait_victim_raster(200_000, 1'b0);
     wait_cycles(tb_random(1, 1500));
-    pre_ring_priority(k, 32, answered, ok);
-    if (!ok) break;
-    entered = 0;
-    scanned = 0;
-    while (entered == 0 && cycle - answered < 100_000) begin
-      while (entered == 0 && scanned < pre_rasters.size()) begin
-        if (int'(pre_rasters[scanned].ctx) == PrePriority && pre_rasters[scanned].cycle > answered) begin
-          entered = pre_rasters[scanned].cycle;
-        end
-        scanned++;
-      end
-      if (entered == 0) @(posedge clk);
-    end
-    if (entered == 0) begin
-      fail($sformatf("doorbell %0d: no priority tile entered RASTER in 100000 clocks", k));
-      break;
-    end
-    latencies.push_back(entered - answered);
-    pass_done_wait(PrePriority, k, 200_000, finish, ok);
+    pre_priority_latency(k, 32, latency, measured, ok);
+    if (measured) latencies.push_back(latency);
     if (!ok) break;
     setup.prio.ring.ring_head = k % 32;
   end
   models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 2_000_000);
 
-  worst = 0;
-  sum = 0;
-  foreach (latencies[i]) begin
-    sum += latencies[i];
-    if (latencies[i] > worst) worst = latencies[i];
-  end
+  latency_stats(latencies, worst, mean);
   pre_summary(test_name);
   $display("preempt_latency: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d",
-           (NumLanes == 1) ? "small" : "large", worst,
-           (latencies.size() == 0) ? 0.0 : real'(sum) / real'(latencies.size()), PreLatencyTarget,
-           latencies.size());
+           (NumLanes == 1) ? "small" : "large", worst, mean, PreLatencyTarget, latencies.size());
   check(latencies.size() >= 16, $sformatf("only %0d doorbells measured while the victim rendered",
                                           latencies.size()));
   check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
@@ -1376,6 +1358,7 @@ task automatic preempt_restart(output bit passed);
   chr_ref_pkg::ref_result_t one;
   longint unsigned latencies[$];
   longint unsigned worst;
+  real mean;
   logic [31:0] values[4];
   logic [11:0] addrs[4];
   int unsigned victim_passes;
@@ -1409,10 +1392,9 @@ task automatic preempt_restart(output bit passed);
   ring_doorbell(PreVictim, setup.victim.ring.ring_head);
 
   for (int k = 1; k <= 12; k++) begin
-    longint unsigned answered;
-    longint unsigned entered;
-    longint unsigned finish;
+    longint unsigned latency;
     longint unsigned start;
+    bit measured;
     pre_victim_done(setup.victim.ring, done);
     if (done) break;
     start = cycle;
@@ -1420,34 +1402,20 @@ task automatic preempt_restart(output bit passed);
       @(posedge clk);
     end
     if (irq[PreVictim]) break;
-    pre_ring_priority(k, 32, answered, ok);
-    if (!ok) break;
-    entered = 0;
-    while (entered == 0 && cycle - answered < 100_000) begin
-      foreach (pre_rasters[i]) begin
-        if (entered == 0 && int'(pre_rasters[i].ctx) == PrePriority && pre_rasters[i].cycle > answered) begin
-          entered = pre_rasters[i].cycle;
-        end
-      end
-      if (entered == 0) @(posedge clk);
-    end
-    if (entered == 0) begin
-      fail($sformatf("doorbell %0d: no priority tile entered RASTER in 100000 clocks", k));
-      break;
-    end
-    latencies.push_back(entered - answered);
-    pass_done_wait(PrePriority, k, 200_000, finish, ok);
+    pre_priority_latency(k, 32, latency, measured, ok);
+    if (measured) latencies.push_back(latency);
     if (!ok) break;
     setup.prio.ring.ring_head = k % 32;
   end
   models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 2_000_000);
 
-  worst = 0;
-  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+  latency_stats(latencies, worst, mean);
   pre_summary(test_name);
-  note($sformatf("%0d stops after PRIM_END, %0d discarding stores, worst latency %0d clocks over %0d doorbells",
-                 pre_late_stops, pre_discards, worst, latencies.size()));
+  note($sformatf("%0d stops after PRIM_END, %0d discarding stores",
+                 pre_late_stops, pre_discards));
+  $display("preempt_restart: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d",
+           (NumLanes == 1) ? "small" : "large", worst, mean, PreLatencyTarget, latencies.size());
   check(latencies.size() >= 4, $sformatf("only %0d doorbells measured while the victim rendered",
                                          latencies.size()));
   check(pre_late_stops != 0, "no victim tile was stopped after its PRIM_END");

@@ -359,37 +359,6 @@ task automatic rv4_halt_rounds(input rv4_halt_e kinds[$], input int unsigned lat
 endtask
 
 // PRIORITY LATENCY BESIDE A REGULATED VICTIM
-// Rings priority pass bell and returns the clocks from the doorbell's answer to the entry of a
-// priority tile into RASTER, then waits for the pass to end.
-task automatic rv4_priority_latency(input int unsigned bell, input int unsigned entries,
-                                    output longint unsigned latency, output bit ok);
-  longint unsigned answered;
-  longint unsigned entered;
-  longint unsigned finish;
-  int unsigned scanned;
-  latency = 0;
-  scanned = pre_rasters.size();
-  pre_ring_priority(bell, entries, answered, ok);
-  if (!ok) return;
-  entered = 0;
-  while (entered == 0 && cycle - answered < 100_000) begin
-    while (entered == 0 && scanned < pre_rasters.size()) begin
-      if (int'(pre_rasters[scanned].ctx) == PrePriority && pre_rasters[scanned].cycle > answered) begin
-        entered = pre_rasters[scanned].cycle;
-      end
-      scanned++;
-    end
-    if (entered == 0) @(posedge clk);
-  end
-  if (entered == 0) begin
-    fail($sformatf("doorbell %0d: no priority tile entered RASTER in 100000 clocks", bell));
-    ok = 1'b0;
-    return;
-  end
-  latency = entered - answered;
-  pass_done_wait(PrePriority, bell, 200_000, finish, ok);
-endtask
-
 // Slots of the victim and the priority context, with the restore flag, and the victim's
 // bucket in the regulator model
 task automatic rv4_slot_note(input string when);
@@ -422,8 +391,8 @@ endtask
 // 256 clocks of memory latency and 500 of shader latency. Two doorbells of one-tile priority
 // passes are rung: the first soon after a victim tile enters RASTER, which saves it and leaves
 // its bucket in debt, the second soon after the first pass ends, while the victim's restore or
-// dropped tile and its next tiles wait for tokens. Every priority tile must enter
-// RASTER within the preemption target. With stores clear the victim stores nothing, so that
+// dropped tile and its next tiles wait for tokens. Every priority pass must offer its first
+// quad within the preemption target. With stores clear the victim stores nothing, so that
 // no slot waits in STORE for its tokens and only the protected tiles stand in the way.
 localparam logic [31:0] Rv4VictimRate = 32'h0400;  // 4 bytes per clock
 
@@ -435,6 +404,7 @@ task automatic review4_regulated_latency(input bit stores, output bit passed);
   chr_ref_pkg::ref_result_t one;
   longint unsigned latencies[$];
   longint unsigned worst;
+  real mean;
   int unsigned bell;
   bit ok;
 
@@ -470,6 +440,7 @@ task automatic review4_regulated_latency(input bit stores, output bit passed);
   for (int k = 0; k < 2; k++) begin
     longint unsigned latency;
     longint unsigned since;
+    bit measured;
     if (k == 0) begin
       pre_wait_victim_raster(200_000, 1'b0);
       wait_cycles(tb_random(1, 200));
@@ -479,10 +450,10 @@ task automatic review4_regulated_latency(input bit stores, output bit passed);
     bell++;
     rv4_slot_note($sformatf("doorbell %0d", bell));
     since = cycle;
-    rv4_priority_latency(bell, 16, latency, ok);
+    pre_priority_latency(bell, 16, latency, measured, ok);
+    if (measured) latencies.push_back(latency);
     if (!ok) break;
-    latencies.push_back(latency);
-    note($sformatf("doorbell %0d: priority tile in RASTER after %0d clocks, %0d victim tiles dropped",
+    note($sformatf("doorbell %0d: first priority quad after %0d clocks, %0d victim tiles dropped",
                    bell, latency, pre_count(pre_drops, PreVictim, since)));
   end
 
@@ -492,11 +463,10 @@ task automatic review4_regulated_latency(input bit stores, output bit passed);
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
   bucket_check = 1'b0;
 
-  worst = 0;
-  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+  latency_stats(latencies, worst, mean);
   pre_summary(test_name);
-  $display("%s: build=%s worst=%0d target=%0d doorbells=%0d saves=%0d", test_name,
-           (NumLanes == 1) ? "small" : "large", worst, PreLatencyTarget, latencies.size(),
+  $display("%s: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d saves=%0d", test_name,
+           (NumLanes == 1) ? "small" : "large", worst, mean, PreLatencyTarget, latencies.size(),
            pre_saves);
   check(latencies.size() == 2,
         $sformatf("only %0d doorbells measured while the victim rendered", latencies.size()));
@@ -746,6 +716,7 @@ task automatic review4_takeback_cut(output bit passed);
   for (int k = 0; k < Rv4TakebackBells; k++) begin
     longint unsigned start;
     longint unsigned latency;
+    bit measured;
     bit found;
     pre_victim_done(setup.victim.ring, done);
     if (done) break;
@@ -757,7 +728,7 @@ task automatic review4_takeback_cut(output bit passed);
     end
     if (irq[PreVictim]) break;
     bell++;
-    rv4_priority_latency(bell, 16, latency, ok);
+    pre_priority_latency(bell, 16, latency, measured, ok);
     if (!ok) break;
   end
   models_fast_finish();
@@ -779,7 +750,8 @@ endtask
 // The victim covers four tiles with trilinear texturing at 16 texels across and 1 down a
 // pixel, so that each quad takes the build's MaxAniso probes on two levels, at 256 clocks of
 // memory latency and 500 of shader latency. Priority doorbells are rung soon after a victim
-// tile enters RASTER, and every priority tile must enter RASTER within the preemption target.
+// tile enters RASTER, and every priority pass must offer its first quad within the preemption
+// target.
 localparam int unsigned Rv4TextureBells = 4;
 
 task automatic review4_texture_drain(output bit passed);
@@ -790,6 +762,7 @@ task automatic review4_texture_drain(output bit passed);
   chr_ref_pkg::ref_result_t one;
   longint unsigned latencies[$];
   longint unsigned worst;
+  real mean;
   int unsigned bell;
   bit ok;
   bit done;
@@ -823,6 +796,7 @@ task automatic review4_texture_drain(output bit passed);
   bell = 0;
   for (int k = 0; k < Rv4TextureBells; k++) begin
     longint unsigned latency;
+    bit measured;
     pre_victim_done(setup.victim.ring, done);
     if (done) break;
     pre_wait_victim_raster(200_000, 1'b1);
@@ -830,19 +804,18 @@ task automatic review4_texture_drain(output bit passed);
     wait_cycles(tb_random(200, 1200));
     bell++;
     rv4_slot_note($sformatf("doorbell %0d", bell));
-    rv4_priority_latency(bell, 16, latency, ok);
+    pre_priority_latency(bell, 16, latency, measured, ok);
+    if (measured) latencies.push_back(latency);
     if (!ok) break;
-    latencies.push_back(latency);
-    note($sformatf("doorbell %0d: priority tile in RASTER after %0d clocks", bell, latency));
+    note($sformatf("doorbell %0d: first priority quad after %0d clocks", bell, latency));
   end
   models_fast_finish();
   pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
 
-  worst = 0;
-  foreach (latencies[i]) if (latencies[i] > worst) worst = latencies[i];
+  latency_stats(latencies, worst, mean);
   pre_summary(test_name);
-  $display("%s: build=%s worst=%0d target=%0d doorbells=%0d saves=%0d", test_name,
-           (NumLanes == 1) ? "small" : "large", worst, PreLatencyTarget, latencies.size(),
+  $display("%s: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d saves=%0d", test_name,
+           (NumLanes == 1) ? "small" : "large", worst, mean, PreLatencyTarget, latencies.size(),
            pre_saves);
   check(latencies.size() >= 2, $sformatf("only %0d doorbells measured while the victim rendered",
                                          latencies.size()));
@@ -859,7 +832,7 @@ endtask
 // The victim loads both planes of eight tiles and is regulated to 1/256 byte per clock from
 // its first load read on, so that its tiles' load and stream reads wait for tokens. Once it
 // holds both slots with unprotected tiles in PREPARE, a priority doorbell drops them. The
-// priority tile must enter RASTER within the preemption target. A wait beyond four times the
+// priority pass must offer its first quad within the preemption target. A wait beyond four times the
 // target is ended by lifting the victim's regulator, so that the run stays short.
 task automatic review4_drop_crawl(output bit passed);
   pre_setup_t setup;
@@ -867,11 +840,10 @@ task automatic review4_drop_crawl(output bit passed);
   chr_scene_pkg::scene_pass_t pass;
   chr_ref_pkg::ref_result_t one;
   longint unsigned start;
-  longint unsigned answered;
-  longint unsigned entered;
   longint unsigned finish;
   longint unsigned latency;
-  int unsigned scanned;
+  int index;
+  bit measured;
   bit ok;
 
   set_budget(600_000);
@@ -915,26 +887,18 @@ task automatic review4_drop_crawl(output bit passed);
   check(pre_count(pre_drops, PreVictim, 0) == 0 && pre_saves == 0,
         "the victim was preempted before the doorbell");
 
-  scanned = pre_rasters.size();
-  pre_ring_priority(1, 4, answered, ok);
-  entered = 0;
-  while (ok && entered == 0 && cycle - answered < 4 * PreLatencyTarget) begin
-    while (entered == 0 && scanned < pre_rasters.size()) begin
-      if (int'(pre_rasters[scanned].ctx) == PrePriority && pre_rasters[scanned].cycle > answered) begin
-        entered = pre_rasters[scanned].cycle;
-      end
-      scanned++;
-    end
-    if (entered == 0) @(posedge clk);
-  end
-  latency = (entered != 0) ? entered - answered : cycle - answered;
+  bell_ring(PrePriority, 1, index);
+  ok = index >= 0;
+  bell_latency(index, 4 * PreLatencyTarget, latency, measured);
   note($sformatf("doorbell 1: %s %0d clocks, %0d victim tiles dropped",
-                 (entered != 0) ? "priority tile in RASTER after" : "no priority tile in RASTER after",
+                 measured ? "first priority quad after" : "no priority quad after",
                  latency, pre_count(pre_drops, PreVictim, 0)));
+  $display("%s: build=%s worst=%s%0d target=%0d doorbells=1", test_name,
+           (NumLanes == 1) ? "small" : "large", measured ? "" : "over ", latency, PreLatencyTarget);
   rv4_slot_note("after the wait");
   check(pre_count(pre_drops, PreVictim, 0) != 0, "no victim tile was dropped");
-  check(entered != 0 && latency <= PreLatencyTarget,
-        $sformatf("preemption latency %0s%0d clocks, target %0d", (entered != 0) ? "" : "over ",
+  check(measured && latency <= PreLatencyTarget,
+        $sformatf("preemption latency %0s%0d clocks, target %0d", measured ? "" : "over ",
                   latency, PreLatencyTarget));
 
   // Everything unregulated to the end
