@@ -179,6 +179,15 @@ does not fail on them.
 - ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
+- ``preempt_wait_restarted`` and ``preempt_wait_restore`` on both builds (``make test``) miss
+  the preemption latency of 6,000 clocks, counted to the first priority quad on quad
+  dispatch. In ``preempt_wait_restarted`` the victim has no save area and one tile of 14
+  layers, and the second doorbell, rung 1,000 clocks after the first priority pass's first
+  quad, waited 15,405 clocks on the large build and 16,356 on the small. In
+  ``preempt_wait_restore`` the victim has a save area and a pass of 2x2 tiles (2x1 on the
+  small build) of 9 layers. The doorbell 600 clocks after its first quad waited 10,716 and
+  12,778 clocks, and the doorbell rung at its first restore read 14,344 on the large build and
+  4,388 on the small.
 
 CI time
 =======

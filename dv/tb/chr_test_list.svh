@@ -20,6 +20,7 @@
 `include "test_store_ack.sv"
 `include "test_review4.sv"
 `include "test_cover.sv"
+`include "test_preempt_wait.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -97,6 +98,7 @@ initial begin
     if (!review_found) run_store_ack_test(review_request, review_found, review_passed);
     if (!review_found) run_review4_test(review_request, review_found, review_passed);
     if (!review_found) run_cover_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_wait_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -165,6 +167,8 @@ task automatic all_test_names(output string names[$]);
   foreach (render_names[i]) names.push_back(render_names[i]);
   review4_test_names(render_names);
   cover_test_names(render_names);
+  foreach (render_names[i]) names.push_back(render_names[i]);
+  preempt_wait_test_names(render_names);
   foreach (render_names[i]) names.push_back(render_names[i]);
 endtask
 

@@ -1,0 +1,299 @@
+// PREEMPTION WAIT
+// Context 0 is the victim and the last context the priority context. Both have weight 1 and a
+// quota of 256 quads, reads are answered 256 clocks after their address, write responses come
+// 5 to 30 clocks after the last beat and every quad returns 500 clocks after dispatch. The
+// expected images are the model's images of both scenes rendered without preemption.
+/* verilator lint_off WIDTHEXPAND */
+/* verilator lint_off WIDTHTRUNC */
+/* verilator lint_off UNUSEDSIGNAL */
+/* verilator lint_off BLKSEQ */
+
+localparam int unsigned WaitPriority = NumContexts - 1;
+localparam int unsigned WaitFirstBell = 600;     // victim's first quad to the first doorbell
+localparam int unsigned WaitSecondBell = 1000;   // first priority quad to the second doorbell
+localparam longint unsigned WaitTimeout = 100_000;
+localparam logic [23:0] WaitPrimStep = 24'h01_0000;  // PRIM_ID range of each priority pass
+
+// SCENES
+// Three triangles over the pass, each leaving out a different corner of it, so that each
+// covers most of every tile.
+function automatic void wait_layer(inout chr_scene_pkg::scene_pass_t pass, input int layer,
+                                   input int unsigned z, input int unsigned state);
+  int w;
+  int h;
+  w = 256 * int'(pass.width);
+  h = 256 * int'(pass.height);
+  for (int t = 0; t < 3; t++) begin
+    int corner;
+    int u[3];
+    int v[3];
+    int x[3];
+    int y[3];
+    corner = (layer + t) % 4;
+    u = '{-w / 4, 7 * w / 4, -w / 4};
+    v = '{-h / 4, -h / 4, 7 * h / 4};
+    for (int i = 0; i < 3; i++) begin
+      x[i] = (corner % 2 == 1) ? u[i] : w - u[i];
+      y[i] = (corner / 2 == 1) ? v[i] : h - v[i];
+    end
+    chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(x[0], y[0], x[1], y[1], x[2], y[2],
+                                                              z + 24'h1000 * t, state));
+  end
+endfunction
+
+// Layers of BARY with depth LEQUAL or blended FLAT with depth ALWAYS, drawn at random.
+function automatic chr_scene_pkg::scene_pass_t wait_victim_pass(input int unsigned width,
+                                                                input int unsigned height,
+                                                                input int unsigned layers);
+  chr_scene_pkg::scene_pass_t pass;
+  rstate_t state;
+  pass = chr_scene_pkg::pass_default(width, height);
+  pass.seed = test_seed;
+  pass.clear_depth = 24'hC0_0000;
+  state = chr_scene_pkg::state_depth(32'h0, CMP_LEQUAL, 1'b1);
+  state.shader.program_id = ProgBary;
+  state.shader.constant = 32'hFF00_0000;
+  pass.states.push_back(state);
+  state = chr_scene_pkg::state_depth(AddOne, CMP_ALWAYS, 1'b1);
+  state.blend.enable = 1'b1;
+  state.blend.dst_rgb = BF_ONE;
+  state.blend.dst_alpha = BF_ONE;
+  pass.states.push_back(state);
+  for (int layer = 0; layer < int'(layers); layer++) begin
+    wait_layer(pass, layer, 24'h10_0000 * tb_random(1, 13), tb_random(0, 1));
+  end
+  return pass;
+endfunction
+
+// One tile of two triangles with depth LESS, whose PRIM_IDs start at WaitPrimStep * number.
+function automatic chr_scene_pkg::scene_pass_t wait_priority_pass(input int unsigned number);
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_tri_t prim;
+  int x0;
+  int y0;
+  int x1;
+  int y1;
+  pass = chr_scene_pkg::pass_default(32, 32);
+  pass.seed = test_seed + number;
+  pass.states.push_back(chr_scene_pkg::state_depth(32'hFF30_6090 + number, CMP_LESS, 1'b1));
+  x0 = 256 * (2 + number);
+  y0 = 256 * 3;
+  x1 = 256 * 28;
+  y1 = 256 * (29 - number);
+  prim = chr_scene_pkg::triangle(x0, y0, x1, y0, x1, y1, 24'h40_0000, 0);
+  prim.prim_id = WaitPrimStep * number;
+  chr_scene_pkg::add_triangle(pass, prim);
+  prim = chr_scene_pkg::triangle(x0, y0, x1, y1, x0, y1, 24'h30_0000, 0);
+  prim.prim_id = WaitPrimStep * number + 1;
+  chr_scene_pkg::add_triangle(pass, prim);
+  return pass;
+endfunction
+
+// Both contexts built and modelled without preemption, with their targets.
+task automatic wait_scenes(inout pre_setup_t setup, input chr_scene_pkg::scene_pass_t victim_pass,
+                           input int unsigned bells);
+  chr_scene_pkg::scene_pass_t passes[$];
+  passes.push_back(victim_pass);
+  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
+  passes.delete();
+  for (int unsigned number = 1; number <= bells; number++) passes.push_back(wait_priority_pass(number));
+  pre_build(WaitPriority, passes, 2, setup.image, setup.expected, setup.prio);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(WaitPriority, setup.prio, setup.targets);
+  note($sformatf("victim: %0d tiles, %0d triangles drawn; priority: %0d passes",
+                 setup.victim.result.tile_count, setup.victim.result.triangles_drawn,
+                 setup.prio.result.passes));
+endtask
+
+// STIMULUS
+// Model timing, memory and registers, then the victim's doorbell.
+task automatic wait_start(const ref pre_setup_t setup, input logic [31:0] save_size);
+  models_benchmark_mode(256, 500);
+  u_mem.set_latency(256, 256, 5, 30);
+  reg_load(setup.image, '{setup.victim, setup.prio}, '{PreVictim, WaitPriority});
+  render_texel_check = 1'b0;
+  pre_watch_start(region(PreVictim) + SaveOffset, '0, '0);
+  render_write_list('{ctx_reg(PreVictim, SAVE_BASE), ctx_reg(PreVictim, SAVE_SIZE),
+                      ctx_reg(PreVictim, WEIGHT), ctx_reg(PreVictim, QUAD_QUOTA),
+                      ctx_reg(WaitPriority, WEIGHT), ctx_reg(WaitPriority, QUAD_QUOTA),
+                      ctx_reg(WaitPriority, PRIO_BURST)},
+                    '{region(PreVictim) + SaveOffset, save_size, 32'd1, 32'd256, 32'd1, 32'd256,
+                      32'hFFFF});
+  reg_program(WaitPriority, setup.prio.ring, 32'h3, 1'b0);
+  reg_program(PreVictim, setup.victim.ring, 32'h1, 1'b1);
+endtask
+
+// Waits for a quad of the context taken on quad dispatch and returns its clock, or 0.
+task automatic wait_dispatched(input int unsigned ctx, input longint unsigned timeout,
+                               output longint unsigned seen);
+  longint unsigned start;
+  start = cycle;
+  seen = 0;
+  while (seen == 0 && cycle - start < timeout) begin
+    @(posedge clk);
+    for (int l = 0; l < NumLanes; l++) begin
+      if (disp_valid[l] && disp_ready[l] && int'(disp[l].ctx) == ctx) seen = cycle;
+    end
+  end
+  if (seen == 0) fail($sformatf("no quad of ctx %0d dispatched in %0d clocks", ctx, timeout));
+endtask
+
+// Priority doorbell of pass number, with the PRIM_ID range of that pass.
+task automatic wait_bell(input int unsigned number, output int index);
+  bell_ring(WaitPriority, number, index, WaitPrimStep * number, WaitPrimStep * number + 1);
+endtask
+
+task automatic wait_measure(input int index, input int unsigned number,
+                            inout longint unsigned latencies[$]);
+  longint unsigned latency;
+  bit found;
+  bell_latency(index, WaitTimeout, latency, found);
+  if (found) begin
+    latencies.push_back(latency);
+    note($sformatf("doorbell %0d answered in clock %0d, first priority quad %0d clocks later",
+                   number, bell_waits[index].answered - test_start_cycle, latency));
+  end else begin
+    fail($sformatf("doorbell %0d: no quad of the priority pass offered in %0d clocks", number,
+                   WaitTimeout));
+  end
+endtask
+
+// Both rings to their end, the latencies against the target, and both contexts against the
+// model. The victim's counters take the result given.
+task automatic wait_finish(const ref pre_setup_t setup, input chr_ref_pkg::ref_result_t victim_result,
+                           input longint unsigned latencies[$], input int unsigned bells);
+  longint unsigned worst;
+  real mean;
+  string figures;
+  chr_ref_pkg::ref_result_t prio_result;
+  bit ok;
+  wait_ring_tail(WaitPriority, bells, 400_000, ok);
+  wait_ring_tail(PreVictim, setup.victim.ring.ring_head, 600_000, ok);
+  wait_cycles(200);
+  pre_watch = 1'b0;
+
+  latency_stats(latencies, worst, mean);
+  figures = "";
+  foreach (latencies[i]) figures = {figures, $sformatf("%s%0d", (i == 0) ? "" : ",", latencies[i])};
+  pre_summary(test_name);
+  $display("%s: build=%s worst=%0d latencies=%s target=%0d doorbells=%0d", test_name,
+           (NumLanes == 1) ? "small" : "large", worst, figures, PreLatencyTarget, latencies.size());
+  check(latencies.size() == bells, $sformatf("%0d of %0d doorbells measured", latencies.size(), bells));
+  foreach (latencies[i]) begin
+    check(latencies[i] <= PreLatencyTarget,
+          $sformatf("doorbell %0d: preemption latency %0d clocks, target %0d", i + 1, latencies[i],
+                    PreLatencyTarget));
+  end
+  pre_common_checks();
+  victim_result.irq_status = 2'b01;
+  render_check_context(PreVictim, setup.victim.ring, victim_result, 1'b0);
+  prio_result = setup.prio.result;
+  prio_result.irq_status = 2'b01;
+  render_check_context(WaitPriority, setup.prio.ring, prio_result, 1'b0);
+  pre_compare(setup.expected, setup.targets, test_name);
+endtask
+
+// TESTS
+// The victim has no save area and one tile of 14 layers. The first doorbell comes 600 clocks
+// after its first quad is dispatched, the second 1,000 clocks after the first priority pass
+// offers its first quad.
+task automatic preempt_wait_restarted(output bit passed);
+  pre_setup_t setup;
+  longint unsigned latencies[$];
+  longint unsigned first;
+  int index;
+
+  set_budget(800_000);
+  wait_scenes(setup, wait_victim_pass(32, 32, 14), 2);
+  wait_start(setup, 32'h0);
+
+  wait_dispatched(PreVictim, 50_000, first);
+  while (cycle < first + WaitFirstBell) @(posedge clk);
+  wait_bell(1, index);
+  wait_measure(index, 1, latencies);
+  if (index >= 0 && bell_waits[index].first_quad != 0) begin
+    while (cycle < bell_waits[index].first_quad + WaitSecondBell) @(posedge clk);
+  end
+  wait_bell(2, index);
+  wait_measure(index, 2, latencies);
+
+  wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, 2);
+  note($sformatf("%0d victim stops after PRIM_END, %0d before, %0d discarding stores",
+                 pre_late_stops, pre_early_stops, pre_discards));
+  check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
+  passed = (test_failures == 0);
+endtask
+
+// The victim has a save area and one pass of 2x2 tiles (2x1 on the small build) of 9 layers,
+// with color and depth loaded or cleared at random. The first doorbell comes 600 clocks after
+// its first quad is dispatched, and the second in the clock in which the victim's first read
+// of its save area is on AR.
+task automatic preempt_wait_restore(output bit passed);
+  pre_setup_t setup;
+  chr_scene_pkg::scene_pass_t pass;
+  longint unsigned latencies[$];
+  longint unsigned first;
+  longint unsigned start;
+  longint unsigned restore_read;
+  int index;
+
+  set_budget(800_000);
+  pass = wait_victim_pass(64, (NumLanes == 1) ? 32 : 64, 9);
+  pass.color_load = (tb_random(0, 1) == 1) ? LOAD_LOAD : LOAD_CLEAR;
+  pass.depth_load = (tb_random(0, 1) == 1) ? LOAD_LOAD : LOAD_CLEAR;
+  note($sformatf("victim color %s, depth %s", pass.color_load.name(), pass.depth_load.name()));
+  wait_scenes(setup, pass, 2);
+  wait_start(setup, PreSaveSize);
+
+  wait_dispatched(PreVictim, 50_000, first);
+  while (cycle < first + WaitFirstBell) @(posedge clk);
+  wait_bell(1, index);
+  wait_measure(index, 1, latencies);
+
+  // The victim's first read of its save area
+  start = cycle;
+  restore_read = 0;
+  while (restore_read == 0 && cycle - start < 300_000) begin
+    @(posedge clk);
+    if (m_axi_arvalid && int'(m_axi_arid) == PreVictim && pre_in_save(m_axi_araddr, m_axi_arlen)) begin
+      restore_read = cycle;
+    end
+  end
+  check(restore_read != 0, "the victim issued no read of its save area");
+  wait_bell(2, index);
+  if (index >= 0) begin
+    note($sformatf("restore read on AR in clock %0d, the second doorbell answered %0d clocks later",
+                   restore_read - test_start_cycle, bell_waits[index].answered - restore_read));
+  end
+  wait_measure(index, 2, latencies);
+
+  wait_finish(setup, setup.victim.result, latencies, 2);
+  check(pre_saves != 0, "no victim tile was saved");
+  passed = (test_failures == 0);
+endtask
+
+// TEST LIST
+task automatic preempt_wait_test_names(output string names[$]);
+  names = '{"preempt_wait_restarted", "preempt_wait_restore"};
+endtask
+
+task automatic run_preempt_wait_test(input string name, output bit found, output bit passed);
+  found = 1'b1;
+  passed = 1'b0;
+  pass_done_reset();
+  case (name)
+    "preempt_wait_restarted": preempt_wait_restarted(passed);
+    "preempt_wait_restore": preempt_wait_restore(passed);
+    default: found = 1'b0;
+  endcase
+  pre_watch = 1'b0;
+  render_texel_check = 1'b0;
+  if (found) passed = passed && (test_failures == 0);
+endtask
+
+/* verilator lint_on BLKSEQ */
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on WIDTHTRUNC */
+/* verilator lint_on WIDTHEXPAND */
