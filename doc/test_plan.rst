@@ -157,8 +157,9 @@ Test groups
        against the depths its blocks held since their clear (as the model draws the tile up
        to the cut, compared sorted because the record numbers its blocks by ``quad_block``),
        a restore while the save's write responses are held back, doorbells every 1,000
-       clocks that stop a victim tile before its PRIM_END on both builds, the delay from
-       doorbell to the priority tile's RASTER, the victim faulting or
+       clocks that stop a victim tile before its PRIM_END on both builds, the delay from the
+       doorbell's answer to the first priority quad on quad dispatch, also for a doorbell
+       during a victim tile's restart or restore, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older

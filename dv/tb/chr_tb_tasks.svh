@@ -690,6 +690,7 @@ always @(posedge clk) begin
         int unsigned c;
         int unsigned still_open[$];
         c = int'(disp[l].ctx);
+        still_open.delete();
         for (int i = 0; i < bell_open[c].size(); i++) begin
           if (disp[l].prim_id >= bell_waits[bell_open[c][i]].prim_low &&
               disp[l].prim_id <= bell_waits[bell_open[c][i]].prim_high) begin

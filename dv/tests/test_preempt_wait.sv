@@ -1,22 +1,16 @@
-// PREEMPTION WAIT
-// Context 0 is the victim and the last context the priority context. Both have weight 1 and a
-// quota of 256 quads, reads are answered 256 clocks after their address, write responses come
-// 5 to 30 clocks after the last beat and every quad returns 500 clocks after dispatch. The
-// expected images are the model's images of both scenes rendered without preemption.
 /* verilator lint_off WIDTHEXPAND */
 /* verilator lint_off WIDTHTRUNC */
 /* verilator lint_off UNUSEDSIGNAL */
 /* verilator lint_off BLKSEQ */
 
-localparam int unsigned WaitPriority = NumContexts - 1;
+localparam int unsigned WaitPriority = NumContexts - 1;  // beside victim context 0
 localparam int unsigned WaitFirstBell = 600;     // victim's first quad to the first doorbell
 localparam int unsigned WaitSecondBell = 1000;   // first priority quad to the second doorbell
 localparam longint unsigned WaitTimeout = 100_000;
 localparam logic [23:0] WaitPrimStep = 24'h01_0000;  // PRIM_ID range of each priority pass
 
 // SCENES
-// Three triangles over the pass, each leaving out a different corner of it, so that each
-// covers most of every tile.
+// Three triangles over the pass, each leaving out an eighth of it at a different corner.
 function automatic void wait_layer(inout chr_scene_pkg::scene_pass_t pass, input int layer,
                                    input int unsigned z, input int unsigned state);
   int w;
@@ -89,7 +83,8 @@ function automatic chr_scene_pkg::scene_pass_t wait_priority_pass(input int unsi
   return pass;
 endfunction
 
-// Both contexts built and modelled without preemption, with their targets.
+// Both contexts built and modelled without preemption, with their targets. The model's
+// images are those expected.
 task automatic wait_scenes(inout pre_setup_t setup, input chr_scene_pkg::scene_pass_t victim_pass,
                            input int unsigned bells);
   chr_scene_pkg::scene_pass_t passes[$];
@@ -108,7 +103,9 @@ task automatic wait_scenes(inout pre_setup_t setup, input chr_scene_pkg::scene_p
 endtask
 
 // STIMULUS
-// Model timing, memory and registers, then the victim's doorbell.
+// Reads are answered 256 clocks after their address, write responses come 5 to 30 clocks after
+// the last beat, and every quad returns 500 clocks after dispatch. Both contexts have weight 1
+// and a quota of 256 quads.
 task automatic wait_start(const ref pre_setup_t setup, input logic [31:0] save_size);
   models_benchmark_mode(256, 500);
   u_mem.set_latency(256, 256, 5, 30);
