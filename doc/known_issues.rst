@@ -25,10 +25,18 @@ Missed targets
   shorten the texture path. The cross path needs the slot job registered on the tile buffer's
   side.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_order, chr_raster,
-  chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no
-  unrouted net and a proof of equivalence (``make pnr-unit``). The others miss:
+  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_raster, chr_setup and
+  chr_tile_buf meet setup and hold at both corners with no router DRC fault, no unrouted net
+  and a proof of equivalence in their last layout (``make pnr-unit``). chr_regs, chr_dispatch
+  and chr_mem_port were laid out under the block-port budget, the others before it or with no
+  block port. The others miss:
 
+  - chr_order did not route under the block-port budget of its return channel. On the RTL of
+    commit 3f24ac1 with the layout settings of commit 4ff2256, the router ended its 64 passes
+    after 61 minutes with 295 DRC violations (184 shorts and one open) and an unrouted net, so
+    the flow stopped (``make pnr-unit UNIT=chr_order``, 2 threads, 5.7 GB peak). This was one
+    attempt, with no time left for a second. Its last passing layout, from the RTL of commit
+    c314838 under the old 300 ps budget on those pins, is the row of ``doc/results.rst``.
   - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
     at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
     reference is 188,156,859 in the equivalence checker's measure of a flat design, past its
@@ -39,7 +47,8 @@ Missed targets
     own netlist.
   - chr_tex_unit has not been laid out. Alone it has 573,634 cells from synthesis and meets the
     clock by 33.5 ps since its tag stage writes its lines a clock after the lookup (``make
-    synth-unit UNIT=chr_tex_unit``). The small build still has 473,747 cells (``BUILD=small``),
+    synth-unit UNIT=chr_tex_unit``), a figure taken before its request and return channels
+    took the block-port budget. The small build still has 473,747 cells (``BUILD=small``),
     so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58 minutes, so neither
     build fitted the time.
 - Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
@@ -356,10 +365,17 @@ Weaknesses
   of chr_order's 346,516 are hold buffers (``make pnr-unit``). A timing mode per corner would
   give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
+- A unit's pins that are block ports are laid out with the whole 1,510 ps that the block's
+  constraints leave inside the block (``doc/results.rst``). The top's wire from the block's pin
+  to the unit's pin gets no share of it, so the block's floorplan must put these units at the
+  edge beside their ports, or those paths miss by the wire's delay. Their port clock also
+  follows the unit's clock tree, as for the pins between units, while ``syn/chr_rbe.sdc`` gives
+  the block's port delays against ``core_clk`` with no latency. No layout of the whole block
+  has been made, so neither has been measured.
 - RAMs of type fakeregfile_128x64 are routed against a copy of the platform's abstract whose M4
   supply straps keep 0.072 um from the signal pins (``doc/results.rst``). The platform's own
   abstract breaks that rule at its pins, so a RAM built to it would need the same change.
-  The fast corner's hold margins are thin (4.7 ps on chr_dispatch, 10.5 ps on chr_hiz).
+  The fast corner's hold margins are thin (9.6 ps on chr_mem_port, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.
 - Mutant m43, which puts m22's subtract on the count of a lookup's allocations in the split

@@ -772,9 +772,37 @@ Layout
 ======
 
 Each unit of the top laid out alone at 2.6 ns from its synthesized netlist by the stock flow,
-with 300 ps maximum and 50 ps minimum port delays on a virtual clock that follows the clock
-tree, and 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large
-build). WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
+with 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large build). Port
+delays are given on a virtual clock that follows the clock tree. The period is split between the
+unit and the logic and wire outside its pins as below (``syn/chr_unit.sdc``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - pins
+     - maximum delay outside
+     - minimum delay outside
+     - left inside the unit
+   * - between two units
+     - 300 ps
+     - 50 ps
+     - 2,250 ps
+   * - ports of the block
+     - 1,040 ps
+     - 20 ps
+     - 1,510 ps
+
+The block's ports keep the budget of ``syn/chr_rbe.sdc``, 0.4 of the period outside the block.
+Its 50 ps minimum under 50 ps of hold uncertainty is given as 20 ps under the unit's 20 ps, which
+asks the same hold. These pins are the register slave and ``irq_o`` of chr_regs, the memory
+master of chr_mem_port, the dispatch channel of chr_dispatch, the return channel of chr_order and
+the request and return channels of chr_tex_unit. The units' reset comes from the reset
+synchronizer, a register of the block, and keeps the unit budget.
+
+A unit passes when every net is routed, the router reports no DRC violation, no setup or hold
+slack is negative at either corner and its routed netlist is proved equal to the RTL. ``make
+pnr-unit`` and ``make pnr`` fail otherwise, and also on a figure that is missing or cannot be
+read. WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
 area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
 uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
 (``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
@@ -806,13 +834,13 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_regs
-     - 13,578
-     - 1,902.8
-     - 53.6%
-     - +835.9
-     - +37.5
-     - +1,510.7
-     - +20.3
+     - 13,741
+     - 1,929.0
+     - 54.4%
+     - +798.0
+     - +32.5
+     - +1,204.5
+     - +20.8
      - 0
      - 0
      - proved
@@ -828,13 +856,13 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_dispatch (9 RAMs)
-     - 76,157
-     - 10,891.4
-     - 51.3%
-     - +661.5
-     - +28.7
-     - +1,644.1
-     - +4.7
+     - 74,491
+     - 10,725.1
+     - 50.6%
+     - +628.2
+     - +51.3
+     - +1,035.3
+     - +15.8
      - 0
      - 0
      - proved
@@ -872,13 +900,13 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_mem_port (59 RAMs)
-     - 180,485
-     - 40,340.9
-     - 51.2%
-     - +320.0
-     - +35.4
-     - +1,154.9
-     - +14.5
+     - 175,656
+     - 39,721.8
+     - 50.4%
+     - +301.1
+     - +34.0
+     - +1,029.0
+     - +9.6
      - 0
      - 0
      - proved
@@ -944,19 +972,26 @@ is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,55
 even with wires allowed off their tracks, and chr_order had 8,675 after six router passes, 8,608 of
 them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um
 from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
-chr_order then routed clean.
+chr_order then routed clean. The platform's abstract still has its straps there, so the copy is
+read by every layout. The layout has no other change to a macro or to the routed metal.
 
-chr_ctx_sched, chr_zs, chr_mem_port and chr_order were laid out from the RTL of
-commit c314838 with the hold repair above. chr_tile_fetch was laid out again once its stream
-buffer kept only the decoded words of a record, in 15.0 minutes on 2 threads, and its routed
-netlist was then proved equal to the RTL. Before, synthesis had removed two unread RAMs that
-the RTL kept, and the check gave no answer. chr_cmd, chr_regs, chr_hiz and chr_dispatch were laid
-out from earlier RTL without it, and chr_dispatch also before the port clock followed the clock
-tree's latency. Hold buffers are 8,095 of chr_ctx_sched's cells, 42,361 of chr_zs's, 35,669 of
-chr_mem_port's and 88,341 of chr_order's. A run took 7.6 minutes for chr_ctx_sched, 8.1 for chr_zs,
-9.3 for chr_mem_port and 38.7 for chr_order on 3 threads of a shared machine. chr_ctx_sched was
-laid out again from the RTL of commit 1f79ecb, whose scheduler files are those of c314838, and
-gave the same figures in 4.5 minutes on 2 threads.
+chr_regs, chr_dispatch and chr_mem_port were laid out under the block-port budget from the RTL
+of commit 3f24ac1 with the layout settings of commit 07c2351, on 2 threads. A run took 3.0
+minutes for chr_regs, 12.1 for chr_dispatch and 17.0 for chr_mem_port, and 705, 8,829 and
+29,944 of their cells are hold buffers. The equivalence check's peak memory, as eqcheck reports
+it, was 0.6, 2.7 and 2.6 GB.
+
+chr_ctx_sched, chr_zs and chr_order were laid out from the RTL of commit c314838 with the hold
+repair above, and chr_order before its return channel took the block-port budget. Under that
+budget chr_order did not route (``doc/known_issues.rst``).
+chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
+record, in 15.0 minutes on 2 threads, and its routed netlist was then proved equal to the RTL.
+Before, synthesis had removed two unread RAMs that the RTL kept, and the check gave no answer.
+chr_cmd and chr_hiz were laid out from earlier RTL without it. Hold buffers are 8,095 of
+chr_ctx_sched's cells, 42,361 of chr_zs's and 88,341 of chr_order's. A run took 7.6 minutes for
+chr_ctx_sched, 8.1 for chr_zs and 38.7 for chr_order on 3 threads of a shared machine.
+chr_ctx_sched was laid out again from the RTL of commit 1f79ecb, whose scheduler files are those
+of c314838, and gave the same figures in 4.5 minutes on 2 threads.
 
 chr_raster, chr_setup, chr_rop and chr_tile_buf were laid out whole from the RTL of commit
 1f79ecb, with the same settings. Synthesis gave them 165,236, 171,952, 305,305 and 312,354 cells,
