@@ -42,12 +42,14 @@ Missed targets
     synth-unit UNIT=chr_tex_unit``). The small build still has 473,747 cells (``BUILD=small``),
     so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58 minutes, so neither
     build fitted the time.
-- Preemption in the isolation scene: the priority context's first tile enters RASTER 7,709
-  clocks after its doorbell on the large build and 12,550 on the small, against 6,000
-  (``+iso_split`` of ``isolation``). A stop leaves the victim's blocks already queued in the
-  rasterizer's lanes (up to 16 per lane), and they and the drain pass chr_order at the victim's
-  quota and texture pace. ``preempt_latency`` and ``preempt_restart`` meet the target on both
-  builds.
+- Preemption latency, counted from the doorbell's answer to the first priority quad on quad
+  dispatch: in the isolation scene the priority context's first quad comes 7,773 and 14,973
+  clocks after its two doorbells on the large build and 21,162 and 21,391 on the small,
+  against 6,000 (``make test``, ``isolation``, which prints the figure and does not check it).
+  A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
+  lane), and they and the drain pass chr_order at the victim's quota and texture pace.
+  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds
+  (Failing tests). ``preempt_latency`` and ``preempt_restart`` meet it on both builds.
 - Isolation passes by a small margin: 0.918 on the large build and 0.908 on the small against
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
@@ -88,21 +90,19 @@ Missed targets
 
   - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
     loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
-    slots, both protected, loading from a debt of about 25 KB. The next priority tile entered
-    RASTER 34,466 and 35,242 clocks after its doorbell on the large build, against 6,000,
-    and 31,124 clocks on the small build in ``review4_regulated_protect``. In
-    ``review4_regulated_store`` on the small build the second doorbell came while the first
-    save was still being written, and the priority tile waited 12,402 clocks, while the
-    victim's dropped tile, protected, loaded in PREPARE at the victim's rate. A trial
-    scheduler that lets a context hold one protected tile at a time, and lets a priority tile
-    in PREPARE enter RASTER ahead of an older tile still in PREPARE, passed
-    ``review4_regulated_protect`` on both builds (412 and 536 clocks) and the preemption tests.
+    slots, both protected, loading from a debt of about 25 KB. The second priority pass
+    offered its first quad 31,307 clocks after its doorbell in ``review4_regulated_protect``
+    and 31,295 in ``review4_regulated_store`` on the large build, and 33,613 and 32,152 on the
+    small, against 6,000. A trial scheduler that lets a context hold one protected tile at a
+    time, and lets a priority tile in PREPARE enter RASTER ahead of an older tile still in
+    PREPARE, passed ``review4_regulated_protect`` on both builds (412 and 536 clocks, then
+    counted to the priority tile's RASTER) and the preemption tests.
     It was not merged, because the specification keeps tiles in grant order into RASTER and the
     victim's cost bound was not rechecked with its grant held back.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in
-    PREPARE. The priority tile takes a slot but is still in PREPARE 24,000 clocks after the
-    doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
+    PREPARE. The priority tile takes a slot but is still in PREPARE, with no quad offered,
+    24,000 clocks after the doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
     the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
     ``review4_regulated_protect`` the doorbell after a save found both victim slots
     protected, so R4-2 does not arise there.
@@ -117,10 +117,10 @@ Missed targets
     context had a tile to grant again. The other preemption tests pass with it, so the
     scheduler is left as it is until both tests follow the rule.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
-    pixel with 16 probes on two levels, and the priority tile entered RASTER 13,560 and
-    12,291 clocks after its doorbells, against 6,000. The stopped tiles had no triangle left,
-    so nothing was saved, and the wait was their drain of textured quads and their stores. The
-    small build, with 4 probes, met the target (4,955 and 4,343 clocks).
+    pixel with 16 probes on two levels, and the priority passes offered their first quads
+    13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
+    triangle left, so nothing was saved, and the wait was their drain of textured quads and
+    their stores. The small build, with 4 probes, met the target (5,260 and 4,370 clocks).
   - R4-5, R4-6 and R4-8 pass their tests (``review4_restore_starve``, ``review4_halt_loads``,
     ``review4_halt_fetch``, ``review4_restore_rate``), and R4-6 does not occur in the RTL, which
     holds a halted slot's release until its reads are back (``doc/design_review.rst``).
@@ -183,11 +183,13 @@ does not fail on them.
   the preemption latency of 6,000 clocks, counted to the first priority quad on quad
   dispatch. In ``preempt_wait_restarted`` the victim has no save area and one tile of 14
   layers, and the second doorbell, rung 1,000 clocks after the first priority pass's first
-  quad, waited 15,405 clocks on the large build and 16,356 on the small. In
-  ``preempt_wait_restore`` the victim has a save area and a pass of 2x2 tiles (2x1 on the
-  small build) of 9 layers. The doorbell 600 clocks after its first quad waited 10,716 and
-  12,778 clocks, and the doorbell rung at its first restore read 14,344 on the large build and
-  4,388 on the small.
+  quad, waited 15,405 clocks on the large build and 16,356 on the small (the first waited
+  1,253 and 1,049, with a slot free). In ``preempt_wait_restore`` the victim has a save area
+  and a pass of 2x2 tiles (2x1 on the small build) of 9 layers. The doorbell 600 clocks after
+  its first quad waited 10,716 and 12,778 clocks, and the doorbell rung at its first restore
+  read 14,344 on the large build and 4,388 on the small. On both builds two stops of victim
+  tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
+  and pass ends match the model.
 
 CI time
 =======

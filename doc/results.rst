@@ -42,19 +42,38 @@ Performance
      - 0
      - 0
      - ``make test`` (``handover_no_bubble``)
-   * - preemption latency, doorbell to the priority tile's RASTER, worst and mean of 18
-       doorbells, upper half of the fill scene rendered twice as the victim, at 500 clocks of
-       shader latency
-     - 2,202 and 1,309 clocks
-     - 3,463 and 1,786 clocks
+   * - preemption latency, from the doorbell's answer to the first priority quad on quad
+       dispatch, worst and mean of 18 doorbells, upper half of the fill scene rendered twice
+       as the victim, at 500 clocks of shader latency
+     - 2,806 and 1,735 clocks
+     - 4,051 and 2,174 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
-   * - preemption latency, worst of 12 doorbells rung after the victim's PRIM_END, victim
-       without a save area
-     - 3,921 clocks
-     - 3,686 clocks
+   * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
+       victim without a save area
+     - 4,164 and 2,177 clocks
+     - 3,833 and 2,001 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
+   * - preemption latency of two doorbells, victim of one tile of 14 layers without a save
+       area, the second doorbell 1,000 clocks after the first priority pass's first quad
+     - 1,253 and 15,405 clocks
+     - 1,049 and 16,356 clocks
+     - 6,000 clocks
+     - ``make test`` (``preempt_wait_restarted``)
+   * - preemption latency of two doorbells, victim of 2x2 tiles (2x1 on the small build) of 9
+       layers with a save area, the first doorbell 600 clocks after its first quad and the
+       second at its first restore read
+     - 10,716 and 14,344 clocks
+     - 12,778 and 4,388 clocks
+     - 6,000 clocks
+     - ``make test`` (``preempt_wait_restore``)
+   * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
+       worst and mean
+     - 14,973 and 11,373 clocks
+     - 21,391 and 21,276 clocks
+     - 6,000 clocks
+     - ``make test`` (``isolation``)
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
      - 1,990 clocks
      - 3,831 clocks
