@@ -216,6 +216,17 @@ Second review
        beside another context's stores and beside a slot held in DRAIN) and the memory-port
        unit test, whose read-room phase checks that a read client offers a context's request
        only while the port has room for that context.
+   * - S7
+     - Context 0 holds its one miss entry on a line read of 4,000 clocks, and its next lookups
+       allocate nothing. Every release of a last pin woke it, context 1's releases on its own
+       ways included, so it retried in one turn of three and context 1, which hits on every
+       clock, kept 76% of its requests.
+     - isolation breach
+     - A blocked context records whether it lacked a way, a free entry of a bank or room in
+       its own share, and only a release in its ways, a fill's end or its own fill's end
+       wakes it, as doc/interface.rst (Texture units) states.
+     - ``mutants_tex_blocked`` and ``mutants_tex_blocked_half`` (4,000 of 4,000 and 2,000 of
+       2,000 requests kept on both builds), ``tb_chr_tex_cache``.
 
 Third review
 ============

@@ -1445,6 +1445,17 @@ only its own requests:
   unit's 64 miss entries, and at most a quarter of MISS_SHARE, rounded up, of the 16 entries
   of each cache bank. With shares that are multiples of 4 and add up to 64 or less, no
   context waits for an entry that another context holds.
+- The tag stage looks up the contexts' steps in turn. A context whose lookup could neither
+  hit nor allocate a line takes no further turn until an event that may give it what it
+  lacked:
+
+  - a line of one of its ways loses its last pin, if it lacked a free way,
+  - any line fill ends, if the bank had no free miss entry,
+  - one of its own line fills ends, if it held MISS_SHARE entries or its limit in the bank,
+  - any context's lines are invalidated, or its TEX_WAYS or MISS_SHARE changes.
+
+  A context that waits for a line fill therefore takes no turn from a context whose lines
+  are present.
 - Both read clients work as chr_mem_port describes for a client that serves several
   contexts: a fill's read is offered only while the port has room for its context at that
   client, so a context that waits for tokens never holds a client. The line reads of one

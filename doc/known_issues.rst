@@ -144,15 +144,6 @@ does not fail on them.
   and on how long the other's first tile waits in PREPARE. The specification does not require
   the contexts' texture work to overlap, and the test's scene does not force it.
 
-- ``mutants_tex_blocked`` on both builds. A context that offers a trilinear request on warm
-  lines of its own ways every clock was served 4,000 requests in 4,000 clocks alone, and
-  3,045 (3,046 on the small build) beside a context with a miss share of one, whose lookups
-  allocate nothing while its one line read takes 4,000 clocks. That is 76% against the 90% of
-  the isolation requirement. A blocked context is woken by every release of a line's last
-  pin, the measured context's included, which may let it take turns of the tag stage again.
-  This was not traced in the waveforms. At a request every other clock
-  (``mutants_tex_blocked_half``) the measured context kept 1,843 of 2,000 on the large build
-  and 2,000 on the small.
 - ``shared_tex_lines`` on both builds. Context 0's texture misses take a mean of 324.6 clocks
   (worst 520) beside a context regulated to 1 byte per clock, against 110.0 alone (330.6 and
   526 against 112.0 on the small build). Both contexts keep MISS_SHARE at its reset value of
@@ -328,9 +319,6 @@ Weaknesses
   kills m42 only at some seeds, because that fault shows only where updates of different
   depths reach one block in the same clock before a cut: on the present RTL seeds 2, 4, 6, 7
   and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
-- ``mutants_tex_blocked_half`` passes with a thin margin on the large build, where the
-  measured context kept 1,843 of its 2,000 requests against the 1,800 it needs. m44 leaves it
-  1,420.
 - ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
   fault record only where another context's fault is held in the same clocks. On the present
   RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The

@@ -178,6 +178,12 @@ port's per-context ready, the per-context descriptor fills and the cache's minor
      - 56.0/56 and 56.1/60
      - 56.0/56 and 56.8/107
 
+Beside a context whose lookups allocate nothing, because its miss share of one entry waits on
+a line read of 4,000 clocks, a context that offers a trilinear request on warm lines of its own
+ways every clock kept all 4,000 requests it was served alone in 4,000 clocks, and at one
+request every other clock all 2,000, on both builds (``make test``, ``mutants_tex_blocked``
+and ``mutants_tex_blocked_half``).
+
 The shared client tests (``make test``, ``shared_*``) flood one client of the texture units or
 the memory port from a regulated context and time context 0 there, alone and beside it (mean
 and worst clocks, or the throughput ratio):
@@ -269,7 +275,7 @@ Verification
        and the m03 proof fails with m04's fault. m33 is killed by the unit bench
        ``tb_chr_hiz``. m43, m44 and m45 put back the faults of m22, m23 and m14, which left the
        table when their lines went (``doc/test_plan.rst``). m44 is killed by
-       ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 1,843 on the RTL)
+       ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 2,000 on the RTL)
        and m45 by ``mutants_hiz_tie``. m42 runs ``preempt_hiz_record`` at seed 2 and m29
        ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
        ``.ci/run`` runs the whole table with its proofs.

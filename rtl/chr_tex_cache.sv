@@ -204,8 +204,9 @@ module chr_tex_cache
   logic [BankWidth-1:0] done_bank_q;
   logic [LineIdxWidth-1:0] done_slot_q;
   logic done_err_q;
-  /* verilator lint_off UNUSEDSIGNAL */  // the owner is kept with the line
   ctx_t done_ctx;
+  ctx_t done_ctx_q;
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [TexBanks-1:0][MissPerBank-1:0] entry_busy;
   logic [TexBanks-1:0][$clog2(MissPerBank)-1:0] alloc_entry;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -258,6 +259,7 @@ module chr_tex_cache
     done_bank_q <= done_bank;
     done_slot_q <= done_slot;
     done_err_q  <= done_err;
+    done_ctx_q  <= done_ctx;
   end
 
   // TAG STAGE
@@ -299,6 +301,7 @@ module chr_tex_cache
       .done_bank_i     (done_bank_q),
       .done_slot_i     (done_slot_q),
       .done_err_i      (done_err_q),
+      .done_ctx_i      (done_ctx_q),
       .unpin_valid_i   (unpin_valid),
       .unpin_slot_i    (unpin_slot),
       .present_o       (present)

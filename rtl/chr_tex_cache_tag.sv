@@ -37,6 +37,7 @@ module chr_tex_cache_tag
     input  logic                                               done_valid_i,
     input  logic        [   BankWidth-1:0]                     done_bank_i,
     input  logic        [LineIdxWidth-1:0]                     done_slot_i,
+    input  ctx_t                                               done_ctx_i,
     input  logic                                               done_err_i,
 
     // DATA STAGE
@@ -66,6 +67,10 @@ module chr_tex_cache_tag
   logic [NumContexts-1:0][TexBanks-1:0] served_q;
   logic [NumContexts-1:0] blocked_d;
   logic [NumContexts-1:0] blocked_q;
+  tex_block_cause_t [NumContexts-1:0] cause_d;
+  tex_block_cause_t [NumContexts-1:0] cause_q;
+  logic [NumContexts-1:0][7:0] way_mask_q;  // to see a change of the configuration
+  logic [NumContexts-1:0][6:0] miss_share_q;
   tex_age_t age_d;
   tex_age_t age_q;
 
@@ -408,8 +413,16 @@ module chr_tex_cache_tag
   end
 
   // BLOCKING
-  logic wake;
+  // A context whose lookup served nothing takes no turn until an event that can supply what it
+  // lacked. Waking it on every release let it retry on another context's lines, and each
+  // retry cost that context a turn and a gap that released its line again.
   logic [TexBanks-1:0] unpin_last;
+  logic [NumContexts-1:0] unpin_in_ways;
+  logic [NumContexts-1:0] fill_own;
+  logic [NumContexts-1:0] cfg_changed;
+  logic [NumContexts-1:0] wake;
+  tex_block_cause_t cause;
+  logic wake_tagged;
 
   always_comb begin
     // A step of the previous clock on the same line holds it pinned.
@@ -419,14 +432,70 @@ module chr_tex_cache_tag
     end
   end
 
-  assign wake = done_valid_i || (unpin_last != '0) || (invalidate_i != '0);
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      unpin_in_ways[c] = 1'b0;
+      for (int b = 0; b < TexBanks; b++) begin
+        if (unpin_last[b] && way_mask_i[c][unpin_slot_q[b][WayWidth-1:0]]) begin
+          unpin_in_ways[c] = 1'b1;
+        end
+      end
+      fill_own[c] = done_valid_i && (done_ctx_i == ctx_t'(c));
+      cfg_changed[c] = (way_mask_i[c] != way_mask_q[c]) || (miss_share_i[c] != miss_share_q[c]);
+    end
+  end
+
+  function automatic logic wakes(input tex_block_cause_t lack, input logic any_event,
+                                 input logic way_event, input logic entry_event,
+                                 input logic share_event);
+    return any_event || (lack.way && way_event) || (lack.entry && entry_event) ||
+        (lack.share && share_event);
+  endfunction
 
   always_comb begin
-    blocked_d = wake ? '0 : blocked_q;
+    for (int c = 0; c < NumContexts; c++) begin
+      wake[c] = blocked_q[c] && wakes(
+        cause_q[c],
+        (invalidate_i != '0) || cfg_changed[c],
+        unpin_in_ways[c],
+        done_valid_i,
+        fill_own[c]
+      );
+    end
+  end
+
+  // Causes of the banks to tag. A bank with a free entry lacked a way.
+  always_comb begin
+    cause = '0;
+    for (int b = 0; b < TexBanks; b++) begin
+      if (todo[b]) begin
+        if (!bank_room[b] || !room_above[0]) begin
+          cause.share = 1'b1;
+        end else if (!bank_free_i[b]) begin
+          cause.entry = 1'b1;
+        end else begin
+          cause.way = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign wake_tagged = wakes(
+      cause,
+      (invalidate_i != '0) || cfg_changed[ctx_idx],
+      unpin_in_ways[ctx_idx],
+      done_valid_i,
+      fill_own[ctx_idx]
+  );
+
+  always_comb begin
+    blocked_d = blocked_q & ~wake;
+    cause_d   = cause_q;
     served_d  = served_q;
     // A release in this clock came too late for this lookup, so it wins.
-    if (active && any_todo && (served == '0) && !wake) begin
+    if (active && any_todo && (served == '0) && !wake_tagged) begin
       blocked_d[ctx_idx] = 1'b1;
+      cause_d[ctx_idx]   = cause;
     end
     if (push) begin
       served_d[ctx_idx] = finish ? '0 : (served_q[ctx_idx] | served);
@@ -504,6 +573,9 @@ module chr_tex_cache_tag
       victim_ptr_q       <= '0;
       served_q           <= '0;
       blocked_q          <= '0;
+      cause_q            <= '0;
+      way_mask_q         <= '0;
+      miss_share_q       <= '0;
       age_q              <= '0;
       win_head_q         <= '0;
       win_count_q        <= '0;
@@ -520,6 +592,9 @@ module chr_tex_cache_tag
       victim_ptr_q       <= victim_ptr_d;
       served_q           <= served_d;
       blocked_q          <= blocked_d;
+      cause_q            <= cause_d;
+      way_mask_q         <= way_mask_i;
+      miss_share_q       <= miss_share_i;
       age_q              <= age_d;
       win_head_q         <= win_head_d;
       win_count_q        <= win_count_d;
@@ -580,6 +655,14 @@ module chr_tex_cache_tag
           pin_at_limit = 1'b1;
         end
       end
+    end
+  end
+
+  logic [NumContexts-1:0] blocked_causeless;
+
+  always_comb begin
+    for (int c = 0; c < NumContexts; c++) begin
+      blocked_causeless[c] = blocked_q[c] && (cause_q[c] == '0);
     end
   end
 
@@ -660,6 +743,8 @@ module chr_tex_cache_tag
   `CHR_ASSERT(push_has_room, push |-> step_room_i[ctx_idx])
   `CHR_ASSERT(push_when_served, push == (active && ((served != '0) || !any_todo)))
   `CHR_ASSERT(one_context_granted, $onehot0(gnt))
+  `CHR_ASSERT(tagged_context_not_blocked, t2_valid_q |-> !blocked_q[ctx_idx])
+  `CHR_ASSERT(blocked_for_a_cause, blocked_causeless == '0)
   `CHR_ASSERT(tagged_part_in_window, t2_valid_q |-> (win_count_q[ctx_idx] != 2'd0))
   `CHR_ASSERT(
       read_matches_part,

@@ -151,6 +151,13 @@ package chr_tex_pkg;
     logic [AgeWidth-1:0] minor;
   } tex_age_t;
 
+  // WHAT A BLOCKED CONTEXT WAITS FOR
+  typedef struct packed {
+    logic way;    // a free way of its set, released by a last unpin in its mask
+    logic entry;  // a free miss entry of a bank, released by any fill
+    logic share;  // room in its own share or bank limit, released by its own fill
+  } tex_block_cause_t;
+
   // TAGGED STEP, TAG STAGE TO DATA STAGE
   typedef struct packed {
     logic                                last;
