@@ -9,7 +9,9 @@ module tb_chr_tile_buf;
   localparam int NumDrops = 12;
   localparam int NumWrapDrops = 32;  // drops that bring a slot's generation round
   localparam int NumHalts = 4;
-  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + 2;
+  localparam int NumClearRounds = 6;  // release clocks swept to line up both slots' clears
+  localparam int BothJobs = 2 + 3 + 3 * NumClearRounds;
+  localparam int TotalJobs = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + BothJobs + 2;
   localparam int WritesPerJob = 40;
   localparam format_e Formats[8] = '{FMT_RGBA8, FMT_SRGB8_A8, FMT_RGB565, FMT_RGBA4, FMT_RGB10A2,
                                      FMT_R8, FMT_RG8, FMT_RGBA16F};
@@ -150,16 +152,21 @@ module tb_chr_tile_buf;
 
   // Read responder: requests in order, beats with random gaps
   mem_rd_req_t read_queue[$];
-  int          read_beat = 0;
+  int          read_beats[$];  // beats sent of each queued read
   logic [NumContexts-1:0] rd_drop;
   int          drop_pulses = 0;
   ctx_t        drop_ctx = '0;
   bit          read_hold = 1'b0;  // no beats while set
+  bit          read_steady = 1'b0;  // every request taken at once and a beat every clock
+  bit          read_mix = 1'b0;  // beats of the oldest read of another context go in between
+  bit          read_turn = 1'b0;
+  bit          port_stall = 1'b0;  // no request taken while set
   int          reads_taken = 0;
 
   always @(posedge clk_i) begin
     if (rd_req_valid && rd_req_ready) begin
       read_queue.push_back(rd_req);
+      read_beats.push_back(0);
       reads_taken++;
       checks++;
       if ((int'(rd_req.len) + 1) * BeatBytes > 4096) begin
@@ -180,24 +187,39 @@ module tb_chr_tile_buf;
     if (rd_rsp_valid && rd_rsp_ready) begin
       rd_rsp_valid <= 1'b0;
     end
-    rd_req_ready <= ($urandom_range(3, 0) != 0);
+    rd_req_ready <= !port_stall && (read_steady || ($urandom_range(3, 0) != 0));
     if ((!rd_rsp_valid || rd_rsp_ready) && (read_queue.size() != 0) && !read_hold &&
-        ($urandom_range(4, 0) != 0)) begin
+        (read_steady || ($urandom_range(4, 0) != 0))) begin
       mem_rd_rsp_t beat;
-      beat = '0;
-      beat.ctx = read_queue[0].ctx;
-      beat.tag = read_queue[0].tag;
-      for (int index = 0; index < BeatBytes; index++) begin
-        beat.data[8*index+:8] = read_byte(read_queue[0].addr + 32'(BeatBytes * read_beat + index));
+      int          pick;
+
+      // Responses return in order within a context and in any order across contexts
+      pick = 0;
+      if (read_mix && read_turn) begin
+        for (int index = 1; index < read_queue.size(); index++) begin
+          if (read_queue[index].ctx != read_queue[0].ctx) begin
+            pick = index;
+            break;
+          end
+        end
       end
-      beat.last = (read_beat == int'(read_queue[0].len));
+      read_turn = !read_turn;
+
+      beat = '0;
+      beat.ctx = read_queue[pick].ctx;
+      beat.tag = read_queue[pick].tag;
+      for (int index = 0; index < BeatBytes; index++) begin
+        beat.data[8*index+:8] = read_byte(read_queue[pick].addr +
+                                          32'(BeatBytes * read_beats[pick] + index));
+      end
+      beat.last = (read_beats[pick] == int'(read_queue[pick].len));
       rd_rsp <= beat;
       rd_rsp_valid <= 1'b1;
       if (beat.last) begin
-        void'(read_queue.pop_front());
-        read_beat = 0;
+        read_queue.delete(pick);
+        read_beats.delete(pick);
       end else begin
-        read_beat++;
+        read_beats[pick]++;
       end
     end
   end
@@ -671,12 +693,21 @@ module tb_chr_tile_buf;
   end
 
   // PREPARE AND HIZ MONITORS
-  hiz_set_t hiz_sets[$];
-  int       done_count[NumSlots];
+  typedef struct packed {
+    slot_t  slot;
+    depth_t z;
+  } hiz_clear_t;
+
+  hiz_set_t   hiz_sets[$];
+  hiz_clear_t hiz_clears[$];
+  int         done_count[NumSlots];
 
   always @(posedge clk_i) begin
     if (rst_ni && hiz_set_valid) begin
       hiz_sets.push_back(hiz_set);
+    end
+    if (rst_ni && hiz_clr_valid) begin
+      hiz_clears.push_back('{slot: hiz_clr_slot, z: hiz_clr_z});
     end
     if (rst_ni && prep_done) begin
       done_count[prep_done_slot]++;
@@ -864,6 +895,157 @@ module tb_chr_tile_buf;
     end
   endtask
 
+  // Sets of one job's slot, leaving the other slot's sets queued
+  task automatic check_slot_sets(input int index, input string what,
+                                 input hiz_bound_t [NumBlocks-1:0] bounds,
+                                 input bit [NumBlocks-1:0] blocks);
+    hiz_set_t own[$];
+    hiz_set_t others[$];
+    foreach (hiz_sets[position]) begin
+      if (hiz_sets[position].slot == jobs[index].job.slot) begin
+        own.push_back(hiz_sets[position]);
+      end else begin
+        others.push_back(hiz_sets[position]);
+      end
+    end
+    hiz_sets = own;
+    check_hiz_sets(index, what, bounds, blocks);
+    hiz_sets = others;
+  endtask
+
+  // Exactly one clear of the job's slot with its clear depth, or none after a depth load
+  task automatic check_slot_clear(input int index, input string what);
+    int count;
+    int expected;
+    count = 0;
+    expected = (jobs[index].job.pass.depth_load != LOAD_LOAD) && !jobs[index].job.restore;
+    foreach (hiz_clears[position]) begin
+      if (hiz_clears[position].slot != jobs[index].job.slot) begin
+        continue;
+      end
+      count++;
+      checks++;
+      if (hiz_clears[position].z !== jobs[index].job.pass.clear_depth) begin
+        errors++;
+        $error("job %0d %s: HiZ clear of slot %0d to %h, expected %h", index, what,
+               jobs[index].job.slot, hiz_clears[position].z, jobs[index].job.pass.clear_depth);
+      end
+    end
+    checks++;
+    if (count != expected) begin
+      errors++;
+      $error("job %0d %s: %0d HiZ clears of slot %0d, expected %0d", index, what, count,
+             jobs[index].job.slot, expected);
+    end
+  endtask
+
+  // A prepare that does not wait for its done. The valid is cleared after the clock edge, so
+  // that an offer right after it does not write it twice in the edge's time step.
+  task automatic offer(input int index);
+    prep <= jobs[index].job;
+    prep_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!prep_ready) begin
+      @(posedge clk_i);
+    end
+    #1;
+    prep_valid = 1'b0;
+  endtask
+
+  task automatic drop_slot(input slot_t slot);
+    #1;
+    prep_drop = 1'b1;
+    prep_drop_slot = slot;
+    @(posedge clk_i);
+    #1;
+    prep_drop = 1'b0;
+  endtask
+
+  // Discarding store, acknowledged once for the slot's context
+  task automatic release_slot(input slot_t slot, input ctx_t ctx, input string what);
+    int base;
+    base = acked;
+    acked_ctx.delete();
+    store_slot <= slot;
+    store_ctx <= ctx;
+    store_discard <= 1'b1;
+    store_valid <= 1'b1;
+    @(posedge clk_i);
+    while (!store_ready) begin
+      @(posedge clk_i);
+    end
+    store_valid <= 1'b0;
+    store_discard <= 1'b0;
+    while (acked == base) begin
+      @(posedge clk_i);
+    end
+    checks++;
+    if (acked_ctx[0] != ctx) begin
+      errors++;
+      $error("%s: release of slot %0d acknowledged for ctx %0d, not ctx %0d", what, slot,
+             acked_ctx[0], ctx);
+    end
+  endtask
+
+  // Prepare, plane writes and save of a job, then its flagged words spoiled for a restore
+  task automatic save_and_spoil(input int index, output hiz_bound_t [NumBlocks-1:0] bounds);
+    resume_t resume;
+    int      base;
+    prepare(index);
+    plane_writes(index);
+    for (int block = 0; block < NumBlocks; block++) begin
+      depth_t low;
+      depth_t high;
+      low = depth_t'($urandom);
+      high = depth_t'($urandom);
+      bounds[block].zmin = (low < high) ? low : high;
+      bounds[block].zmax = (low < high) ? high : low;
+    end
+    hiz_bounds[jobs[index].job.slot] = bounds;
+    resume.rec = 16'($urandom);
+    resume.block = block_t'($urandom);
+    resume.state = 8'($urandom);
+    base = acked;
+    save(index, resume);
+    while (acked != base + 1) begin
+      @(posedge clk_i);
+    end
+    save_expected = 1'b0;
+    save_low = '0;
+    save_high = '0;
+    check_save_area(index, resume, bounds);
+    hiz_bounds[jobs[index].job.slot] = '0;
+    spoil_flagged_words(index);
+  endtask
+
+  // Store of a prepared job and a check of its tile in memory
+  task automatic store_and_check(input int index);
+    int base;
+    base = acked;
+    open_window(index);
+    store(index);
+    while (acked != base + 1) begin
+      @(posedge clk_i);
+    end
+    check_memory(index);
+  endtask
+
+  task automatic wait_done(input int dones[NumSlots], input int limit, input string what);
+    int waited;
+    waited = 0;
+    while (((done_count[0] == dones[0]) || (done_count[1] == dones[1])) && (waited < limit)) begin
+      @(posedge clk_i);
+      waited++;
+    end
+    repeat (20) @(posedge clk_i);
+    checks++;
+    if ((done_count[0] != dones[0] + 1) || (done_count[1] != dones[1] + 1)) begin
+      errors++;
+      $error("%s: %0d and %0d prepare done pulses of slots 0 and 1, expected one each", what,
+             done_count[0] - dones[0], done_count[1] - dones[1]);
+    end
+  endtask
+
   // RUN
   // The next job's prepare overlaps the store of the previous one, in the other slot.
   initial begin
@@ -908,34 +1090,10 @@ module tb_chr_tile_buf;
     // slot have changed, and the restored bank is then stored.
     for (int test = 0; test < NumSaves; test++) begin
       int                         index;
-      resume_t                    resume;
       hiz_bound_t [NumBlocks-1:0] bounds;
       index = NumJobs + test;
       build_job(index);
-      prepare(index);
-      plane_writes(index);
-      for (int block = 0; block < NumBlocks; block++) begin
-        depth_t low;
-        depth_t high;
-        low = depth_t'($urandom);
-        high = depth_t'($urandom);
-        bounds[block].zmin = (low < high) ? low : high;
-        bounds[block].zmax = (low < high) ? high : low;
-      end
-      hiz_bounds[jobs[index].job.slot] = bounds;
-      resume.rec = 16'($urandom);
-      resume.block = block_t'($urandom);
-      resume.state = 8'($urandom);
-      save(index, resume);
-      while (acked != NumJobs + test * 2 + 1) begin
-        @(posedge clk_i);
-      end
-      save_expected = 1'b0;
-      save_low = '0;
-      save_high = '0;
-      check_save_area(index, resume, bounds);
-      hiz_bounds[jobs[index].job.slot] = '0;
-      spoil_flagged_words(index);
+      save_and_spoil(index, bounds);
 
       jobs[index].job.slot = slot_t'($urandom_range(NumSlots - 1, 0));
       jobs[index].job.restore = 1'b1;
@@ -1237,6 +1395,186 @@ module tb_chr_tile_buf;
         @(posedge clk_i);
       end
       check_memory(next);
+    end
+
+    // Both slots at once
+    // Two restores of different contexts read with their beats interleaved, so
+    // that both engines send bounds in the same clocks and one of them waits.
+    begin
+      int                         first;
+      int                         second;
+      int                         dones[NumSlots];
+      hiz_bound_t [NumBlocks-1:0] first_bounds;
+      hiz_bound_t [NumBlocks-1:0] second_bounds;
+      first = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts;
+      second = first + 1;
+      build_job(first);
+      build_job(second);
+      jobs[first].job.slot = 0;
+      jobs[second].job.slot = 1;
+      jobs[second].job.pass.ctx = jobs[first].job.pass.ctx ^ ctx_t'(1);
+      save_and_spoil(first, first_bounds);
+      save_and_spoil(second, second_bounds);
+
+      jobs[first].job.slot = 1;
+      jobs[second].job.slot = 0;
+      jobs[first].job.restore = 1'b1;
+      jobs[second].job.restore = 1'b1;
+      dones = done_count;
+      #1;
+      hiz_sets.delete();
+      read_steady = 1'b1;
+      read_mix = 1'b1;
+      offer(first);
+      offer(second);
+      wait_done(dones, 20000, "two restores");
+      read_mix = 1'b0;
+      read_steady = 1'b0;
+      check_slot_sets(first, "restore beside another", first_bounds, '1);
+      check_slot_sets(second, "restore beside another", second_bounds, '1);
+      check_all_reads(first, "restore beside another");
+      check_all_reads(second, "restore beside another");
+      store_and_check(first);
+      store_and_check(second);
+      $display("two restores: %s to slot 1 and %s to slot 0", jobs[first].job.pass.color_fmt.name(),
+               jobs[second].job.pass.color_fmt.name());
+    end
+
+    // A drop of one slot while the other slot's read waits at the port. The
+    // drop's read pulse must follow once the port takes that read, and the
+    // job that then takes the dropped slot must see only its own data.
+    begin
+      int                         first;
+      int                         dropped;
+      int                         next;
+      int                         pulses_before;
+      int                         dones[NumSlots];
+      hiz_bound_t [NumBlocks-1:0] bounds;
+      bit         [NumBlocks-1:0] blocks;
+      first = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + 2;
+      dropped = first + 1;
+      next = first + 2;
+      do begin
+        build_job(first);
+      end while ((jobs[first].job.pass.color_load != LOAD_LOAD) &&
+                 (jobs[first].job.pass.depth_load != LOAD_LOAD));
+      build_job(dropped);
+      do begin
+        build_job(next);
+      end while ((jobs[next].job.pass.color_load != LOAD_LOAD) &&
+                 (jobs[next].job.pass.depth_load != LOAD_LOAD));
+      jobs[first].job.slot = 0;
+      jobs[dropped].job.slot = 1;
+      jobs[next].job.slot = 1;
+      jobs[dropped].job.pass.ctx = jobs[first].job.pass.ctx ^ ctx_t'(1);
+      jobs[dropped].job.pass.color_load = LOAD_LOAD;
+      jobs[dropped].job.pass.depth_load = LOAD_LOAD;
+
+      dones = done_count;
+      pulses_before = drop_pulses;
+      #1;
+      hiz_sets.delete();
+      hiz_clears.delete();
+      read_steady = 1'b1;
+      port_stall = 1'b1;
+      offer(first);
+      while (!rd_req_valid) begin
+        @(posedge clk_i);
+      end
+      offer(dropped);
+      repeat (8) @(posedge clk_i);
+      drop_slot(1);
+      repeat (4) @(posedge clk_i);
+      #1;
+      port_stall = 1'b0;
+      offer(next);
+      wait_done(dones, 20000, "drop beside a waiting read");
+      repeat (200) @(posedge clk_i);
+      read_steady = 1'b0;
+      checks++;
+      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[dropped].job.pass.ctx)) begin
+        errors++;
+        $error("drop beside a waiting read: %0d read drop pulses, the last for context %0d, expected one for %0d",
+               drop_pulses - pulses_before, drop_ctx, jobs[dropped].job.pass.ctx);
+      end
+      loaded_bounds(first, bounds, blocks);
+      check_slot_sets(first, "beside a drop", bounds, blocks);
+      loaded_bounds(next, bounds, blocks);
+      check_slot_sets(next, "after a drop beside a waiting read", bounds, blocks);
+      check_slot_clear(first, "beside a drop");
+      check_slot_clear(next, "after a drop beside a waiting read");
+      check_all_reads(first, "beside a drop");
+      check_all_reads(next, "after a drop beside a waiting read");
+      release_slot(0, jobs[first].job.pass.ctx, "drop beside a waiting read");
+      release_slot(1, jobs[next].job.pass.ctx, "drop beside a waiting read");
+      $display("drop beside a waiting read: slot 1 of ctx %0d dropped beside ctx %0d",
+               jobs[dropped].job.pass.ctx, jobs[first].job.pass.ctx);
+    end
+
+    // Clears in one clock
+    // A read of a dropped job is left waiting at the port, so that the next
+    // job of its slot waits in setup. The port is let go at a swept clock
+    // after the other slot's job, which lines up both clears and both dones.
+    for (int round = 0; round < NumClearRounds; round++) begin
+      int dropped;
+      int first;
+      int second;
+      int pulses_before;
+      int dones[NumSlots];
+      dropped = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + 5 + 3 * round;
+      first = dropped + 1;
+      second = dropped + 2;
+      build_job(dropped);
+      do begin
+        build_job(first);
+      end while ((jobs[first].job.pass.color_load == LOAD_LOAD) ||
+                 (jobs[first].job.pass.depth_load == LOAD_LOAD));
+      do begin
+        build_job(second);
+      end while ((jobs[second].job.pass.color_load == LOAD_LOAD) ||
+                 (jobs[second].job.pass.depth_load == LOAD_LOAD));
+      jobs[dropped].job.slot = 0;
+      jobs[first].job.slot = 0;
+      jobs[second].job.slot = 1;
+      jobs[dropped].job.pass.color_load = LOAD_LOAD;
+      jobs[dropped].job.pass.depth_load = LOAD_LOAD;
+
+      pulses_before = drop_pulses;
+      #1;
+      hiz_sets.delete();
+      hiz_clears.delete();
+      read_steady = 1'b1;
+      port_stall = 1'b1;
+      offer(dropped);
+      while (!rd_req_valid) begin
+        @(posedge clk_i);
+      end
+      repeat (2) @(posedge clk_i);
+      drop_slot(0);
+      dones = done_count;
+      offer(first);
+      offer(second);
+      repeat (round) @(posedge clk_i);
+      #1;
+      port_stall = 1'b0;
+      wait_done(dones, 2000, "clears in one clock");
+      repeat (100) @(posedge clk_i);
+      read_steady = 1'b0;
+      checks++;
+      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[dropped].job.pass.ctx)) begin
+        errors++;
+        $error("clears in one clock: %0d read drop pulses, the last for context %0d, expected one for %0d",
+               drop_pulses - pulses_before, drop_ctx, jobs[dropped].job.pass.ctx);
+      end
+      check_slot_clear(first, "clears in one clock");
+      check_slot_clear(second, "clears in one clock");
+      check_slot_sets(first, "clears in one clock", '0, '0);
+      check_slot_sets(second, "clears in one clock", '0, '0);
+      check_all_reads(first, "clears in one clock");
+      check_all_reads(second, "clears in one clock");
+      release_slot(0, jobs[first].job.pass.ctx, "clears in one clock");
+      release_slot(1, jobs[second].job.pass.ctx, "clears in one clock");
+      $display("clears in one clock: port let go %0d clocks after the second job", round);
     end
 
     // Generation wrap
