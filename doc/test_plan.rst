@@ -284,9 +284,9 @@ Cover points
 ============
 
 Every ``CHR_COVER`` property of the RTL is a cover point. ``make coverage`` reads the table
-below, fails when a point is never hit over the test list, when a point of the RTL is missing
-here or when the named test is not in the list, and reports the run that first hit each point
-(``build/cov/covers_by_run.txt``). The test named is the one meant to hit the point, and other
+below, fails when a point is never hit over its runs (``dv/cov/runs.list``), when a point of
+the RTL is missing here or when the named test is not in ``dv/tests/tests.list``, and reports
+the run that first hit each point (``build/cov/covers_by_run.txt``). The test named is the one meant to hit the point, and other
 tests may hit it too. Points are named by the file's module and the property.
 
 .. list-table::
@@ -409,7 +409,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``render_load_store``
    * - ``chr_tile_buf_load.drop_pulse_waits``
      - a read drop waiting behind a read already offered to the port
-     - ``preempt_drop_prepare``
+     - ``tb_chr_tile_buf``
    * - ``chr_tile_buf_load.both_done``
      - both slots finishing their preparation in one clock
      - ``tb_chr_tile_buf``

@@ -60,7 +60,7 @@ build_one() {
   if ! "${timer[@]}" verilator --main --exe --timing --assert --coverage-line --coverage-user \
        -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
        --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
-       --output-groups "${COV_OUTPUT_GROUPS:-40}" -f "$flist" "$vlt" --top-module "$top" \
+       --output-groups "${COV_OUTPUT_GROUPS:-40}" ${COV_VFLAGS:-} -f "$flist" "$vlt" --top-module "$top" \
        -Mdir "$dir" >"$log" 2>&1; then
     echo "FAIL build $name ($log)"
     return
@@ -70,8 +70,12 @@ build_one() {
     echo "OPT_FAST = ${COV_OPT:--O1}"
     echo "OPT_SLOW = -O0"
     echo "OPT_GLOBAL = ${COV_OPT:--O1}"
-    # The precompiled header must have been built at the same level.
-    find "$dir" -maxdepth 1 -name "V${top}_*.cpp" -size +8M -printf '%f\n' |
+    # The precompiled header must have been built at the same level. A unit bench's own
+    # module is compiled without optimization too, because its runs take seconds.
+    {
+      find "$dir" -maxdepth 1 -name "V${top}_*.cpp" -size +8M -printf '%f\n'
+      [ "$top" = tb_top ] || find "$dir" -maxdepth 1 -name "V${top}_${top}*.cpp" -printf '%f\n'
+    } | sort -u |
       sed -E "s/(.*)\.cpp$/\1.o: OPT_FAST = -O0\n\1.o: VK_PCH_I_FAST = \$(VK_PCH_I_SLOW)\n\1.o: V${top}__pch.h.slow.gch/"
   } >"$dir/cov_opt.mk"
   if "${timer_cc[@]}" make -C "$dir" -f "V$top.mk" -f cov_opt.mk -j "$threads" >>"$log" 2>&1 &&
@@ -106,13 +110,15 @@ run_one() {
     echo "PASS $id (kept)"
     return
   fi
-  rm -f "$dat"
+  rm -f "$dat" "$out/log/$id.time"
   if [ ! -x "$out/obj/$name/V$top" ]; then
     echo "FAIL $id (no build)"
     return
   fi
-  timeout --kill-after=10 "${COV_TIMEOUT:-3600}" "$out/obj/$name/V$top" "+test=$test" "+seed=$seed" "+verilator+seed+$seed" \
-    "+verilator+coverage+file+$dat" >"$log" 2>&1
+  local -a timer=()
+  [ -x /usr/bin/time ] && timer=(/usr/bin/time -o "$out/log/$id.time" -f "run %U %S %M")
+  "${timer[@]}" timeout --kill-after=10 "${COV_TIMEOUT:-3600}" "$out/obj/$name/V$top" "+test=$test" \
+    "+seed=$seed" "+verilator+seed+$seed" "+verilator+coverage+file+$dat" >"$log" 2>&1
   if [ $? -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log" && [ -s "$dat" ]; then
     echo "PASS $id"
   else
@@ -148,8 +154,8 @@ verilator_coverage --write-info "$out/merged.info" "$out/merged.dat" \
   >>"$out/log/annotate.log" 2>&1 || { echo "coverage: lcov export failed"; status=1; }
 
 python3 "$here/cov_report.py" --exclusions "$here/exclusions.txt" --plan doc/test_plan.rst \
-  --tests "$list" --runs "$out/dats.txt" --min "${COV_MIN:-90}" --out "$out" "$out/merged.dat" ||
-  status=1
+  --tests "${COV_TESTS:-$list}" --runs "$out/dats.txt" --min "${COV_MIN:-90}" --out "$out" \
+  "$out/merged.dat" || status=1
 [ -s "$out/summary.txt" ] || { echo "coverage: no report"; status=1; }
 
 built=$(grep -c '^BUILT' "$out/build_results.txt")
@@ -157,5 +163,19 @@ build_failed=$(grep -c '^FAIL' "$out/build_results.txt")
 passed=$(grep -c '^PASS' "$out/run_results.txt")
 failed=$(grep -c '^FAIL' "$out/run_results.txt")
 echo "coverage: $built builds, $build_failed failed, $passed runs passed, $failed failed"
+
+# CPU seconds of this call's builds and runs, from their .time files
+cpu() {
+  cat "$@" 2>/dev/null | awk '{total += $2 + $3} END {printf "%.0f", total}'
+}
+build_times=()
+while read -r flist top; do
+  build_times+=("$out/log/build-$(build_name "$flist" "$top").time")
+done <"$out/builds.txt"
+run_times=()
+while read -r flist top test seed; do
+  run_times+=("$out/log/$(build_name "$flist" "$top")-$test-$seed.time")
+done <"$out/runs.txt"
+echo "coverage: CPU $(cpu "${build_times[@]}") s in builds, $(cpu "${run_times[@]}") s in runs"
 [ "$build_failed" -eq 0 ] && [ "$failed" -eq 0 ] || status=1
 exit $status
