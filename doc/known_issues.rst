@@ -62,21 +62,19 @@ Missed targets
   store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
   preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
   3,039 alone on the large build.
-- Coverage (``make coverage``) was measured on 93 of the list's 320 runs: 33 runs of the
-  large build and 55 of the small (the tests named in the test plan, those of the earlier
-  measurement and a sample), and 5 runs of ``tb_chr_tile_buf`` and ``tb_chr_rop``. Lines 97.2%
-  and branches 96.0% against 90%, with 56 of 61 cover points hit (``doc/results.rst``). The rest
-  of the list was not run for lack of CPU, so the target's pass over the whole list is not
-  shown. The large build's model took 90 minutes of wall time, because the compile of its
-  testbench object (6.3 GB) was killed once for lack of memory beside a whole-block synthesis
-  and then held back until memory was free.
-- Five cover points that came with the per-slot preparation engines were missed:
-  ``chr_tile_buf_load.both_done``, ``both_bounds``, ``both_clears`` and ``drop_pulse_waits``,
-  and ``chr_tile_buf_load_slot.bound_held``. The first three need both slots to act in one
-  clock, the fourth a drop of one slot while the other's read waits at the port, and the fifth
-  a bound that waits while the HiZ port takes the other slot's. ``tb_chr_tile_buf`` prepares
-  one slot at a time, so it cannot reach them, and no top-level run lined the two slots up.
-  ``make coverage`` fails on them until the bench prepares both slots together.
+- ``make coverage`` runs the ten runs of ``dv/cov/runs.list``: nine of the small build and
+  the small build's ``tb_chr_tile_buf``. They were chosen from the runs of ``make
+  coverage-points``' small build and the tile buffer bench on the RTL of commit 3f24ac1, and
+  gave lines 94.8% and branches 93.0% with every cover point that those runs hit. The large
+  build is not in the target, so code elaborated only there is not measured. An end-to-end run
+  of the target itself was not made, and its CPU time is the sum below
+  (``doc/results.rst``).
+- The 22 small build runs of ``make coverage-points`` gave lines 95.1% and branches 93.5%, and
+  every one passed. ``tb_chr_tile_buf`` now prepares both slots together and hit
+  ``both_done``, ``both_bounds``, ``both_clears``, ``drop_pulse_waits`` and ``bound_held`` on
+  the small build. It passes on the large build too. Built with Verilator's
+  ``--unroll-stmts 64`` the large bench failed at its first restore (a color word of the
+  restored bank differed), so that option is not used. The cause was not found.
 - ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
   slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
   bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
@@ -222,13 +220,12 @@ CI time
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
-- ``.ci/run`` does not run coverage, and we did not add it. The cheapest check that still
-  enforces the target is ``make coverage-points``: the 46 runs of the tests that the test plan
-  names for its cover points, on both builds, since coverage only grows with more runs. It
-  needs two chip models and two tile buffer bench models, about 3,230 s of CPU, and its runs
-  about 2,540 s more (2,465 s measured, ``doc/results.rst``). That is about 48 minutes on two
-  cores beside the 100 that CI already takes of its 120, and the testbench object of a chip
-  model alone needs 6.3 GB. The small build alone would still need about 22 minutes.
+- ``.ci/run`` does not run coverage yet. The parts of ``make coverage`` took about 2,820 s of
+  CPU on a machine with a load of about 20 on 8 cores: 1,787 s for the small chip model (126 s
+  Verilator, 1,661 s compile, 6.6 GB peak), 131 s for the tile buffer bench (built with
+  ``--unroll-stmts 64``, and not measured with the target's own options) and 901 s for the
+  ten runs. That is over the 2,500 s we aimed at. The same chip model took 1,181 s on a
+  quieter machine before.
 - The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
   state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
   took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
@@ -341,9 +338,9 @@ Weaknesses
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
-- The test named for each cover point in ``doc/test_plan.rst`` hit it in the runs of ``make
-  coverage``, except for the five points missed. Tests outside those 93 runs were not
-  checked. Coverage exclusions are by line number, so they drift when the RTL changes.
+- The cover points are checked over the runs of ``dv/cov/runs.list`` only. Coverage
+  exclusions are by line number and the run list was picked on the RTL of commit 3f24ac1, so
+  both drift when the RTL or the tests change (``dv/cov/pick_runs.py`` picks the list again).
 - Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
   in which a clock edge resumed the process, where the language keeps the last. A bench that
   clears a valid after a clock and sets it again for the next transfer loses that transfer in

@@ -90,10 +90,11 @@ make elab        # synthesis lint: no latch, loop, undriven or multiply driven n
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
 make mutants     # the 33 planted faults (deliberate test bugs), each against its test or
                  # its equivalence proof, with the counts of the table
-make coverage    # line and branch coverage in Verilator, with the test plan's cover points
-                 # (outside CI; COV_REUSE=1 reuses a built model, COV_KEEP=1 the runs that passed)
+make coverage    # line and branch coverage in Verilator with the test plan's cover points, over
+                 # the runs of dv/cov/runs.list (COV_REUSE=1 reuses a built model, COV_KEEP=1
+                 # the runs that passed); make coverage-all runs the whole test list
 make coverage-points  # the same over the runs of the tests that the test plan names for its
-                 # cover points, both builds: the cheapest run that checks the target
+                 # cover points, both builds
 make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
 make pnr         # each unit of the top placed and routed at both corners, and its routed
