@@ -172,11 +172,6 @@ does not fail on them.
   QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
   tiles, and those checks pass.
 
-- ``regs_access`` on both builds: the top-level register model (``dv/tb/chr_reg_model_pkg.sv``)
-  still expects a TEX_WAYS write of 0 to get OKAY, which Access outcomes now refuses with
-  SLVERR. All 16 errors of the large build and 8 of the small are these writes of 0 and the
-  reads after them. The test is not marked ``xfail``, because it passes once the model takes
-  the rule, and ``regs_random`` passes on both builds.
 - ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
   finding R4-4 (above).
 - ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
