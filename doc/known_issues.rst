@@ -239,10 +239,26 @@ CI time
   runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
   start. In two states the block's own checks for unknown values cannot fire, so only the runs
   with the four-state start still make them.
+- The 28 preemption runs (``preempt_*`` on both builds) took 2,119 s of CPU together, two at a
+  time with ``tools/sim_tests.sh`` on the shared machine at a load of 12 to 18 on 8 cores.
+  ``preempt_restart`` and ``preempt_hiz_record`` now start in two states on both builds, where
+  they pass with the same counts as before, and their four runs fell from 429 to 303 s. With
+  the other 24 runs at their measured figures the group needs about 1,994 s, so it is not
+  halved, and ``make test`` needs about 7,590 s by the 7,718 s above (an estimate, since the
+  whole list was not run again). Their wall seconds in ``tests.weights`` were measured at that
+  load, and the other runs' weights come from the last full run. A halved victim in
+  ``preempt_victim_fault`` and ``preempt_victim_reset`` (8 layers instead of 16) saved no CPU
+  within the scatter of the shared machine and was not kept. The largest preemption runs are
+  ``preempt_restart``, ``preempt_random``, ``preempt_grant_order`` and ``preempt_latency`` at
+  81 to 116 s each, whose doorbell counts and victims were kept as they are.
 
 Weaknesses
 ==========
 
+- ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
+  the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
+  clocks were measured before (``make test``'s run, repeated alone). It passes, but with
+  little margin.
 - ``drain_regulated`` bounds the time from the stop to the save's last beat by the texture
   lines and quads that the drain carried, and that bound is loose. With the memory port's
   exempt input forced low the run still met it, and only its check of each exempt read's
