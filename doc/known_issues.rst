@@ -257,8 +257,8 @@ Weaknesses
 
 - ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
   the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
-  clocks were measured before (``make test``'s run, repeated alone). It passes, but with
-  little margin.
+  clocks were measured before. It passes with little margin (its list entry run with
+  ``tools/sim_tests.sh``).
 - ``drain_regulated`` bounds the time from the stop to the save's last beat by the texture
   lines and quads that the drain carried, and that bound is loose. With the memory port's
   exempt input forced low the run still met it, and only its check of each exempt read's
