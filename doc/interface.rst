@@ -1148,45 +1148,45 @@ fault_o            out fault_evt_t pulse                      BAD_COMMAND
 chr_ctx_sched
 -------------
 
-================== === ====================================== ==============================
-port               dir type                                   meaning
-================== === ====================================== ==============================
-cfg_i              in  ctx_cfg_t [NumContexts]
-pass_*_i/o             per context, from chr_cmd              passes
-pass_done_o        out [NumContexts] pulse                    to chr_cmd and chr_regs
-ctx_reset_i        in  [NumContexts]                          from chr_regs
-ctx_reset_done_o   out [NumContexts] pulse
-fault_i            in  fault_evt_t [NumFaultSources]          fault events
-fault_rec_o        out fault_evt_t [NumContexts] pulse        first fault, to chr_regs
-ctx_halt_o         out [NumContexts]                          context faulted or in reset
-tile_cnt_o         out [NumContexts] pulse                    a tile's store was issued
-fetch_job_*_o/i        tile_job_t                             slot entered PREPARE
-raster_go_o        out 1                                      a slot is in RASTER ...
-raster_slot_o      out slot_t                                 ... this one
-raster_done_i      in  pulse                                  rasterizer finished ...
-raster_done_slot_i in  slot_t                                 ... this slot
-prep_*_o/i             tile_job_t                             clear or load the slot
-prep_done_i        in  pulse, with prep_done_slot_i
-store_*_o/i            slot_t with store_discard_o            store or release the slot
-store_sent_i       in  pulse, with store_sent_slot_i          last write beat accepted
-store_acked_i      in  pulse, with store_acked_ctx_i          all write responses returned
-slot_idle_i        in  [NumSlots]                             no quad or plane write pending
-ctx_busy_i         in  [NumContexts]                          chr_mem_port's ctx_busy_o
-slot_state_o       out slot_state_e [NumSlots]
-slot_job_o         out tile_job_t [NumSlots]                  job held by each slot
-preempt_valid_o    out pulse, with preempt_slot_o             stop or drop this slot's job
-fetch_done_i       in  pulse, with fetch_done_slot_i          PRIM_END of the slot sent
-raster_done_cut_i  in  1, with raster_done_i                  stopped with work left ...
-raster_done_resume_i in resume_t                              ... resuming here
-raster_block_i     in  pulse, with raster_block_slot_i        an 8x8 block finished
-prep_drop_o        out pulse, with prep_drop_slot_o           drop the slot's preparation
-store_save_o       out 1, with store_valid_o                  save instead of store ...
-store_resume_o     out resume_t                               ... with this resume point
-ctx_exempt_o       out [NumContexts]                          drain or save under way
-tex_pass_valid_o   out pulse                                  a pass starts for ...
-tex_pass_ctx_o     out ctx_t                                  ... this context ...
-tex_pass_desc_o    out addr_t                                 ... with this TEX_DESC_BASE
-================== === ====================================== ==============================
+==================== === ====================================== ==============================
+port                 dir type                                   meaning
+==================== === ====================================== ==============================
+cfg_i                in  ctx_cfg_t [NumContexts]
+pass_*_i/o               per context, from chr_cmd              passes
+pass_done_o          out [NumContexts] pulse                    to chr_cmd and chr_regs
+ctx_reset_i          in  [NumContexts]                          from chr_regs
+ctx_reset_done_o     out [NumContexts] pulse
+fault_i              in  fault_evt_t [NumFaultSources]          fault events
+fault_rec_o          out fault_evt_t [NumContexts] pulse        first fault, to chr_regs
+ctx_halt_o           out [NumContexts]                          context faulted or in reset
+tile_cnt_o           out [NumContexts] pulse                    a tile's store was issued
+fetch_job_*_o/i          tile_job_t                             slot entered PREPARE
+raster_go_o          out 1                                      a slot is in RASTER ...
+raster_slot_o        out slot_t                                 ... this one
+raster_done_i        in  pulse                                  rasterizer finished ...
+raster_done_slot_i   in  slot_t                                 ... this slot
+prep_*_o/i               tile_job_t                             clear or load the slot
+prep_done_i          in  pulse, with prep_done_slot_i
+store_*_o/i              slot_t with store_discard_o            store or release the slot
+store_sent_i         in  pulse, with store_sent_slot_i          last write beat accepted
+store_acked_i        in  pulse, with store_acked_ctx_i          all write responses returned
+slot_idle_i          in  [NumSlots]                             no quad or plane write pending
+ctx_busy_i           in  [NumContexts]                          chr_mem_port's ctx_busy_o
+slot_state_o         out slot_state_e [NumSlots]
+slot_job_o           out tile_job_t [NumSlots]                  job held by each slot
+preempt_valid_o      out pulse, with preempt_slot_o             stop or drop this slot's job
+fetch_done_i         in  pulse, with fetch_done_slot_i          PRIM_END of the slot sent
+raster_done_cut_i    in  1, with raster_done_i                  stopped with work left ...
+raster_done_resume_i in  resume_t                               ... resuming here
+raster_block_i       in  pulse, with raster_block_slot_i        an 8x8 block finished
+prep_drop_o          out pulse, with prep_drop_slot_o           drop the slot's preparation
+store_save_o         out 1, with store_valid_o                  save instead of store ...
+store_resume_o       out resume_t                               ... with this resume point
+ctx_exempt_o         out [NumContexts]                          drain or save under way
+tex_pass_valid_o     out pulse                                  a pass starts for ...
+tex_pass_ctx_o       out ctx_t                                  ... this context ...
+tex_pass_desc_o      out addr_t                                 ... with this TEX_DESC_BASE
+==================== === ====================================== ==============================
 
 A slot moves FREE, PREPARE, RASTER, DRAIN, STORE and back to FREE. At most one slot is fed,
 which is the slot named by ``raster_slot_o`` while ``raster_go_o`` is high. A slot enters
