@@ -70,9 +70,10 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   descriptor fills and request queues, descriptor and line reads offered only while the memory
   port has room for their context, a per-bank limit on each context's miss entries, a blocked
   lookup woken only by an event that can serve it, steps served oldest first across contexts
-  with at most four passing a ready step, LOD through the log2 table, anisotropic filtering up to 16 probes (4 in the small build), wrap modes, a 32 KiB
-  set-associative cache with per-context way masks and miss shares, and nearest, bilinear and
-  trilinear filtering of RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
+  with at most four passing a ready step, LOD through the log2 table, anisotropic filtering up
+  to 16 probes (4 in the small build), wrap modes, a 32 KiB set-associative cache with
+  per-context way masks and miss shares, and nearest, bilinear and trilinear filtering of
+  RGBA8, sRGB8_A8, RGB565, RGBA4, RGB10A2, R8, RG8, RGBA16F and D24S8.
 - AXI4 master with per-context IDs, window and permission checks, fault containment,
   per-context token-bucket regulators that can issue every clock, requests queued per client
   and context, requests of at most 4 KiB, read room per client and context, so that the command
