@@ -309,13 +309,6 @@ Weaknesses
   per write client and context, and the tile buffer has one store engine per bank. Both are a
   large share of the block's area. The write path still handles requests longer than its
   buffer, which no client may now make. The 4 KiB request limit is checked by assertions only.
-- The tile buffer's loads have a 16 KiB response buffer at the memory port, so that a restore
-  streams at one beat per clock through up to 384 clocks of read latency on the large build
-  and 768 on the small, where a 4 KiB buffer held it to one 4 KiB read per round trip. By the
-  RAM table of ``chr_ram_pkg`` that is 15 more RAMs on the large build and 18 on the small.
-  The synthesis and layout figures of chr_mem_port in ``doc/results.rst`` were taken with the
-  4 KiB buffer and have not been measured again. No test bounds a restore's read time, so the
-  restore's share of the preemption cost (Cheonan-RBE interface, Preemption) is not checked.
 - The tile buffer's wait for old load reads, once a slot's generation has gone round, is bounded
   in words only ("memory latency and the port's queues"), and no test measures it.
   ``shared_drop_generation`` passes when dropped reads are answered promptly, so on the present

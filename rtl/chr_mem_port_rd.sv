@@ -5,8 +5,7 @@ module chr_mem_port_rd
 #(
     parameter int unsigned RouteDepth = 128,
     parameter int unsigned QueueDepth = MaxBursts + 4,
-    parameter int unsigned RspDepth   = PageBeats,
-    parameter int unsigned LoadDepth  = 4 * PageBeats   // RdTileBuf, for restores at full rate
+    parameter int unsigned RspDepth   = PageBeats
 ) (
     input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -48,12 +47,7 @@ module chr_mem_port_rd
 
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
-  localparam int unsigned MaxDepth = (LoadDepth > RspDepth) ? LoadDepth : RspDepth;
-  localparam int unsigned CreditWidth = $clog2(MaxDepth + 1);
-
-  function automatic int unsigned client_depth(input int unsigned client);
-    return (client == RdTileBuf) ? LoadDepth : RspDepth;
-  endfunction
+  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
 
   // CLIENT QUEUES
   logic [NumRdClients-1:0][NumContexts-1:0] head_valid;
@@ -91,8 +85,7 @@ module chr_mem_port_rd
   // RESPONSE ROOM
   // Each client has credits for the free beats of its buffer. A burst takes
   // its beats at issue, so every beat that returns has room and R never waits
-  // for a client. The tile buffer's buffer covers the read latency at one beat
-  // per clock, so that a restore is not held to a 4 KiB round trip.
+  // for a client.
   logic [NumRdClients-1:0][CreditWidth-1:0] credit_d, credit_q;
   logic [NumRdClients-1:0][NumContexts-1:0] room;
   logic issue;
@@ -110,15 +103,12 @@ module chr_mem_port_rd
   logic [NumRdClients-1:0] freed_q;
   logic [NumRdClients-1:0][CreditWidth-1:0] credit_base;
   logic [NumRdClients-1:0][NumContexts-1:0][CreditWidth-1:0] credit_left;
-  logic [NumRdClients-1:0] credit_plenty;  // room for the longest burst
 
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit
-    assign credit_base[k]   = credit_q[k] + CreditWidth'(freed_q[k]);
-    assign credit_plenty[k] = (32'(credit_q[k]) >= (1 << MemLenWidth));
+    assign credit_base[k] = credit_q[k] + CreditWidth'(freed_q[k]);
 
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
-      assign room[k][c] = credit_plenty[k] ||
-          len_fits(head[k][c].len, (LeftWidth-1)'(credit_q[k]));
+      assign room[k][c] = len_fits(head[k][c].len, (LeftWidth-1)'(credit_q[k]));
       assign credit_left[k][c] = credit_base[k] + ~CreditWidth'(head[k][c].len);
     end
 
@@ -376,8 +366,6 @@ module chr_mem_port_rd
       .NumClients(NumRdClients),
       .Width     ($bits(mem_rd_rsp_t)),
       .Depth     (RspDepth),
-      .DeepClient(RdTileBuf),
-      .DeepDepth (LoadDepth),
       .UseRam    (1'b1),
       .Cause     (FAULT_AXI_READ)
   ) u_rsp (
@@ -399,9 +387,7 @@ module chr_mem_port_rd
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned k = 0; k < NumRdClients; k++) begin
-        credit_q[k] <= CreditWidth'(client_depth(k));
-      end
+      credit_q <= {NumRdClients{CreditWidth'(RspDepth)}};
       freed_q <= '0;
       turn_q <= 1'b0;
       count_q <= '0;
@@ -428,7 +414,7 @@ module chr_mem_port_rd
   `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
-    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= client_depth(k))
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= RspDepth)
   end
   `CHR_ASSERT_KNOWN(r_ready_known, r_ready_o)
   `CHR_COVER(internal_answer, internal_go)
