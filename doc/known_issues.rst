@@ -263,6 +263,12 @@ CI time
 Weaknesses
 ==========
 
+- A restore reads at about a third of the bus rate at 256 clocks of read latency, because the
+  memory port gives the tile buffer's load client a 4 KiB response buffer and a burst takes
+  its beats at issue. A 16 KiB buffer for that client took a restore's reads from 3,281 to 1,569
+  clocks on the large build and from 4,193 to 2,873 on the small (a probe in a copy of
+  ``shared_restore_unaligned``), but it made ``shared_port_loads`` (both builds) and
+  ``regulator_reset`` (small build) fail in ``make test``, and it was taken out again.
 - ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
   the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
   clocks were measured before. It passes with little margin (its list entry run with
