@@ -1357,26 +1357,7 @@ module tb_chr_tile_buf;
 
       // Release without a store
       base = acked;
-      acked_ctx.delete();
-      store_slot <= slot;
-      store_ctx <= jobs[halted].job.pass.ctx;
-      store_discard <= 1'b1;
-      store_valid <= 1'b1;
-      @(posedge clk_i);
-      while (!store_ready) begin
-        @(posedge clk_i);
-      end
-      store_valid <= 1'b0;
-      store_discard <= 1'b0;
-      while (acked == base) begin
-        @(posedge clk_i);
-      end
-      checks++;
-      if (acked_ctx[0] != jobs[halted].job.pass.ctx) begin
-        errors++;
-        $error("halt %0d: release acknowledged for ctx %0d, not ctx %0d", round, acked_ctx[0],
-               jobs[halted].job.pass.ctx);
-      end
+      release_slot(slot, jobs[halted].job.pass.ctx, $sformatf("halt %0d", round));
 
       // Next job of another context on the slot
       hiz_sets.delete();
