@@ -362,8 +362,9 @@ Weaknesses
 - ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
   because the specification does not say how ``quad_block`` numbers the blocks of a tile. It
   kills m42 only at some seeds, because that fault shows only where updates of different
-  depths reach one block in the same clock before a cut: on the present RTL seeds 2, 4, 6, 7
-  and 8 kill it and seeds 1, 3 and 5 do not. m42's row runs seed 2.
+  depths reach one block in the same clock before a cut: on the present RTL seeds 4 and 6 kill
+  it, seeds 2 and 7 do not, and the others were not run (``tools/mutants.sh`` on a table of
+  those four rows). m42's row runs seed 4. Any change to the preemption timing can move it.
 - ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
   fault record only where another context's fault is held in the same clocks. On the present
   RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The
