@@ -1120,6 +1120,11 @@ of a preempted context (Regulators). Clients: ``RdCmd``, ``RdFetch``, ``RdTileBu
 descriptors ``RdTexBase + 2u`` and lines ``RdTexBase + 2u + 1``, and ``WrTileBuf``. The port
 sustains one beat per clock in each direction.
 
+Each read client has a response buffer of 4 KiB, and a read burst takes its room there when it
+is issued. The buffer of ``RdTileBuf`` holds 256 beats more, so that a restore's reads stream
+at one beat per clock through 256 clocks of read latency. ``RdTileBuf`` has at most 32 bursts
+in flight, from issue until their last beat is in its buffer.
+
 A client that no longer needs the reads it has made pulses ``rd_drop_i[k][c]``. Every read of
 context c that the port has accepted at client k up to and including that clock is then
 issued without waiting for tokens and still charged, as for a halted context, and its beats

@@ -269,12 +269,18 @@ CI time
 Weaknesses
 ==========
 
-- A restore reads at about a third of the bus rate at 256 clocks of read latency, because the
-  memory port gives the tile buffer's load client a 4 KiB response buffer and a burst takes
-  its beats at issue. A 16 KiB buffer for that client took a restore's reads from 3,281 to 1,569
-  clocks on the large build and from 4,193 to 2,873 on the small (a probe in a copy of
-  ``shared_restore_unaligned``), but it made ``shared_port_loads`` (both builds) and
-  ``regulator_reset`` (small build) fail in ``make test``, and it was taken out again.
+- The tile buffer's load client holds at most 32 bursts in flight at the memory port. A color
+  row of 32 RGBA8 pixels is a burst of 4 beats on the large build, so color loads keep at most
+  128 beats in flight there and read below the bus rate once the read latency passes about 128
+  clocks. Without the limit, short color reads stand in the memory's queue, and
+  ``shared_port_loads`` failed its mean-wait check on the small build (406.2 clocks beside the
+  flood against 397.2 alone, with 8 allowed). It passes the check with little margin in any
+  case (370.6 against 367.9 now, 347.4 against 340.3 with the 4 KiB load buffer), because
+  context 1's dropped reads, issued just before context 0's pass starts, add 34 clocks to each
+  of context 0's first 32 reads.
+- The load buffer covers 256 clocks of read latency at one beat per clock. Between 256 and the
+  400 clocks of Preemption a restore reads more slowly than the bus rate, which was not
+  measured.
 - ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
   the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
   clocks were measured before. It passes with little margin (its list entry run with
@@ -317,10 +323,14 @@ Weaknesses
   numbers count modulo 3, and a tile in STORE can carry the number of an ended pass that a
   younger pass reuses. That tile is never compared again, which a comment states and no
   assertion checks.
-- The memory port reserves a 4 KiB response buffer per read client and a 4 KiB write buffer
-  per write client and context, and the tile buffer has one store engine per bank. Both are a
-  large share of the block's area. The write path still handles requests longer than its
-  buffer, which no client may now make. The 4 KiB request limit is checked by assertions only.
+- The memory port reserves a 4 KiB response buffer per read client (the tile buffer's loads
+  256 beats more) and a 4 KiB write buffer per write client and context, and the tile buffer
+  has one store engine per bank. Both are a large share of the block's area. By the RAM table
+  of ``chr_ram_pkg`` the larger load buffer takes 10 more RAMs on the large build and 6 on the
+  small. The synthesis and layout figures of chr_mem_port in ``doc/results.rst`` were taken
+  with the 4 KiB load buffer and have not been measured again. The write path still handles
+  requests longer than its buffer, which no client may now make. The 4 KiB request limit is
+  checked by assertions only.
 - The tile buffer's wait for old load reads, once a slot's generation has gone round, is bounded
   in words only ("memory latency and the port's queues"), and no test measures it.
   ``shared_drop_generation`` passes when dropped reads are answered promptly, so on the present

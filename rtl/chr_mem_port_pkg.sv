@@ -10,6 +10,15 @@ package chr_mem_port_pkg;
   localparam int unsigned MaxReqBeats = PageBeats;  // requests are at most 4 KiB
   localparam int unsigned MaxBursts = 2;  // bursts of a request of at most 4 KiB
 
+  // The tile buffer's load client holds a longest burst beyond 256 clocks of
+  // read latency, so that a restore streams at about one beat per clock. Its
+  // many short color reads are held to LoadBursts bursts in flight instead,
+  // as many as a 4 KiB buffer lets through, so that they do not stand in the
+  // memory's queue ahead of other contexts' reads.
+  localparam int unsigned LoadLatency = 256;
+  localparam int unsigned LoadBeats = LoadLatency + PageBeats;
+  localparam int unsigned LoadBursts = 32;
+
   // Regulator buckets count 1/256 byte, signed, from -65,536 bytes to REG_BURST.
   localparam int unsigned BucketWidth = 27;
   localparam int unsigned CostShift = BeatShift + 8;  // beats to 1/256 byte

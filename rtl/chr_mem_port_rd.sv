@@ -5,7 +5,9 @@ module chr_mem_port_rd
 #(
     parameter int unsigned RouteDepth = 128,
     parameter int unsigned QueueDepth = MaxBursts + 4,
-    parameter int unsigned RspDepth   = PageBeats
+    parameter int unsigned RspDepth   = PageBeats,
+    parameter int unsigned LoadDepth  = LoadBeats,   // RdTileBuf
+    parameter int unsigned LoadFlight = LoadBursts   // RdTileBuf bursts issued and not delivered
 ) (
     input  logic                             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // rst_ni also disables the assertions
@@ -47,7 +49,13 @@ module chr_mem_port_rd
 
   /* verilator lint_off PINCONNECTEMPTY */  // unused status outputs of the queues are left open
 
-  localparam int unsigned CreditWidth = $clog2(RspDepth + 1);
+  localparam int unsigned MaxDepth = (LoadDepth > RspDepth) ? LoadDepth : RspDepth;
+  localparam int unsigned CreditWidth = $clog2(MaxDepth + 1);
+  localparam int unsigned FlightWidth = $clog2(LoadFlight + 1);
+
+  function automatic int unsigned client_depth(input int unsigned client);
+    return (client == RdTileBuf) ? LoadDepth : RspDepth;
+  endfunction
 
   // CLIENT QUEUES
   logic [NumRdClients-1:0][NumContexts-1:0] head_valid;
@@ -85,7 +93,10 @@ module chr_mem_port_rd
   // RESPONSE ROOM
   // Each client has credits for the free beats of its buffer. A burst takes
   // its beats at issue, so every beat that returns has room and R never waits
-  // for a client.
+  // for a client. The tile buffer's buffer covers the read latency at one beat
+  // per clock, so that a restore is not held to a 4 KiB round trip, and its
+  // bursts in flight are counted from issue until their last beat is in the
+  // buffer.
   logic [NumRdClients-1:0][CreditWidth-1:0] credit_d, credit_q;
   logic [NumRdClients-1:0][NumContexts-1:0] room;
   logic issue;
@@ -103,12 +114,22 @@ module chr_mem_port_rd
   logic [NumRdClients-1:0] freed_q;
   logic [NumRdClients-1:0][CreditWidth-1:0] credit_base;
   logic [NumRdClients-1:0][NumContexts-1:0][CreditWidth-1:0] credit_left;
+  logic [NumRdClients-1:0] credit_plenty;  // room for the longest burst
+  logic [FlightWidth-1:0] flight_d, flight_q;  // load bursts in flight
+  logic flight_room;
+  logic flight_issue;
+  logic flight_end;
+
+  assign flight_room = (flight_q < FlightWidth'(LoadFlight));
 
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit
-    assign credit_base[k] = credit_q[k] + CreditWidth'(freed_q[k]);
+    assign credit_base[k]   = credit_q[k] + CreditWidth'(freed_q[k]);
+    assign credit_plenty[k] = (32'(credit_q[k]) >= (1 << MemLenWidth));
 
     for (genvar c = 0; c < NumContexts; c++) begin : g_ctx
-      assign room[k][c] = len_fits(head[k][c].len, (LeftWidth-1)'(credit_q[k]));
+      assign room[k][c] = (credit_plenty[k] ||
+          len_fits(head[k][c].len, (LeftWidth-1)'(credit_q[k]))) &&
+          ((k != RdTileBuf) || flight_room);
       assign credit_left[k][c] = credit_base[k] + ~CreditWidth'(head[k][c].len);
     end
 
@@ -345,6 +366,7 @@ module chr_mem_port_rd
   logic push_valid_q;
   logic [RdClientWidth-1:0] push_client_q;
   mem_rd_rsp_t push_rsp_q;
+  logic push_end_q;  // last beat of its burst
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -358,7 +380,21 @@ module chr_mem_port_rd
   always_ff @(posedge clk_i) begin
     if (deliver) begin
       push_client_q <= deliver_route.client;
+      push_end_q <= deliver_entry_end;
       push_rsp_q <= deliver_rsp;
+    end
+  end
+
+  // Load bursts in flight
+  assign flight_issue = |head_pop[RdTileBuf];
+  assign flight_end = push_valid_q && push_end_q && (push_client_q == RdClientWidth'(RdTileBuf));
+
+  always_comb begin
+    flight_d = flight_q;
+    if (flight_issue && !flight_end) begin
+      flight_d = flight_q + 1'b1;
+    end else if (flight_end && !flight_issue) begin
+      flight_d = flight_q - 1'b1;
     end
   end
 
@@ -366,6 +402,8 @@ module chr_mem_port_rd
       .NumClients(NumRdClients),
       .Width     ($bits(mem_rd_rsp_t)),
       .Depth     (RspDepth),
+      .DeepClient(RdTileBuf),
+      .DeepDepth (LoadDepth),
       .UseRam    (1'b1),
       .Cause     (FAULT_AXI_READ)
   ) u_rsp (
@@ -387,8 +425,11 @@ module chr_mem_port_rd
   // REGISTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      credit_q <= {NumRdClients{CreditWidth'(RspDepth)}};
+      for (int unsigned k = 0; k < NumRdClients; k++) begin
+        credit_q[k] <= CreditWidth'(client_depth(k));
+      end
       freed_q <= '0;
+      flight_q <= '0;
       turn_q <= 1'b0;
       count_q <= '0;
       req_err_q <= '0;
@@ -396,6 +437,7 @@ module chr_mem_port_rd
     end else begin
       credit_q <= credit_d;
       freed_q <= rd_rsp_valid_o & rd_rsp_ready_i;
+      flight_q <= flight_d;
       turn_q <= turn_d;
       count_q <= count_d;
       req_err_q <= req_err_d;
@@ -414,10 +456,12 @@ module chr_mem_port_rd
   `CHR_ASSERT(delivery_has_room, push_valid_q |-> rsp_room[push_client_q])
   `CHR_ASSERT(rsp_err_zero_data, deliver && deliver_rsp.err |-> (deliver_rsp.data == '0))
   for (genvar k = 0; k < NumRdClients; k++) begin : g_credit_check
-    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= RspDepth)
+    `CHR_ASSERT(credit_bounded, 32'(credit_q[k]) + 32'(freed_q[k]) <= client_depth(k))
   end
+  `CHR_ASSERT(flight_bounded, 32'(flight_q) <= LoadFlight)
   `CHR_ASSERT_KNOWN(r_ready_known, r_ready_o)
   `CHR_COVER(internal_answer, internal_go)
   `CHR_COVER(contention, beat_can && internal_any)
+  `CHR_COVER(load_flight_full, !flight_room && head_valid[RdTileBuf] != '0)
 
 endmodule

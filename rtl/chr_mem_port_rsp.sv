@@ -5,6 +5,8 @@ module chr_mem_port_rsp
     parameter  int unsigned  NumClients  = 1,
     parameter  int unsigned  Width       = 8,
     parameter  int unsigned  Depth       = 2,
+    parameter  int unsigned  DeepClient  = 0,      // client whose buffer holds DeepDepth
+    parameter  int unsigned  DeepDepth   = Depth,
     parameter  bit           UseRam      = 1'b0,
     parameter  fault_cause_e Cause       = FAULT_AXI_READ,
     localparam int unsigned  ClientWidth = (NumClients > 1) ? $clog2(NumClients) : 1
@@ -30,7 +32,7 @@ module chr_mem_port_rsp
   for (genvar k = 0; k < NumClients; k++) begin : g_client
     chr_fifo #(
         .Width (Width),
-        .Depth (Depth),
+        .Depth ((k == DeepClient) ? DeepDepth : Depth),
         .UseRam(UseRam)
     ) u_buffer (
         .clk_i       (clk_i),

@@ -78,7 +78,9 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   per-context token-bucket regulators that can issue every clock, requests queued per client
   and context, requests of at most 4 KiB, read room per client and context, so that the command
   rings, tile fetch, the tile buffer's loads and the texture units offer a context's read only
-  while the port can take it, and write room per context at the tile buffer's write client.
+  while the port can take it, write room per context at the tile buffer's write client, and
+  a response buffer for the tile buffer's loads that covers 256 clocks of read latency, so that
+  a restore reads at the bus rate.
 
 What is not built yet is listed in `doc/known_issues.rst`.
 
