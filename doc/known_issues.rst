@@ -189,6 +189,15 @@ does not fail on them.
   tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
   and pass ends match the model.
 
+- ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency took
+  1,602 clocks on the large build and 3,332 on the small (``make test``), against the save or
+  restore figure of Preemption plus 400 clocks of latency (1,432 and 2,464). Tile fetch reads
+  the restored tile's stream at the same time, and reads of one context return in order on its
+  AXI ID, so 320 beats of those reads (1,024 on the small build) came back among the restore's.
+  Counting them, the bus returned a beat every clock after the first read's latency, and
+  ``shared_restore_bus``, which adds them to the bound, passes. The figure of Preemption does
+  not allow for the stream.
+
 - ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
   was halted, so the test's case was not reached and the test fails its own check that it was.
   It passed before this round of changes and fails on the merged RTL with the memory port's

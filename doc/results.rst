@@ -84,6 +84,13 @@ Performance
      - 3,831 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
+   * - a restore's reads at 256 clocks of read latency, from its first read's address to its
+       record's last beat, with the victim's own stream reads that returned meanwhile
+     - 1,602 clocks, 320 beats of stream reads
+     - 3,332 clocks, 1,024 beats of stream reads
+     - the save or restore figure of Preemption plus 400 clocks of latency, 1,432 and 2,464
+       clocks (missed), and that bound plus the stream's beats (met)
+     - ``make test`` (``shared_restore_time``, ``shared_restore_bus``)
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
        two victim tiles on the large build and one on the small
      - 3,019 and 31,128 clocks

@@ -1042,6 +1042,122 @@ task automatic shared_restore_unaligned(input bit regulated, output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// RESTORE READ TIME
+// The scene of shared_restore_unaligned at a fixed read latency of 256 clocks, with priority
+// passes that clear their color, so that a restore has the tile buffer's read client to itself.
+// Each restore is timed from the read address of its first plane chunk to the last beat of its
+// record. The bound is the save or restore figure of Preemption (the save area at one bus beat
+// per clock) plus 400 clocks, the usual memory latency. With shared set, the beats of the
+// victim's other reads that return during the restore are added to the bound, because reads
+// of one context return in order on their AXI ID and the restored tile's stream is read
+// beside it, so the check is then that the restore holds the bus at one beat per clock.
+localparam int unsigned ShrRestoreLatency = 256;
+localparam longint unsigned ShrRestoreAllowance = 400;
+
+typedef struct {
+  longint unsigned clocks;
+  longint unsigned other_beats;  // victim beats of other reads meanwhile
+} shr_restore_t;
+
+bit              shr_restore_watch;
+bit              shr_restore_open;
+longint unsigned shr_restore_start;
+longint unsigned shr_restore_other;
+shr_restore_t    shr_restore_times[$];
+addr_t           shr_restore_base;
+addr_t           shr_restore_reads[$];  // victim read bursts on AR, by address
+
+function automatic bit shr_in_restore(input addr_t addr);
+  return addr >= shr_restore_base && addr < shr_restore_base + addr_t'(SaveAreaBytes);
+endfunction
+
+always @(posedge clk) begin
+  if (rst_n && shr_restore_watch) begin
+    if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == PreVictim &&
+        shr_restore_reads.size() != 0) begin
+      if (shr_restore_open && !shr_in_restore(shr_restore_reads[0])) shr_restore_other++;
+      if (m_axi_rlast) begin
+        if (shr_restore_open &&
+            shr_restore_reads[0] == shr_restore_base + addr_t'(SaveRecordOffset)) begin
+          shr_restore_times.push_back('{cycle - shr_restore_start, shr_restore_other});
+          shr_restore_open = 1'b0;
+        end
+        void'(shr_restore_reads.pop_front());
+      end
+    end
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == PreVictim) begin
+      shr_restore_reads.push_back(m_axi_araddr);
+      if (m_axi_araddr == shr_restore_base) begin
+        shr_restore_open = 1'b1;
+        shr_restore_start = cycle;
+        shr_restore_other = 0;
+      end
+    end
+  end
+end
+
+task automatic shared_restore_time(input bit shared, output bit passed);
+  pre_setup_t setup;
+  chr_scene_pkg::scene_pass_t passes[$];
+  chr_scene_pkg::scene_pass_t pass;
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  rstate_t state;
+  longint unsigned bound;
+  bit ok;
+
+  set_budget(2_000_000);
+  pass = chr_scene_pkg::pass_default(128, 64);
+  pass.seed = 701;
+  pass.clear_depth = 24'h80_0000;
+  state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
+  state.shader.program_id = ProgBary;
+  state.shader.constant = 32'hFF00_0000;
+  pass.states.push_back(state);
+  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
+  pre_cells(pass, 8, 24'h60_0000, 0);
+  pre_cells(pass, 4, 24'h50_0000, 1);
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  passes.push_back(pass);
+  for (int i = 0; i < 4; i++) priority_passes.push_back(pre_priority_pass(710 + i, 1, 1'b0));
+  pre_scenes(setup, passes, 2, priority_passes, 4);
+  shr_restore_base = region(PreVictim) + SaveOffset + ShrSaveSkew;
+
+  u_mem.set_benchmark_mode(ShrRestoreLatency);
+  u_shader.set_latency(50, 300);
+  pre_start(setup, 1'b0, 1'b1);
+  pre_watch_start(shr_restore_base, '0, '0);
+  write_reg(ctx_reg(PreVictim, SAVE_BASE), shr_restore_base);
+  shr_restore_open = 1'b0;
+  shr_restore_times.delete();
+  shr_restore_reads.delete();
+  shr_restore_watch = 1'b1;
+  ring_doorbell(PreVictim, setup.victim.ring.ring_head);
+
+  for (int k = 1; k <= 4; k++) begin
+    longint unsigned answered;
+    pre_wait_victim_raster(100_000, 1'b1);
+    if (!irq[PreVictim]) wait_cycles(tb_random(50, 300));
+    pre_priority_pass_run(k, 16, 400_000, answered, ok);
+    if (!ok) break;
+  end
+  pre_victim_end(setup.victim.ring.ring_head, 1_000_000);
+  shr_restore_watch = 1'b0;
+
+  pre_summary(test_name);
+  check(shr_restore_times.size() != 0, "no restore was timed");
+  foreach (shr_restore_times[i]) begin
+    bound = longint'(SaveAreaBytes / AxiBeatBytes) + ShrRestoreAllowance;
+    if (shared) bound += shr_restore_times[i].other_beats;
+    note($sformatf("restore %0d read the save area in %0d clocks beside %0d beats of other reads, bound %0d",
+                   i, shr_restore_times[i].clocks, shr_restore_times[i].other_beats, bound));
+    check(shr_restore_times[i].clocks <= bound,
+          $sformatf("restore %0d read the save area in %0d clocks, more than %0d", i,
+                    shr_restore_times[i].clocks, bound));
+  end
+  pre_check_both(setup);
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic shared_iso_test_names(output string names[$]);
   names = '{
@@ -1054,7 +1170,9 @@ task automatic shared_iso_test_names(output string names[$]);
     "shared_drop_generation",
     "shared_prepare_loads",
     "shared_restore_unaligned",
-    "shared_restore_regulated"
+    "shared_restore_regulated",
+    "shared_restore_time",
+    "shared_restore_bus"
   };
 endtask
 
@@ -1073,6 +1191,8 @@ task automatic run_shared_iso_test(input string name, output bit found, output b
     "shared_prepare_loads": shared_prepare_loads(passed);
     "shared_restore_unaligned": shared_restore_unaligned(1'b0, passed);
     "shared_restore_regulated": shared_restore_unaligned(1'b1, passed);
+    "shared_restore_time": shared_restore_time(1'b0, passed);
+    "shared_restore_bus": shared_restore_time(1'b1, passed);
     default: found = 1'b0;
   endcase
   shr_watch = 1'b0;
