@@ -65,13 +65,15 @@ module chr_tile_buf_resolve
     end
   end
 
-  // SRGB DECODE AND MEAN
-  logic [3:0][2:0][11:0] linear_d;
+  // SRGB DECODE
+  // Samples are decoded and summed in pairs here, and the pairs are summed in
+  // the next stage beside the encode, which keeps the table and the whole sum
+  // out of one stage.
+  logic [3:0][2:0][1:0][12:0] pair_d;
 
   for (genvar pixel = 0; pixel < 4; pixel++) begin : g_decode
     for (genvar channel = 0; channel < 3; channel++) begin : g_channel
       logic [3:0][11:0] decoded;
-      logic [13:0]      total;
 
       for (genvar sample = 0; sample < 4; sample++) begin : g_sample
         chr_srgb_dec_table u_dec (
@@ -80,68 +82,52 @@ module chr_tile_buf_resolve
         );
       end
 
-      assign total = 14'(decoded[0]) + 14'(decoded[1]) + 14'(decoded[2]) + 14'(decoded[3]) +
-          14'd2;
-      assign linear_d[pixel][channel] = 12'(total >> 2);
+      assign pair_d[pixel][channel][0] = 13'(decoded[0]) + 13'(decoded[1]);
+      assign pair_d[pixel][channel][1] = 13'(decoded[2]) + 13'(decoded[3]);
     end
   end
 
-  // FP16 ALIGN AND CARRY-SAVE SUM
+  // FP16 ALIGN
   // Every finite operand is an integer in units of 2^-25, so the sum is exact.
   // A negative operand is inverted, and the count of its missing +1s joins the
-  // four operands in a carry-save sum, so no carry ripples in this stage.
-  sum_t     [FpChannels-1:0][1:0] partial_d;
-  special_t [FpChannels-1:0]      special_d;
+  // four operands in the next stage's carry-save sum. The aligned operands are
+  // registered ahead of that sum, which keeps the shift and the three adder
+  // levels out of one stage.
+  logic     [FpChannels-1:0][3:0][OperandWidth-1:0] operand_d;
+  logic     [FpChannels-1:0][2:0]                   carry_d;  // count of negative operands
+  special_t [FpChannels-1:0]                        special_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_align
     localparam int unsigned Pixel = channel / 4;
     localparam int unsigned Field = channel % 4;
 
-    logic [3:0][OperandWidth-1:0] operand;
-    logic [4:0][SumWidth-1:0]     extended;
-    logic [SumWidth-1:0]          level_sum;
-    logic [SumWidth-1:0]          level_carry;
-    logic [SumWidth-1:0]          middle_sum;
-    logic [SumWidth-1:0]          middle_carry;
-    logic [2:0]                   carry;  // count of negative operands
-    logic [3:0]                   negative;
-    logic [3:0]                is_nan;
-    logic [3:0]                is_pos_inf;
-    logic [3:0]                is_neg_inf;
-    logic [3:0]                is_neg_zero;
+    logic [3:0] negative;
+    logic [3:0] is_nan;
+    logic [3:0] is_pos_inf;
+    logic [3:0] is_neg_inf;
+    logic [3:0] is_neg_zero;
 
     for (genvar sample = 0; sample < 4; sample++) begin : g_sample
       logic [15:0]         value;
       logic [4:0]          exponent;
+      logic                finite;  // normal, so the magnitude is not zero
       logic [MagWidth-1:0] magnitude;
 
       assign value = word_i[256*Pixel+64*sample+16*Field+:16];
       assign exponent = value[14:10];
-      assign magnitude = (exponent == 5'd0 || exponent == 5'd31) ? '0 :
-          MagWidth'({1'b1, value[9:0]}) << exponent;
-      assign negative[sample] = value[15] && (magnitude != '0);
-      assign operand[sample] = negative[sample] ? ~OperandWidth'(magnitude) :
+      assign finite = (exponent != 5'd0) && (exponent != 5'd31);
+      assign magnitude = finite ? MagWidth'({1'b1, value[9:0]}) << exponent : '0;
+      assign negative[sample] = value[15] && finite;
+      assign operand_d[channel][sample] = negative[sample] ? ~OperandWidth'(magnitude) :
           OperandWidth'(magnitude);
-      assign extended[sample] = SumWidth'($signed(operand[sample]));
       assign is_nan[sample] = (exponent == 5'd31) && (value[9:0] != '0);
       assign is_pos_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && !value[15];
       assign is_neg_inf[sample] = (exponent == 5'd31) && (value[9:0] == '0) && value[15];
       assign is_neg_zero[sample] = (exponent == 5'd0) && value[15];
     end
 
-    assign carry = 3'(negative[0]) + 3'(negative[1]) + 3'(negative[2]) + 3'(negative[3]);
-    assign extended[4] = SumWidth'(carry);
-
-    // Five operands to two in three full-adder levels
-    assign level_sum = extended[0] ^ extended[1] ^ extended[2];
-    assign level_carry = ((extended[0] & extended[1]) | (extended[0] & extended[2]) |
-        (extended[1] & extended[2])) << 1;
-    assign middle_sum = level_sum ^ level_carry ^ extended[3];
-    assign middle_carry = ((level_sum & level_carry) | (level_sum & extended[3]) |
-        (level_carry & extended[3])) << 1;
-    assign partial_d[channel][0] = middle_sum ^ middle_carry ^ extended[4];
-    assign partial_d[channel][1] = ((middle_sum & middle_carry) | (middle_sum & extended[4]) |
-        (middle_carry & extended[4])) << 1;
+    assign carry_d[channel] = 3'(negative[0]) + 3'(negative[1]) + 3'(negative[2]) +
+        3'(negative[3]);
     assign special_d[channel].nan = (is_nan != '0) || ((is_pos_inf != '0) && (is_neg_inf != '0));
     assign special_d[channel].pos_inf = (is_pos_inf != '0);
     assign special_d[channel].neg_inf = (is_neg_inf != '0);
@@ -149,25 +135,33 @@ module chr_tile_buf_resolve
   end
 
   // STAGE 1
-  logic     [3:0][31:0]            unorm_q;
-  logic     [3:0][2:0][11:0]       linear_q;
-  sum_t     [FpChannels-1:0][1:0]  partial_q;
-  special_t [FpChannels-1:0]       special_q;
+  logic     [3:0][31:0]                             unorm_q;
+  logic     [3:0][2:0][1:0][12:0]                   pair_q;
+  logic     [FpChannels-1:0][3:0][OperandWidth-1:0] operand_q;
+  logic     [FpChannels-1:0][2:0]                   carry_q;
+  special_t [FpChannels-1:0]                        special_q;
 
   always_ff @(posedge clk_i) begin
     unorm_q   <= unorm_d;
-    linear_q  <= linear_d;
-    partial_q <= partial_d;
+    pair_q    <= pair_d;
+    operand_q <= operand_d;
+    carry_q   <= carry_d;
     special_q <= special_d;
   end
 
-  // SRGB ENCODE
+  // SRGB MEAN AND ENCODE
   logic [3:0][31:0] srgb_d;
 
   for (genvar pixel = 0; pixel < 4; pixel++) begin : g_encode
     for (genvar channel = 0; channel < 3; channel++) begin : g_channel
+      logic [13:0] total;
+      logic [11:0] linear;
+
+      assign total = 14'(pair_q[pixel][channel][0]) + 14'(pair_q[pixel][channel][1]) + 14'd2;
+      assign linear = 12'(total >> 2);
+
       chr_srgb_enc_table u_enc (
-          .linear_i(linear_q[pixel][channel]),
+          .linear_i(linear),
           .code_o  (srgb_d[pixel][8*channel+:8])
       );
     end
@@ -202,11 +196,29 @@ module chr_tile_buf_resolve
   split_sum_t [FpChannels-1:0] less_one_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_total
-    sum_t first;
-    sum_t second;
+    logic [4:0][SumWidth-1:0] extended;
+    logic [SumWidth-1:0]      level_sum;
+    logic [SumWidth-1:0]      level_carry;
+    logic [SumWidth-1:0]      middle_sum;
+    logic [SumWidth-1:0]      middle_carry;
+    sum_t                     first;
+    sum_t                     second;
 
-    assign first = partial_q[channel][0];
-    assign second = partial_q[channel][1];
+    for (genvar sample = 0; sample < 4; sample++) begin : g_extend
+      assign extended[sample] = SumWidth'($signed(operand_q[channel][sample]));
+    end
+    assign extended[4] = SumWidth'(carry_q[channel]);
+
+    // Five operands to two in three full-adder levels
+    assign level_sum = extended[0] ^ extended[1] ^ extended[2];
+    assign level_carry = ((extended[0] & extended[1]) | (extended[0] & extended[2]) |
+        (extended[1] & extended[2])) << 1;
+    assign middle_sum = level_sum ^ level_carry ^ extended[3];
+    assign middle_carry = ((level_sum & level_carry) | (level_sum & extended[3]) |
+        (level_carry & extended[3])) << 1;
+    assign first = middle_sum ^ middle_carry ^ extended[4];
+    assign second = ((middle_sum & middle_carry) | (middle_sum & extended[4]) |
+        (middle_carry & extended[4])) << 1;
     assign total_d[channel] = split_add(first, second);
     assign less_one_d[channel] = split_add(~(first ^ second), (first | second) << 1);
   end
@@ -239,38 +251,50 @@ module chr_tile_buf_resolve
         total[NormWidth-1:0];
   end
 
+  // FP16 LEADING ONE
+  localparam int unsigned LeadWidth = $clog2(NormWidth);
+
+  logic [FpChannels-1:0][LeadWidth-1:0] lead_d;
+  logic [FpChannels-1:0][LeadWidth-1:0] shift_d;
+  logic [FpChannels-1:0]                zero_d;
+
+  for (genvar channel = 0; channel < FpChannels; channel++) begin : g_lead
+    always_comb begin
+      lead_d[channel] = '0;
+      for (int unsigned bit_index = 0; bit_index < NormWidth; bit_index++) begin
+        if (magnitude_d[channel][bit_index]) begin
+          lead_d[channel] = LeadWidth'(bit_index);
+        end
+      end
+    end
+    assign shift_d[channel] = LeadWidth'(NormWidth - 1) - lead_d[channel];
+    assign zero_d[channel] = (magnitude_d[channel] == '0);
+  end
+
   // STAGE 3
   logic     [3:0][31:0]                     unorm3_q;
   logic     [FpChannels-1:0][NormWidth-1:0] magnitude_q;
+  logic     [FpChannels-1:0][LeadWidth-1:0] lead3_q;
+  logic     [FpChannels-1:0][LeadWidth-1:0] shift_q;
+  logic     [FpChannels-1:0]                zero3_q;
   logic     [FpChannels-1:0]                sign_q;
   special_t [FpChannels-1:0]                special3_q;
 
   always_ff @(posedge clk_i) begin
     unorm3_q    <= unorm2_q;
     magnitude_q <= magnitude_d;
+    lead3_q     <= lead_d;
+    shift_q     <= shift_d;
+    zero3_q     <= zero_d;
     sign_q      <= sign_d;
     special3_q  <= special2_q;
   end
 
   // FP16 NORMALIZE
-  localparam int unsigned LeadWidth = $clog2(NormWidth);
-
   logic [FpChannels-1:0][NormWidth-1:0] normal_d;
-  logic [FpChannels-1:0][LeadWidth-1:0] lead_d;
-  logic [FpChannels-1:0]                zero_d;
 
   for (genvar channel = 0; channel < FpChannels; channel++) begin : g_normalize
-    always_comb begin
-      lead_d[channel] = '0;
-      for (int unsigned bit_index = 0; bit_index < NormWidth; bit_index++) begin
-        if (magnitude_q[channel][bit_index]) begin
-          lead_d[channel] = LeadWidth'(bit_index);
-        end
-      end
-    end
-    assign zero_d[channel] = (magnitude_q[channel] == '0);
-    assign normal_d[channel] = magnitude_q[channel] <<
-        (LeadWidth'(NormWidth - 1) - lead_d[channel]);
+    assign normal_d[channel] = magnitude_q[channel] << shift_q[channel];
   end
 
   // STAGE 4
@@ -284,8 +308,8 @@ module chr_tile_buf_resolve
   always_ff @(posedge clk_i) begin
     unorm4_q   <= unorm3_q;
     normal_q   <= normal_d;
-    lead_q     <= lead_d;
-    zero_q     <= zero_d;
+    lead_q     <= lead3_q;
+    zero_q     <= zero3_q;
     sign2_q    <= sign_q;
     special4_q <= special3_q;
   end
