@@ -514,24 +514,67 @@ module chr_tile_buf
   // CLEAR FLAGS
   // A set flag makes a word read as the clear value, and writing the word
   // clears it. Prepare sets every flag of the slot.
+  // Load writes and flag loads reach the flags a clock late. They are gated
+  // by the scheduler's drop, which arrives late in the clock, and would
+  // otherwise pass on through the word decode of every flag. A slot's flags
+  // are read only once it is live, clocks after its last load write.
   flags_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_d;
   flags_t [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_q;
+  logic       [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] load_clear_q;
+  word_addr_t [NumSlots-1:0][NumLanes-1:0]                load_clear_word_q;
+  logic       [NumSlots-1:0]                              flag_load_q;
+  flags_t     [NumSlots-1:0][NumPlanes-1:0][NumLanes-1:0] flag_value_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_clear_q <= '0;
+      flag_load_q  <= '0;
+    end else begin
+      for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          load_clear_q[slot][PlaneColor][lane] <= load_wr_valid[slot][lane] &&
+              !load_wr_depth[slot][lane];
+          load_clear_q[slot][PlaneDepth][lane] <= load_wr_valid[slot][lane] &&
+              load_wr_depth[slot][lane];
+        end
+      end
+      flag_load_q <= flag_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    load_clear_word_q <= load_wr_word;
+    for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      if (flag_load[slot]) begin
+        flag_value_q[slot] <= flag_value[slot];
+      end
+    end
+  end
 
   always_comb begin
     flag_d = flag_q;
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
+      for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
+        for (int unsigned lane = 0; lane < NumLanes; lane++) begin
+          if (load_clear_q[slot][plane][lane]) begin
+            flag_d[slot][plane][lane][load_clear_word_q[slot][lane]] = 1'b0;
+          end
+        end
+      end
       if (flag_set[slot]) begin
         flag_d[slot] = '1;
       end
-      if (flag_load[slot]) begin
-        flag_d[slot] = flag_value[slot];
+      if (flag_load_q[slot]) begin
+        flag_d[slot] = flag_value_q[slot];
       end
     end
+
+    // Lane writes
     for (int unsigned slot = 0; slot < NumSlots; slot++) begin
       for (int unsigned plane = 0; plane < NumPlanes; plane++) begin
         for (int unsigned lane = 0; lane < NumLanes; lane++) begin
-          if (ram_we[slot][plane][lane]) begin
-            flag_d[slot][plane][lane][ram_waddr[slot][plane][lane]] = 1'b0;
+          if (unit_wr_valid[plane][lane] && (unit_wr[plane][lane].slot == slot_t'(slot))) begin
+            flag_d[slot][plane][lane][unit_wr[plane][lane].word] = 1'b0;
           end
         end
       end
@@ -647,6 +690,9 @@ module chr_tile_buf
     `CHR_ASSERT(flags_set_off_line, flag_set[slot] |-> !live_q[slot])
     `CHR_ASSERT(flags_loaded_off_line, flag_load[slot] |-> !live_q[slot])
     `CHR_ASSERT(flag_load_after_writes, flag_load[slot] |-> (load_wr_valid[slot] == '0))
+    `CHR_ASSERT(late_clears_off_line, (load_clear_q[slot] != '0) |-> !live_q[slot])
+    `CHR_ASSERT(late_flag_load_off_line, flag_load_q[slot] |-> !live_q[slot] && !flag_set[slot])
+    `CHR_ASSERT(late_clears_before_set, (load_clear_q[slot] != '0) |-> !flag_set[slot])
     `CHR_ASSERT(store_keeps_flags, flag_set[slot] |-> !store_busy[slot])
     `CHR_ASSERT(load_writes_own_slot, (load_wr_valid[slot] != '0) |-> load_busy[slot] &&
                 !live_q[slot])
