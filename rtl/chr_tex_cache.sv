@@ -273,6 +273,8 @@ module chr_tex_cache
   logic [TexBanks-1:0] unpin_valid;
   logic [TexBanks-1:0][LineIdxWidth-1:0] unpin_slot;
   logic [TexBanks-1:0][TexLinesPerBank-1:0] present;
+  logic [TexBanks-1:0] alloc_pend;
+  logic [TexBanks-1:0][LineIdxWidth-1:0] alloc_pend_slot;
 
   chr_tex_cache_tag u_tag (
       .clk_i           (clk_i),
@@ -304,7 +306,9 @@ module chr_tex_cache
       .done_ctx_i      (done_ctx_q),
       .unpin_valid_i   (unpin_valid),
       .unpin_slot_i    (unpin_slot),
-      .present_o       (present)
+      .present_o       (present),
+      .alloc_pend_o    (alloc_pend),
+      .alloc_pend_slot_o(alloc_pend_slot)
   );
 
   // QUEUES AHEAD OF THE DATA STAGE
@@ -374,6 +378,8 @@ module chr_tex_cache
       .head_i          (ref_head),
       .head_pop_o      (ref_pop),
       .present_i       (present),
+      .alloc_pend_i    (alloc_pend),
+      .alloc_pend_slot_i(alloc_pend_slot),
       .age_now_i       (age_now),
       .age_hold_o      (age_hold),
       .age_minor_hold_o(age_minor_hold),

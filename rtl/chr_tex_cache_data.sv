@@ -13,6 +13,8 @@ module chr_tex_cache_data
     input  tex_ref_t [NumContexts-1:0]                      head_i,
     output logic     [NumContexts-1:0]                      head_pop_o,
     input  logic     [   TexBanks-1:0][TexLinesPerBank-1:0] present_i,
+    input  logic     [   TexBanks-1:0]                      alloc_pend_i,  // not present yet
+    input  logic     [   TexBanks-1:0][   LineIdxWidth-1:0] alloc_pend_slot_i,
     input  tex_age_t                                        age_now_i,
     output logic                                            age_hold_o,
     output logic                                            age_minor_hold_o,
@@ -50,7 +52,10 @@ module chr_tex_cache_data
     for (int c = 0; c < NumContexts; c++) begin
       ready[c] = head_valid_i[c];
       for (int b = 0; b < TexBanks; b++) begin
-        if (head_i[c].line_valid[b] && !present_i[b][{head_i[c].set_hi[b], head_i[c].way[b]}]) begin
+        logic [LineIdxWidth-1:0] slot;
+        slot = {head_i[c].set_hi[b], head_i[c].way[b]};
+        if (head_i[c].line_valid[b] &&
+            (!present_i[b][slot] || (alloc_pend_i[b] && (alloc_pend_slot_i[b] == slot)))) begin
           ready[c] = 1'b0;
         end
       end

@@ -43,7 +43,9 @@ module chr_tex_cache_tag
     // DATA STAGE
     input  logic [TexBanks-1:0]                      unpin_valid_i,
     input  logic [TexBanks-1:0][   LineIdxWidth-1:0] unpin_slot_i,
-    output logic [TexBanks-1:0][TexLinesPerBank-1:0] present_o
+    output logic [TexBanks-1:0][TexLinesPerBank-1:0] present_o,
+    output logic [TexBanks-1:0]                      alloc_pend_o,  // not present yet
+    output logic [TexBanks-1:0][   LineIdxWidth-1:0] alloc_pend_slot_o
 );
 
   `include "chr_assert.svh"
@@ -635,8 +637,11 @@ module chr_tex_cache_tag
     unpin_slot_q      <= unpin_slot_i;
   end
 
-  // A line allocated in the previous clock is not present yet.
-  assign present_o = present_q & ~pending_alloc;
+  // A line allocated in the previous clock is not present yet. The data stage
+  // compares its heads' lines with it, instead of a mask of every line here.
+  assign present_o = present_q;
+  assign alloc_pend_o = last_alloc_q;
+  assign alloc_pend_slot_o = last_slot_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
