@@ -47,8 +47,8 @@ module chr_tex_cache
   logic [NumContexts-1:0] exempt_q;
   logic [NumContexts-1:0] invalidate_d;
   logic [NumContexts-1:0] invalidate_q;
-  logic [NumContexts-1:0][7:0] way_mask_q;
-  logic [NumContexts-1:0][6:0] miss_share_q;
+  way_mask_t   [NumContexts-1:0] way_mask_q;
+  miss_share_t [NumContexts-1:0] miss_share_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -8,8 +8,8 @@ module chr_tex_cache_tag
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic [NumContexts-1:0][7:0] way_mask_i,
-    input logic [NumContexts-1:0][6:0] miss_share_i,
+    input way_mask_t   [NumContexts-1:0] way_mask_i,
+    input miss_share_t [NumContexts-1:0] miss_share_i,
     input logic [NumContexts-1:0]      invalidate_i,
 
     // SPLIT STEPS, PER CONTEXT
@@ -71,8 +71,8 @@ module chr_tex_cache_tag
   logic [NumContexts-1:0] blocked_q;
   tex_block_cause_t [NumContexts-1:0] cause_d;
   tex_block_cause_t [NumContexts-1:0] cause_q;
-  logic [NumContexts-1:0][7:0] way_mask_q;  // to see a change of the configuration
-  logic [NumContexts-1:0][6:0] miss_share_q;
+  way_mask_t   [NumContexts-1:0] way_mask_q;  // to see a change of the configuration
+  miss_share_t [NumContexts-1:0] miss_share_q;
   tex_age_t age_d;
   tex_age_t age_q;
 

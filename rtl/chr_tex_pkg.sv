@@ -50,6 +50,8 @@ package chr_tex_pkg;
   localparam int unsigned DiffWidth = 33;  // quad difference of a 16.16 coordinate
 
   typedef logic [LineAddrWidth-1:0] line_addr_t;
+  typedef logic [TexWays-1:0] way_mask_t;  // TEX_WAYS of a context
+  typedef logic [MissCountWidth-1:0] miss_share_t;  // MISS_SHARE of a context
   typedef logic [TexBanks-1:0][MissBankCountWidth-1:0] bank_count_t;  // miss entries per bank
 
   // DESCRIPTOR
