@@ -8,22 +8,17 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build misses 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative
-  slack 74.3 ps over 2 endpoints) in ``make synth`` on the RTL of commit 70b77cd, in the tile
-  buffer, from the store data into the resolve's partial sum (``doc/results.rst``). The same
-  path met the clock by 50.1 ps two runs before and missed by 85.0 ps on commit ff3f450, with
-  no change to the tile buffer's store between them, so it lies within the run-to-run spread of
-  the synthesis tool. The texture cache's tag stage, which missed by 131.0 to 246.6 ps before
-  it wrote its lines a clock after the lookup, now meets the clock by 102.1 ps in the whole
-  block. The small build misses by 143.5 ps on the same RTL (total negative slack 23,005 ps
-  over 394 endpoints). 388 endpoints lie on the path from the scheduler's slot job into the tile
-  buffer's clear flags, which runs between the two units and missed by 39.5 ps two runs before,
-  and 6 in the texture cache, from the tag stage's registered allocation through the presence
-  mask of the lines into a step queue's read pointer (-66.8 ps), a path that had +93.6 ps in
-  unit synthesis (``make synth-unit UNIT=chr_tex_unit BUILD=small``). Comparing the pending
-  line with each queue head's line in the data stage, instead of masking all 512 lines, would
-  shorten the texture path. The cross path needs the slot job registered on the tile buffer's
-  side.
+- Clock: the large build missed 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative
+  slack 74.3 ps over 2 endpoints) in its last whole-block run, ``make synth`` on the RTL of
+  commit 70b77cd, in the tile buffer, from the store data into the resolve's partial sum
+  (``doc/results.rst``). That path met by 50.1 ps and missed by 85.0 ps in other runs with no
+  change to it, so it lay within the run-to-run spread of the synthesis tool. The resolve's
+  stages have since been rebalanced at the same latency. In unit synthesis (``make synth-unit
+  UNIT=chr_tile_buf``) the stage from the store data now has +645.0 ps where the partial sum
+  had +358.9 ps, and no resolve stage has less than +599.1 ps. The whole large build has not
+  been synthesized on the present RTL, because a run needs about 11 GB, so its clock is not
+  measured there. The small build meets the clock by 61.8 ps on the RTL of commit fb0a324
+  (``make synth``, small build).
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
   chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_raster, chr_setup and
   chr_tile_buf meet setup and hold at both corners with no router DRC fault, no unrouted net
@@ -333,6 +328,11 @@ Weaknesses
   context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
   4 that add up to 64 or less. The descriptor client's room check is never exercised at the
   top, because each context has at most one descriptor read outstanding.
+- Unit synthesis gives every pin between units 300 ps, so a path that spends most of the
+  clock on both sides of a boundary is seen only in whole-block synthesis. The scheduler's
+  ``prep_drop_o`` comes from about 1.2 ns of logic (+1,033.8 ps at the port in ``make
+  synth-unit UNIT=chr_ctx_sched BUILD=small``), and the tile buffer's preparation engines
+  still use it in the clock it arrives, to stop their reads, writes and done.
 - Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
   because the synthesis tool spends spare time on area, so small margins are not a guarantee.
   The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build

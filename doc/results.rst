@@ -536,6 +536,22 @@ and 6 in the first texture unit, from the tag stage's registered allocation thro
 presence mask of the lines into a step queue's read pointer (-66.8 ps), the path that unit
 synthesis named as the worst with +93.6 ps.
 
+The small build was synthesized twice more with 2 threads (``make synth`` for the small build,
+its synthesis script run with 2 threads instead of the core count). On the RTL of commit
+7c05ab6 it missed by 140.7 ps with a total negative slack of 17,392 ps over 399 endpoints:
+398 on the tile buffer's clear flags from the scheduler's slot jobs, and one in the memory
+port (-23.5 ps). The texture unit met by 79.0 ps there. The path runs through the scheduler's
+drop, which the preparation engines used to gate their flag updates in the same clock. On the
+RTL of commit fb0a324, where the tile buffer applies the load engines' flag updates a clock
+late, the texture cache's data stage compares each head's lines with the pending allocation,
+and the resolve's stages are rebalanced, the small build meets the clock. It has 1,660,765
+cells in 305,296 um2 and a worst slack of +61.8 ps (tile fetch), and took 343 s of CPU and 13
+minutes on the shared machine in 4.5 GB. The tile buffer meets by 144.8 ps (its pitch
+multiply), its flags are not among the 20,000 worst endpoints (above +666.6 ps), its paths
+from the scheduler meet by 558.8 ps or more, and the resolve by 409.0 ps. The texture unit
+meets by 119.2 ps. The large build was not synthesized whole on that RTL, because a run
+needs about 11 GB.
+
 Both builds were synthesized again on the RTL of commit ff3f450, whose netlists the
 gate-level runs took (``make synth``). The large build has 3,056,573 cells in 557,495 um2,
 a worst slack of -131.0 ps and a total negative slack of 2,829 ps over 57 endpoints, and took
@@ -656,20 +672,21 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - port to the texel count
      - 10,058
    * - chr_tile_buf
-     - +210.8 with a preparation engine per slot (+210.0 with one)
-     - not run after the change (-179.1 before)
+     - +196.3 (resolve +599.1, which had +286.6 before its stages were rebalanced)
+     - +266.6 (resolve +555.8)
      - pitch multiply
-     - 310,721 (268,417 with one preparation engine)
+     - 319,514
    * - chr_mem_port
      - +15.4 (+66.9 before the six-burst queues)
      - not run
      - 
      - 126,282
    * - chr_tex_unit
-     - +33.5 (-187.4 before the tag stage wrote its lines a clock after the lookup)
-     - +93.6 (+93.9 before)
-     - tag stage's registered allocation into a step queue's read pointer
-     - 573,634
+     - +42.4 (+33.5 before the data stage compared its heads' lines with the pending
+       allocation, on that path)
+     - +125.3 (+93.6 before)
+     - unorm filter's row sum
+     - 571,542
    * - chr_ctx_sched
      - met, +95 at the worst endpoint
      - not run
