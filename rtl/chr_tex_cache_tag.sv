@@ -8,8 +8,8 @@ module chr_tex_cache_tag
     input logic rst_ni,
     /* verilator lint_on SYNCASYNCNET */
 
-    input logic [NumContexts-1:0][7:0] way_mask_i,
-    input logic [NumContexts-1:0][6:0] miss_share_i,
+    input way_mask_t   [NumContexts-1:0] way_mask_i,
+    input miss_share_t [NumContexts-1:0] miss_share_i,
     input logic [NumContexts-1:0]      invalidate_i,
 
     // SPLIT STEPS, PER CONTEXT
@@ -43,7 +43,9 @@ module chr_tex_cache_tag
     // DATA STAGE
     input  logic [TexBanks-1:0]                      unpin_valid_i,
     input  logic [TexBanks-1:0][   LineIdxWidth-1:0] unpin_slot_i,
-    output logic [TexBanks-1:0][TexLinesPerBank-1:0] present_o
+    output logic [TexBanks-1:0][TexLinesPerBank-1:0] present_o,
+    output logic [TexBanks-1:0]                      alloc_pend_o,  // not present yet
+    output logic [TexBanks-1:0][   LineIdxWidth-1:0] alloc_pend_slot_o
 );
 
   `include "chr_assert.svh"
@@ -69,8 +71,8 @@ module chr_tex_cache_tag
   logic [NumContexts-1:0] blocked_q;
   tex_block_cause_t [NumContexts-1:0] cause_d;
   tex_block_cause_t [NumContexts-1:0] cause_q;
-  logic [NumContexts-1:0][7:0] way_mask_q;  // to see a change of the configuration
-  logic [NumContexts-1:0][6:0] miss_share_q;
+  way_mask_t   [NumContexts-1:0] way_mask_q;  // to see a change of the configuration
+  miss_share_t [NumContexts-1:0] miss_share_q;
   tex_age_t age_d;
   tex_age_t age_q;
 
@@ -635,8 +637,11 @@ module chr_tex_cache_tag
     unpin_slot_q      <= unpin_slot_i;
   end
 
-  // A line allocated in the previous clock is not present yet.
-  assign present_o = present_q & ~pending_alloc;
+  // A line allocated in the previous clock is not present yet. The data stage
+  // compares its heads' lines with it, instead of a mask of every line here.
+  assign present_o = present_q;
+  assign alloc_pend_o = last_alloc_q;
+  assign alloc_pend_slot_o = last_slot_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
