@@ -189,12 +189,6 @@ does not fail on them.
   tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
   and pass ends match the model.
 
-- ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
-  was halted, so the test's case was not reached and the test fails its own check that it was.
-  It passed before this round of changes and fails on the merged RTL with the memory port's
-  4 KiB load buffer too. Which change moved its timing (the texture tag stage's wake-up rule or
-  the register block's refused values) was not traced.
-
 CI time
 =======
 

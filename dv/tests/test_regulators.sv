@@ -856,8 +856,8 @@ task automatic regulator_fault(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// Context 1 at 1/16 byte per clock is reset while its requests wait for tokens, and context 0
-// renders beside it under a regulator of its own. Context 1 then renders again.
+// Context 1 at 1/16 byte per clock is reset while the rows of its tile store wait for tokens,
+// and context 0 renders beside it under a regulator of its own. Context 1 then renders again.
 task automatic regulator_reset(output bit passed);
   chr_ref_pkg::image_t image;
   chr_ref_pkg::image_t expected;
@@ -871,6 +871,9 @@ task automatic regulator_reset(output bit passed);
   longint unsigned reset_start;
   longint unsigned reset_clocks;
   longint unsigned finish;
+  addr_t table_base;
+  addr_t store_base;
+  addr_t store_limit;
   int unsigned bursts;
   bit ok;
 
@@ -896,17 +899,33 @@ task automatic regulator_reset(output bit passed);
   regulator_change(0, 32'h0200, 1024);
   regulator_change(1, 32'h0010, 128);
   reg_program(1, slow.ring, 32'h1, 1'b1);
+
+  // Context 0 rings once context 1's tile table read shows that its tile holds a slot. If
+  // context 0 rang first, both slots could go to its tiles before context 1's pass was read,
+  // and context 1 would wait for a slot until context 0's first store had ended.
+  table_base = slow.scene.passes[0].tile_table;
+  while (u_mem.first_burst_in(1, 1'b0, table_base, table_base + 7, 0) == 0 &&
+         cycle < test_start_cycle + 200_000) begin
+    wait_cycles(8);
+  end
+  check(u_mem.first_burst_in(1, 1'b0, table_base, table_base + 7, 0) != 0,
+        "context 1 never read its tile table entry");
   reg_program(0, other.ring, 32'h1, 1'b1);
 
-  // Reset once context 1 has spent its first bucket and waits for more
-  bursts = 0;
-  while (bursts < 4 && cycle < test_start_cycle + 200_000) begin
-    wait_cycles(50);
-    bursts = 0;
-    foreach (u_mem.log_q[i]) if (u_mem.log_q[i].id == 1) bursts++;
+  // Reset once the store of context 1's tile has spent its bucket on its first row. Its other
+  // rows then wait for tokens, 2,048 clocks a row.
+  store_base = slow.scene.passes[0].color_base;
+  store_limit = store_base + 32 * slow.scene.passes[0].color_pitch - 1;
+  while (u_mem.first_burst_in(1, 1'b1, store_base, store_limit, 0) == 0 &&
+         cycle < test_start_cycle + 200_000) begin
+    wait_cycles(8);
   end
+  check(u_mem.first_burst_in(1, 1'b1, store_base, store_limit, 0) != 0,
+        "context 1 never stored its first tile");
+  wait_cycles(tb_random(16, 256));
+  bursts = 0;
+  foreach (u_mem.log_q[i]) if (u_mem.log_q[i].id == 1) bursts++;
   check(bursts >= 4, "context 1 issued fewer than 4 bursts");
-  wait_cycles(1500);
   check(pass_done_count[0] == 0, "context 0 ended before the reset, so it did not overlap");
   level = bucket_level[1];
   reset_start = cycle;
