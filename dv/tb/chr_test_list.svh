@@ -130,46 +130,55 @@ function automatic void own_test_names(output string names[$]);
   };
 endfunction
 
+// Fails the run on a name that another group already gave.
+function automatic void add_test_names(ref string names[$], input string group[$]);
+  foreach (group[i]) begin
+    foreach (names[n]) if (names[n] == group[i]) $fatal(1, "test %s is listed twice", group[i]);
+    names.push_back(group[i]);
+  end
+endfunction
+
 task automatic all_test_names(output string names[$]);
-  string render_names[$];
+  string group[$];
   own_test_names(names);
-  render_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  review_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  sched_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  texture_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  tex_format_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  regulator_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  isolation_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  format_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  preempt_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  preempt_err_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  preempt_order_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  handover_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  tex_isolation_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  closure_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  shared_iso_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  store_ack_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  review4_test_names(render_names);
-  cover_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
-  preempt_wait_test_names(render_names);
-  foreach (render_names[i]) names.push_back(render_names[i]);
+  render_test_names(group);
+  add_test_names(names, group);
+  review_test_names(group);
+  add_test_names(names, group);
+  sched_test_names(group);
+  add_test_names(names, group);
+  texture_test_names(group);
+  add_test_names(names, group);
+  tex_format_test_names(group);
+  add_test_names(names, group);
+  regulator_test_names(group);
+  add_test_names(names, group);
+  isolation_test_names(group);
+  add_test_names(names, group);
+  format_test_names(group);
+  add_test_names(names, group);
+  preempt_test_names(group);
+  add_test_names(names, group);
+  preempt_err_test_names(group);
+  add_test_names(names, group);
+  preempt_order_test_names(group);
+  add_test_names(names, group);
+  handover_test_names(group);
+  add_test_names(names, group);
+  tex_isolation_test_names(group);
+  add_test_names(names, group);
+  closure_test_names(group);
+  add_test_names(names, group);
+  shared_iso_test_names(group);
+  add_test_names(names, group);
+  store_ack_test_names(group);
+  add_test_names(names, group);
+  review4_test_names(group);
+  add_test_names(names, group);
+  cover_test_names(group);
+  add_test_names(names, group);
+  preempt_wait_test_names(group);
+  add_test_names(names, group);
 endtask
 
 task automatic run_test(input string name, output bit found, output bit passed);

@@ -382,12 +382,13 @@ module tb_top;
 `endif
 
   // Reads +test=NAME[,NAME...], where a name ending in * matches by prefix and "all" runs
-  // every test.
+  // every test. An item that names no test stops the run, so a misspelled name never passes.
   task automatic select_tests(output string selected[$]);
     string request;
     string names[$];
     string item;
     int start;
+    int unsigned matched;
     all_test_names(names);
     selected.delete();
     if (!$value$plusargs("test=%s", request)) request = "all";
@@ -396,20 +397,26 @@ module tb_top;
       if (i == request.len() || request[i] == ",") begin
         item = request.substr(start, i - 1);
         start = i + 1;
+        matched = 0;
         if (item == "all") begin
           foreach (names[n]) selected.push_back(names[n]);
+          matched = names.size();
         end else if (item.len() > 0 && item[item.len()-1] == "*") begin
           foreach (names[n]) begin
             if (names[n].len() >= item.len() - 1 &&
                 names[n].substr(0, item.len() - 2) == item.substr(0, item.len() - 2)) begin
               selected.push_back(names[n]);
+              matched++;
             end
           end
         end else if (item.len() > 0) begin
+          foreach (names[n]) if (names[n] == item) matched++;
           selected.push_back(item);
         end
+        if (item.len() > 0 && matched == 0) $fatal(1, "+test: no test matches %s", item);
       end
     end
+    if (selected.size() == 0) $fatal(1, "+test=%s selects no test", request);
   endtask
 
   // A test's seed depends on the run's seed and its name only, so that a test that failed in
