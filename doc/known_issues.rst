@@ -354,11 +354,14 @@ Weaknesses
   seed that once deadlocked the scheduler with both slots in PREPARE. It was not run on the
   earlier RTL that hung, and a change to the shared set-up now moves its scene too.
 - ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
-  because the specification does not say how ``quad_block`` numbers the blocks of a tile. It
-  kills m42 only at some seeds, because that fault shows only where updates of different
-  depths reach one block in the same clock before a cut: on the present RTL seeds 4 and 6 kill
-  it, seeds 2 and 7 do not, and the others were not run (``tools/mutants.sh`` on a table of
-  those four rows). m42's row runs seed 4. Any change to the preemption timing can move it.
+  because the specification does not say how ``quad_block`` numbers the blocks of a tile, and
+  so does ``mutants_hiz_fold``. A fault that exchanged the bounds of two blocks of one tile
+  would pass both.
+- ``mutants_hiz_fold`` pairs the quads of the two lanes in one block only while the lanes run
+  in step, so it sets the shader model's dispatch ready to 100%. It killed m42 at seeds 1, 2,
+  3, 5 and 7 of the large build (``tools/mutants.sh`` on a table of those rows). The small
+  build has one lane, so there it checks the bounds without that pairing, and m42 was not run
+  against it.
 - ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
   fault record only where another context's fault is held in the same clocks. On the present
   RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The

@@ -295,8 +295,9 @@ Verification
        ``tb_chr_hiz``. m43, m44 and m45 put back the faults of m22, m23 and m14, which left the
        table when their lines went (``doc/test_plan.rst``). m44 is killed by
        ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 2,000 on the RTL)
-       and m45 by ``mutants_hiz_tie``. m42 runs ``preempt_hiz_record`` at seed 2 and m29
-       ``closure_fault_pairs`` at seed 2, the seeds at which those tests reach the faults.
+       and m45 by ``mutants_hiz_tie``. m42 runs ``mutants_hiz_fold`` (killed at
+       seeds 1, 2, 3, 5 and 7 in ``tools/mutants.sh`` runs of that row alone) and m29
+       ``closure_fault_pairs`` at seed 2, the seed at which that test reaches the fault.
        ``.ci/run`` runs the whole table with its proofs.
      - ``make mutants``
    * - CI time, 8 cores

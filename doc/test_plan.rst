@@ -195,6 +195,15 @@ Test groups
        quad at the scoreboard at a tile boundary when the next tile is in RASTER, over the
        upper half of the benchmark scene
      - ``fill_rate``, ``handover_no_bubble``
+   * - HiZ fold
+     - the HiZ bounds of a save record, cut after every block of the victim's tile was written
+       by a triangle scissored to the block whose depth rises or falls with x, so that the
+       quads of both lanes bring different depths to one block in each clock. The target is
+       cleared to the middle depth and each tile has blocks whose maximum and blocks whose
+       minimum is the farthest depth, on either lane. The bounds must equal the depth span the
+       model gives each block, compared sorted. The small build has one lane, so there the
+       test checks the bounds without that pairing.
+     - ``mutants_hiz_fold``
 
 Proofs
 ======

@@ -161,6 +161,199 @@ task automatic test_mutants_hiz_tie(output bit passed);
   u_mem.clear_latency_overrides();
 endtask
 
+// HIZ FOLD OF ONE CLOCK
+// Each 8x8 block of the victim's target is written first by a large triangle scissored to the
+// block, whose depth rises or falls with x, so each pair of quads that the lanes carry in one
+// clock brings two depths to the block. The target is cleared to the middle depth, and a
+// block's depths lie all above it, where its maximum is the farthest update, or all below, where
+// its minimum is. Every tile has four blocks of each of the four kinds, so the farthest depth
+// reaches the fold on the early port of lane 0 in some blocks and of lane 1 in others. Flat
+// rectangles without a depth test then keep the tile in RASTER until the cut. The bounds of a
+// record whose cut lies past the slopes must equal the model's depth span of each block,
+// because a write widens the bounds to its depth and no further. The records number their
+// blocks by quad_block, so both sides are compared sorted.
+localparam int unsigned HizFoldSlope = 32'h2_0000;  // depth per pixel
+localparam int unsigned HizFoldReach = 18;          // triangle legs, in pixels
+
+function automatic chr_scene_pkg::scene_pass_t mutants_hiz_fold_pass(input int unsigned seed,
+                                                                     input int unsigned layers);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  rng_t rng;
+  rng = rng_seed(seed, 32'h4114);
+  pass = chr_scene_pkg::pass_default(64, 64);
+  pass.seed = seed;
+  pass.clear_depth = 24'h80_0000;
+  pass.states.push_back(chr_scene_pkg::state_default(32'hFF60_2040));
+
+  // Slopes, one state and one triangle per block
+  for (int ty = 0; ty < 2; ty++) begin
+    for (int tx = 0; tx < 2; tx++) begin
+      for (int block = 0; block < 16; block++) begin
+        chr_scene_pkg::scene_tri_t shape;
+        rstate_t state;
+        int x;
+        int y;
+        bit rising;
+        int unsigned low;
+        int unsigned high;
+        x = 32 * tx + 8 * (block % 4);
+        y = 32 * ty + 8 * (block / 4);
+        rising = block[0];
+        low = block[1] ? 32'h90_0000 : 32'h20_0000;
+        low += rng_range(rng, 0, 32'h10_0000);
+        high = low + HizFoldSlope * HizFoldReach;
+        state = chr_scene_pkg::state_depth(32'hFF30_5070 ^ 32'(block), CMP_ALWAYS, 1'b1);
+        state.scissor_en = 1'b1;
+        state.scissor_x0 = 16'(x);
+        state.scissor_y0 = 16'(y);
+        state.scissor_x1 = 16'(x + 8);
+        state.scissor_y1 = 16'(y + 8);
+        pass.states.push_back(state);
+        shape = render_tri(256 * (x - 1), 256 * (y - 1), 256 * (x - 1 + HizFoldReach),
+                           256 * (y - 1), 256 * (x - 1), 256 * (y - 1 + HizFoldReach), 0,
+                           pass.states.size() - 1);
+        shape.v[0].z = 24'(rising ? low : high);
+        shape.v[1].z = 24'(rising ? high : low);
+        shape.v[2].z = 24'(rising ? low : high);
+        chr_scene_pkg::add_triangle(pass, shape);
+      end
+    end
+  end
+
+  // Layers of color only, one rectangle per block
+  for (int unsigned layer = 0; layer < layers; layer++) begin
+    for (int ty = 0; ty < 2; ty++) begin
+      for (int tx = 0; tx < 2; tx++) begin
+        for (int block = 0; block < 16; block++) begin
+          int x;
+          int y;
+          x = 32 * tx + 8 * (block % 4);
+          y = 32 * ty + 8 * (block / 4);
+          chr_scene_pkg::add_rect(pass, x, y, x + 8, y + 8, rng_range(rng, 0, 32'hFF_FFFF), 0);
+        end
+      end
+    end
+  end
+  return pass;
+endfunction
+
+// The bounds of one record against the model's spans at its cut. A record cut inside a
+// triangle that writes depth is not compared, because the model draws the cut triangle whole.
+task automatic mutants_hiz_fold_record(const ref preempt_setup_t setup,
+                                       input preempt_record_t record, input pass_t pass,
+                                       output bit compared, output int unsigned differ);
+  chr_ref_pkg::image_t image;
+  logic [23:0] span_lo[16];
+  logic [23:0] span_hi[16];
+  logic [23:0] before_lo[16];
+  logic [23:0] before_hi[16];
+  logic [23:0] saved_lo[16];
+  logic [23:0] saved_hi[16];
+  int rec;
+  compared = 1'b0;
+  differ = 0;
+  rec = int'(record.cut.resume.rec);
+  image = setup.image;
+  if (!chr_ref_pkg::tile_depth_span(image, pass, record.cut.tile, rec, span_lo, span_hi)) begin
+    fail($sformatf("the model faults on tile %0d up to record %0d", record.cut.tile, rec));
+    return;
+  end
+  image = setup.image;
+  if (rec == 0 || !chr_ref_pkg::tile_depth_span(image, pass, record.cut.tile, rec - 1, before_lo,
+                                                before_hi)) begin
+    return;
+  end
+  if (before_lo != span_lo || before_hi != span_hi) begin
+    note($sformatf("tile %0d cut at record %0d, inside a depth write, not compared",
+                   record.cut.tile, rec));
+    return;
+  end
+  compared = 1'b1;
+  for (int b = 0; b < 16; b++) begin
+    saved_lo[b] = record.words[24+2*b][23:0];
+    saved_hi[b] = record.words[25+2*b][23:0];
+  end
+  hiz_sort(span_hi, 1'b1);
+  hiz_sort(saved_hi, 1'b1);
+  hiz_sort(span_lo, 1'b0);
+  hiz_sort(saved_lo, 1'b0);
+  for (int k = 0; k < 16; k++) begin
+    if (saved_hi[k] != span_hi[k] || saved_lo[k] != span_lo[k]) begin
+      differ++;
+      if (differ <= 4) begin
+        note($sformatf("tile %0d cut at record %0d: rank %0d saved bounds 0x%06h to 0x%06h, the model's block span 0x%06h to 0x%06h",
+                       record.cut.tile, rec, k, saved_lo[k], saved_hi[k], span_lo[k],
+                       span_hi[k]));
+      end
+    end
+  end
+endtask
+
+task automatic test_mutants_hiz_fold(output bit passed);
+  preempt_setup_t setup;
+  chr_scene_pkg::scene_pass_t victim_passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  logic [31:0] words[16];
+  pass_t pass;
+  int unsigned differ;
+  int unsigned total;
+  int unsigned compared;
+  bit checked;
+  bit ok;
+
+  preempt_timing(800_000, 10, 200, 10, 50, 500);
+  victim_passes.push_back(mutants_hiz_fold_pass(563 + test_seed % 1000, 20));
+  priority_passes.push_back(random_scene_pass(564, 32, 32, 20, 1'b0));
+  preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
+
+  // Lanes in step: no dispatch stall
+  u_shader.set_handshakes(100, 0, 0, 100);
+
+  // One doorbell once the fed victim tile has rasterized the slopes and some rectangles. The
+  // count allows for a rasterizer that visits all 16 blocks of each scissored slope.
+  begin
+    longint unsigned start;
+    int unsigned slot;
+    int unsigned blocks;
+    preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
+    if (ok) begin
+      slot = u_dut.u_ctx_sched.raster_slot_o;
+      blocks = 16 * 16 + tb_random(8, 40);
+      start = cycle;
+      while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
+      note($sformatf("doorbell after %0d blocks of slot %0d", preempt_blocks[slot], slot));
+      preempt_ring_now(1, ok);
+      wait_ring_tail(PreemptPriority, 1, 200_000, ok);
+    end
+  end
+  ring_finish(PreemptVictim, setup.victim, 400_000);
+  render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
+  preempt_check_restored(setup, 1'b0, 1'b0);
+
+  chr_ref_pkg::image_read_record(setup.image, setup.victim.ring.ring_base +
+                                 addr_t'(64 * setup.victim.ring.ring_tail), words);
+  check(chr_ref_pkg::pass_decode(words, PreemptVictim, pass), "the victim's pass does not decode");
+  total = 0;
+  compared = 0;
+  foreach (preempt_records[i]) begin
+    mutants_hiz_fold_record(setup, preempt_records[i], pass, checked, differ);
+    if (checked) compared++;
+    total += differ;
+  end
+  note($sformatf("%0d save records read back, %0d compared, %0d block bounds differ from the model's spans",
+                 preempt_records.size(), compared, total));
+  check(compared != 0, "no save record was cut past the sloped triangle");
+  check(total == 0, $sformatf("%0d HiZ bounds in the save records differ from the depths their blocks held",
+                              total));
+  passed = (test_failures == 0);
+
+  preempt_watch = 1'b0;
+  preempt_skip_first = 1'b1;
+  render_texel_check = 1'b0;
+  u_mem.clear_latency_overrides();
+endtask
+
 // BLOCKED LOOKUPS
 // Context 0 has a miss share of one entry and line reads that take TexBlockRead clocks, so its
 // lookups of further cold lines allocate nothing until that read ends. Context 1 reads one
