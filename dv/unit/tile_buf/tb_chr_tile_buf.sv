@@ -1046,6 +1046,31 @@ module tb_chr_tile_buf;
     end
   endtask
 
+  // A job that loads color or depth, or one that loads neither
+  task automatic build_loading_job(input int index);
+    do begin
+      build_job(index);
+    end while ((jobs[index].job.pass.color_load != LOAD_LOAD) &&
+               (jobs[index].job.pass.depth_load != LOAD_LOAD));
+  endtask
+
+  task automatic build_clearing_job(input int index);
+    do begin
+      build_job(index);
+    end while ((jobs[index].job.pass.color_load == LOAD_LOAD) ||
+               (jobs[index].job.pass.depth_load == LOAD_LOAD));
+  endtask
+
+  // One read drop pulse since pulses_before, for the dropped job's context
+  task automatic check_drop_pulse(input int pulses_before, input ctx_t ctx, input string what);
+    checks++;
+    if ((drop_pulses != pulses_before + 1) || (drop_ctx != ctx)) begin
+      errors++;
+      $error("%s: %0d read drop pulses, the last for context %0d, expected one for %0d", what,
+             drop_pulses - pulses_before, drop_ctx, ctx);
+    end
+  endtask
+
   // RUN
   // The next job's prepare overlaps the store of the previous one, in the other slot.
   initial begin
@@ -1180,12 +1205,7 @@ module tb_chr_tile_buf;
         $error("drop %0d: %0d prepare done pulses after the drop, expected 1", test,
                done_count[slot] - done_before);
       end
-      checks++;
-      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[first].job.pass.ctx)) begin
-        errors++;
-        $error("drop %0d: %0d read drop pulses, the last for context %0d, expected one for %0d",
-               test, drop_pulses - pulses_before, drop_ctx, jobs[first].job.pass.ctx);
-      end
+      check_drop_pulse(pulses_before, jobs[first].job.pass.ctx, $sformatf("drop %0d", test));
       loaded_bounds(second, bounds, blocks);
       check_hiz_sets(second, "after a drop", bounds, blocks);
       check_all_reads(second, "after a drop");
@@ -1309,7 +1329,6 @@ module tb_chr_tile_buf;
       int                         hold;
       int                         done_before;
       int                         taken_before;
-      int                         base;
       bit                         early;
       slot_t                      slot;
       hiz_bound_t [NumBlocks-1:0] bounds;
@@ -1317,10 +1336,7 @@ module tb_chr_tile_buf;
       halted = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * round;
       next = halted + 1;
       build_job(halted);
-      do begin
-        build_job(next);
-      end while ((jobs[next].job.pass.color_load != LOAD_LOAD) &&
-                 (jobs[next].job.pass.depth_load != LOAD_LOAD));
+      build_loading_job(next);
       slot = slot_t'(round % NumSlots);
       jobs[halted].job.slot = slot;
       jobs[next].job.slot = slot;
@@ -1356,7 +1372,6 @@ module tb_chr_tile_buf;
       end
 
       // Release without a store
-      base = acked;
       release_slot(slot, jobs[halted].job.pass.ctx, $sformatf("halt %0d", round));
 
       // Next job of another context on the slot
@@ -1370,12 +1385,7 @@ module tb_chr_tile_buf;
                jobs[next].job.pass.ctx, jobs[next].job.pass.color_fmt.name());
 
       plane_writes(next);
-      open_window(next);
-      store(next);
-      while (acked != base + 2) begin
-        @(posedge clk_i);
-      end
-      check_memory(next);
+      store_and_check(next);
     end
 
     // Both slots at once
@@ -1435,15 +1445,9 @@ module tb_chr_tile_buf;
       first = NumJobs + NumSaves + 2 * NumDrops + 4 + 2 * NumHalts + 2;
       dropped = first + 1;
       next = first + 2;
-      do begin
-        build_job(first);
-      end while ((jobs[first].job.pass.color_load != LOAD_LOAD) &&
-                 (jobs[first].job.pass.depth_load != LOAD_LOAD));
+      build_loading_job(first);
       build_job(dropped);
-      do begin
-        build_job(next);
-      end while ((jobs[next].job.pass.color_load != LOAD_LOAD) &&
-                 (jobs[next].job.pass.depth_load != LOAD_LOAD));
+      build_loading_job(next);
       jobs[first].job.slot = 0;
       jobs[dropped].job.slot = 1;
       jobs[next].job.slot = 1;
@@ -1472,12 +1476,7 @@ module tb_chr_tile_buf;
       wait_done(dones, 20000, "drop beside a waiting read");
       repeat (200) @(posedge clk_i);
       read_steady = 1'b0;
-      checks++;
-      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[dropped].job.pass.ctx)) begin
-        errors++;
-        $error("drop beside a waiting read: %0d read drop pulses, the last for context %0d, expected one for %0d",
-               drop_pulses - pulses_before, drop_ctx, jobs[dropped].job.pass.ctx);
-      end
+      check_drop_pulse(pulses_before, jobs[dropped].job.pass.ctx, "drop beside a waiting read");
       loaded_bounds(first, bounds, blocks);
       check_slot_sets(first, "beside a drop", bounds, blocks);
       loaded_bounds(next, bounds, blocks);
@@ -1506,14 +1505,8 @@ module tb_chr_tile_buf;
       first = dropped + 1;
       second = dropped + 2;
       build_job(dropped);
-      do begin
-        build_job(first);
-      end while ((jobs[first].job.pass.color_load == LOAD_LOAD) ||
-                 (jobs[first].job.pass.depth_load == LOAD_LOAD));
-      do begin
-        build_job(second);
-      end while ((jobs[second].job.pass.color_load == LOAD_LOAD) ||
-                 (jobs[second].job.pass.depth_load == LOAD_LOAD));
+      build_clearing_job(first);
+      build_clearing_job(second);
       jobs[dropped].job.slot = 0;
       jobs[first].job.slot = 0;
       jobs[second].job.slot = 1;
@@ -1541,12 +1534,7 @@ module tb_chr_tile_buf;
       wait_done(dones, 2000, "clears in one clock");
       repeat (100) @(posedge clk_i);
       read_steady = 1'b0;
-      checks++;
-      if ((drop_pulses != pulses_before + 1) || (drop_ctx != jobs[dropped].job.pass.ctx)) begin
-        errors++;
-        $error("clears in one clock: %0d read drop pulses, the last for context %0d, expected one for %0d",
-               drop_pulses - pulses_before, drop_ctx, jobs[dropped].job.pass.ctx);
-      end
+      check_drop_pulse(pulses_before, jobs[dropped].job.pass.ctx, "clears in one clock");
       check_slot_clear(first, "clears in one clock");
       check_slot_clear(second, "clears in one clock");
       check_slot_sets(first, "clears in one clock", '0, '0);
@@ -1576,10 +1564,7 @@ module tb_chr_tile_buf;
       last = TotalJobs - 1;
       build_job(dropped);
       // The model of the last job follows its own load operations
-      do begin
-        build_job(last);
-      end while ((jobs[last].job.pass.color_load != LOAD_LOAD) &&
-                 (jobs[last].job.pass.depth_load != LOAD_LOAD));
+      build_loading_job(last);
       slot = slot_t'($urandom_range(NumSlots - 1, 0));
       jobs[dropped].job.slot = slot;
       jobs[last].job.slot = slot;
@@ -1600,12 +1585,7 @@ module tb_chr_tile_buf;
         while (reads_taken == taken_before) begin
           @(posedge clk_i);
         end
-        #1;
-        prep_drop = 1'b1;
-        prep_drop_slot = slot;
-        @(posedge clk_i);
-        #1;
-        prep_drop = 1'b0;
+        drop_slot(slot);
       end
       done_before = done_count[slot];
       hiz_sets.delete();
