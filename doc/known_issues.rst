@@ -247,6 +247,9 @@ CI time
   runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
   start. In two states the block's own checks for unknown values cannot fire, so only the runs
   with the four-state start still make them.
+- ``mutants_hiz_fold`` and ``mutants_fault_pairs`` add four runs to ``make test``. They took
+  64.8 s and 46.0 s (large and small build) and 26.2 s and 9.7 s of CPU, two at a time with
+  ``tools/sim_tests.sh`` on the shared machine.
 - The 28 preemption runs (``preempt_*`` on both builds) took 2,119 s of CPU together, two at a
   time with ``tools/sim_tests.sh`` on the shared machine at a load of 12 to 18 on 8 cores.
   ``preempt_restart`` and ``preempt_hiz_record`` now start in two states on both builds, where
@@ -362,10 +365,13 @@ Weaknesses
   3, 5 and 7 of the large build (``tools/mutants.sh`` on a table of those rows). The small
   build has one lane, so there it checks the bounds without that pairing, and m42 was not run
   against it.
-- ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
-  fault record only where another context's fault is held in the same clocks. On the present
-  RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The
-  restructured memory port queue moved the fault times, and seed 1 killed it before.
+- ``closure_fault_pairs`` kills m29 only at some seeds (2 to 7, not 1 and 8), because that
+  fault loses a context's fault record only where another context's fault is held in the same
+  clocks, and the test draws its doorbell order at random. ``mutants_fault_pairs`` rings the doorbells in context order and steps the read
+  latency over 24 values for each of the two ways to share the causes, and killed m29 at seeds
+  1, 2, 3 and 8 of the large build (``tools/mutants.sh`` on tables of those rows). Whether
+  every offset between the faults is reached depends on the doorbells' spacing on the
+  register bus, which the test does not measure.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory

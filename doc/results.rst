@@ -297,7 +297,7 @@ Verification
        ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 2,000 on the RTL)
        and m45 by ``mutants_hiz_tie``. m42 runs ``mutants_hiz_fold`` (killed at
        seeds 1, 2, 3, 5 and 7 in ``tools/mutants.sh`` runs of that row alone) and m29
-       ``closure_fault_pairs`` at seed 2, the seed at which that test reaches the fault.
+       ``mutants_fault_pairs`` (killed at seeds 1, 2, 3 and 8 in the same way).
        ``.ci/run`` runs the whole table with its proofs.
      - ``make mutants``
    * - CI time, 8 cores

@@ -204,6 +204,12 @@ Test groups
        model gives each block, compared sorted. The small build has one lane, so there the
        test checks the bounds without that pairing.
      - ``mutants_hiz_fold``
+   * - faults in the same clocks
+     - half of the contexts fault on a window and the others on an SLVERR of their ring reads,
+       with the doorbells back to back in context order and the read latency stepped by one
+       clock a round over 24 rounds, for each way to share the two causes. Every context must
+       report its own cause and address.
+     - ``mutants_fault_pairs``
 
 Proofs
 ======

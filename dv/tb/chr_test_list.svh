@@ -66,6 +66,7 @@ bit    review_passed;
 `CHR_TEST("mutants_depth_slope", test_mutants_depth_slope)
 `CHR_TEST("mutants_hiz_tie", test_mutants_hiz_tie)
 `CHR_TEST("mutants_hiz_fold", test_mutants_hiz_fold)
+`CHR_TEST("mutants_fault_pairs", test_mutants_fault_pairs)
 `CHR_TEST("mutants_tex_blocked", test_mutants_tex_blocked)
 `CHR_TEST("mutants_tex_blocked_half", test_mutants_tex_blocked_half)
 
@@ -127,6 +128,7 @@ function automatic void own_test_names(output string names[$]);
     "mutants_depth_slope",
     "mutants_hiz_tie",
     "mutants_hiz_fold",
+    "mutants_fault_pairs",
     "mutants_tex_blocked",
     "mutants_tex_blocked_half"
   };

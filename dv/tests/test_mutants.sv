@@ -354,6 +354,58 @@ task automatic test_mutants_hiz_fold(output bit passed);
   u_mem.clear_latency_overrides();
 endtask
 
+// FAULTS IN THE SAME CLOCKS
+// Half of the contexts read their rings outside their windows and the other half get SLVERR
+// on their ring reads, with the doorbells rung back to back in context order. The read
+// latency steps by one clock a round, so that every error response lands once in each clock
+// around the other contexts' window faults, whatever the order the port reports them in.
+// Each context must keep its own first fault.
+localparam int unsigned FaultPairRounds = 24;
+
+task automatic test_mutants_fault_pairs(output bit passed);
+  addr_t ring_base[NumContexts];
+  fault_cause_e cause[NumContexts];
+  pass_t pass;
+  bit ok;
+
+  set_budget(2_000_000);
+  for (int round = 0; round < 2 * FaultPairRounds; round++) begin
+    int unsigned latency;
+    if (round > 0) hw_reset(tb_random(3, 20));
+    latency = 1 + round % FaultPairRounds;
+    u_mem.set_latency(latency, latency, latency, latency);
+    u_mem.set_backpressure(0, 0, 0, 0, 0);
+    u_axil.set_fast();
+    for (int c = 0; c < NumContexts; c++) begin
+      cause[c] = ((c + round / FaultPairRounds) % 2 == 0) ? FAULT_WIN_READ : FAULT_AXI_READ;
+      if (cause[c] == FAULT_WIN_READ) begin
+        ring_base[c] = OutsideBase + addr_t'(32'h1_0000 * c + 32'h400 * round);
+      end else begin
+        ring_base[c] = region(c) + RingOffset + addr_t'(32'h400 * round);
+        u_mem.add_error_range(ring_base[c], ring_base[c] + 64 * 4 - 1, 1'b1, 1'b0,
+                              2'(RespSlvErr));
+      end
+      ctx_window(c, 0, region(c), region(c) + RegionSize - 1, 1'b1, 1'b1);
+      render_write_list('{ctx_reg(c, RING_BASE), ctx_reg(c, RING_SIZE), ctx_reg(c, IRQ_ENABLE),
+                          ctx_reg(c, CTRL)},
+                        '{ring_base[c], 32'd2, 32'h3, 32'h1});
+      pass = default_pass(c, 32, 32);
+      put_empty_tiles(pass, 1'b0);
+      if (cause[c] == FAULT_AXI_READ) ring_put(c, 0, pass_words(pass));
+    end
+    for (int c = 0; c < NumContexts; c++) ring_doorbell(c, 1);
+
+    for (int c = 0; c < NumContexts; c++) begin
+      wait_irq(c, 20_000, ok);
+      expect_fault(c, cause[c], 0);
+      expect_reg(ctx_reg(c, FAULT_ADDR), ring_base[c], 32'hFFFF_FFFF);
+    end
+    u_mem.clear_errors();
+    u_axil.set_timing(3, 0, 70, 70);
+  end
+  passed = (test_failures == 0);
+endtask
+
 // BLOCKED LOOKUPS
 // Context 0 has a miss share of one entry and line reads that take TexBlockRead clocks, so its
 // lookups of further cold lines allocate nothing until that read ends. Context 1 reads one
