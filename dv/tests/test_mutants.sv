@@ -250,8 +250,10 @@ task automatic mutants_hiz_fold_record(const ref preempt_setup_t setup,
   logic [23:0] before_hi[16];
   logic [23:0] saved_lo[16];
   logic [23:0] saved_hi[16];
+  bit depth_written;
   int rec;
   compared = 1'b0;
+  depth_written = 1'b0;
   differ = 0;
   rec = int'(record.cut.resume.rec);
   image = setup.image;
@@ -264,7 +266,10 @@ task automatic mutants_hiz_fold_record(const ref preempt_setup_t setup,
                                                 before_hi)) begin
     return;
   end
-  if (before_lo != span_lo || before_hi != span_hi) begin
+  for (int b = 0; b < 16; b++) begin
+    if (before_lo[b] != span_lo[b] || before_hi[b] != span_hi[b]) depth_written = 1'b1;
+  end
+  if (depth_written) begin
     note($sformatf("tile %0d cut at record %0d, inside a depth write, not compared",
                    record.cut.tile, rec));
     return;
