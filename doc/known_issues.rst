@@ -193,12 +193,6 @@ does not fail on them.
   ``shared_restore_bus``, which adds them to the bound, passes. The figure of Preemption does
   not allow for the stream.
 
-- ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
-  was halted, so the test's case was not reached and the test fails its own check that it was.
-  It passed before this round of changes and fails on the merged RTL with the memory port's
-  4 KiB load buffer too. Which change moved its timing (the texture tag stage's wake-up rule or
-  the register block's refused values) was not traced.
-
 CI time
 =======
 
@@ -257,6 +251,9 @@ CI time
   runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
   start. In two states the block's own checks for unknown values cannot fire, so only the runs
   with the four-state start still make them.
+- ``mutants_hiz_fold`` and ``mutants_fault_pairs`` add four runs to ``make test``. They took
+  64.8 s and 46.0 s (large and small build) and 26.2 s and 9.7 s of CPU, two at a time with
+  ``tools/sim_tests.sh`` on the shared machine.
 - The 28 preemption runs (``preempt_*`` on both builds) took 2,119 s of CPU together, two at a
   time with ``tools/sim_tests.sh`` on the shared machine at a load of 12 to 18 on 8 cores.
   ``preempt_restart`` and ``preempt_hiz_record`` now start in two states on both builds, where
@@ -379,15 +376,21 @@ Weaknesses
   seed that once deadlocked the scheduler with both slots in PREPARE. It was not run on the
   earlier RTL that hung, and a change to the shared set-up now moves its scene too.
 - ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
-  because the specification does not say how ``quad_block`` numbers the blocks of a tile. It
-  kills m42 only at some seeds, because that fault shows only where updates of different
-  depths reach one block in the same clock before a cut: on the present RTL seeds 4 and 6 kill
-  it, seeds 2 and 7 do not, and the others were not run (``tools/mutants.sh`` on a table of
-  those four rows). m42's row runs seed 4. Any change to the preemption timing can move it.
-- ``closure_fault_pairs`` kills m29 only at some seeds, because that fault loses a context's
-  fault record only where another context's fault is held in the same clocks. On the present
-  RTL seeds 2 to 7 kill it and seeds 1 and 8 do not, so m29's row runs seed 2. The
-  restructured memory port queue moved the fault times, and seed 1 killed it before.
+  because the specification does not say how ``quad_block`` numbers the blocks of a tile, and
+  so does ``mutants_hiz_fold``. A fault that exchanged the bounds of two blocks of one tile
+  would pass both.
+- ``mutants_hiz_fold`` pairs the quads of the two lanes in one block only while the lanes run
+  in step, so it sets the shader model's dispatch ready to 100%. It killed m42 at seeds 1, 2,
+  3, 5 and 7 of the large build (``tools/mutants.sh`` on a table of those rows). The small
+  build has one lane, so there it checks the bounds without that pairing, and m42 was not run
+  against it.
+- ``closure_fault_pairs`` kills m29 only at some seeds (2 to 7, not 1 and 8), because that
+  fault loses a context's fault record only where another context's fault is held in the same
+  clocks, and the test draws its doorbell order at random. ``mutants_fault_pairs`` rings the doorbells in context order and steps the read
+  latency over 24 values for each of the two ways to share the causes, and killed m29 at seeds
+  1, 2, 3 and 8 of the large build (``tools/mutants.sh`` on tables of those rows). Whether
+  every offset between the faults is reached depends on the doorbells' spacing on the
+  register bus, which the test does not measure.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory

@@ -195,6 +195,21 @@ Test groups
        quad at the scoreboard at a tile boundary when the next tile is in RASTER, over the
        upper half of the benchmark scene
      - ``fill_rate``, ``handover_no_bubble``
+   * - HiZ fold
+     - the HiZ bounds of a save record, cut after every block of the victim's tile was written
+       by a triangle scissored to the block whose depth rises or falls with x, so that the
+       quads of both lanes bring different depths to one block in each clock. The target is
+       cleared to the middle depth and each tile has blocks whose maximum and blocks whose
+       minimum is the farthest depth, on either lane. The bounds must equal the depth span the
+       model gives each block, compared sorted. The small build has one lane, so there the
+       test checks the bounds without that pairing.
+     - ``mutants_hiz_fold``
+   * - faults in the same clocks
+     - half of the contexts fault on a window and the others on an SLVERR of their ring reads,
+       with the doorbells back to back in context order and the read latency stepped by one
+       clock a round over 24 rounds, for each way to share the two causes. Every context must
+       report its own cause and address.
+     - ``mutants_fault_pairs``
 
 Proofs
 ======
