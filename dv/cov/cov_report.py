@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import argparse
 import collections
+import hashlib
 import re
 import sys
 
@@ -47,23 +48,76 @@ def expand_lines(text, line):
     return lines or {line}
 
 
+def span_digest(lines):
+    """Digest of source lines, blind to changes of white space."""
+    body = "\n".join(" ".join(line.split()) for line in lines)
+    return hashlib.sha1(body.encode("utf-8")).hexdigest()[:12]
+
+
+def anchor_row(location, reason):
+    """An exclusion row for the given FILE:FIRST-LAST of the present source."""
+    name, numbers = location.rsplit(":", 1)
+    first, _, last = numbers.partition("-")
+    first = int(first)
+    last = int(last) if last else first
+    with open(name, encoding="utf-8") as source:
+        lines = source.read().splitlines()
+    span = lines[first - 1:last]
+    return "\t".join([name, f"{first}-{last}", span_digest(span), span[0].strip(), reason])
+
+
 def read_exclusions(path):
+    """Exclusions placed by their text.
+
+    A row names the lines where they were last seen, a digest of those lines and the text of the
+    first. The rows are placed where that text begins a span of the same length and digest, so
+    that lines that only moved stay excluded and a changed span is reported and not applied.
+    """
     exclusions = []
     errors = []
+    sources = {}
     with open(path, encoding="utf-8") as listing:
         for number, text in enumerate(listing, 1):
-            text = text.strip()
-            if not text or text.startswith("#"):
+            where = f"{path}:{number}"
+            if not text.strip() or text.startswith("#"):
                 continue
-            match = re.fullmatch(r"(\S+?)(?::(\d+)(?:-(\d+))?)?\s+(.*\S)", text)
-            if not match or len(match.group(4).split()) < 3:
-                errors.append(f"{path}:{number}: an exclusion needs a location and a reason")
+            fields = text.rstrip("\n").split("\t")
+            match = re.fullmatch(r"(\d+)-(\d+)", fields[1]) if len(fields) == 5 else None
+            if not match or len(fields[4].split()) < 3:
+                errors.append(f"{where}: an exclusion needs a file, its lines, a digest, the "
+                              "text of its first line and a reason, separated by tabs")
                 continue
-            name, first, last, reason = match.groups()
-            first = int(first) if first else 0
-            last = int(last) if last else (first if first else 1 << 30)
-            exclusions.append({"file": name, "first": first, "last": last,
-                               "reason": reason, "used": 0, "where": f"{path}:{number}"})
+            name, _, digest, anchor, reason = fields
+            seen_first, seen_last = int(match.group(1)), int(match.group(2))
+            length = seen_last - seen_first + 1
+            if name not in sources:
+                try:
+                    with open(name, encoding="utf-8") as source:
+                        sources[name] = source.read().splitlines()
+                except OSError as error:
+                    sources[name] = None
+                    errors.append(f"{where}: {name}: {error.strerror}")
+            lines = sources[name]
+            if lines is None:
+                continue
+
+            # The span that begins with the anchor and has the digest, nearest the lines seen
+            places = [index + 1 for index, line in enumerate(lines)
+                      if line.strip() == anchor.strip() and
+                      span_digest(lines[index:index + length]) == digest]
+            if not places:
+                errors.append(f"{where}: STALE exclusion of {name}:{seen_first}-{seen_last}, "
+                              "no span of its length begins with its text and has its digest, "
+                              "so it is not applied")
+                continue
+            if len(places) > 1 and seen_first not in places:
+                errors.append(f"{where}: exclusion of {name}:{seen_first}-{seen_last} matches "
+                              f"lines {', '.join(map(str, places))}, so it is not applied")
+                continue
+            first = seen_first if seen_first in places else places[0]
+            exclusions.append({"file": name, "first": first, "last": first + length - 1,
+                               "reason": reason, "used": 0, "where": where,
+                               "seen": (seen_first, seen_last)})
     return exclusions, errors
 
 
@@ -147,14 +201,21 @@ def covers_by_run(listing, errors):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("merged")
-    parser.add_argument("--exclusions", required=True)
+    parser.add_argument("merged", nargs="?")
+    parser.add_argument("--exclusions")
     parser.add_argument("--min", type=float, default=90.0)
-    parser.add_argument("--out", required=True)
-    parser.add_argument("--plan", required=True, help="test plan with the cover point table")
-    parser.add_argument("--tests", required=True, help="test list")
+    parser.add_argument("--out")
+    parser.add_argument("--plan", help="test plan with the cover point table")
+    parser.add_argument("--tests", help="test list")
     parser.add_argument("--runs", help="file listing the runs' coverage files, to list their hits")
+    parser.add_argument("--anchor", nargs=2, metavar=("FILE:FIRST-LAST", "REASON"),
+                        help="print the exclusion row for these lines of the present source")
     args = parser.parse_args()
+    if args.anchor:
+        print(anchor_row(*args.anchor))
+        return 0
+    if not (args.merged and args.exclusions and args.out and args.plan and args.tests):
+        parser.error("the coverage file, --exclusions, --out, --plan and --tests are required")
 
     errors = []
     points, spans = parse_points(args.merged, errors)
@@ -278,12 +339,17 @@ def main():
 
     line_rate = percent(*total["lines"])
     branch_rate = percent(*total["branches"])
-    verdict = (line_rate >= args.min and branch_rate >= args.min and not errors and
-               missed_covers == 0 and live_covers > 0)
     rows.append("")
     for entry in exclusions:
+        if entry["first"] != entry["seen"][0]:
+            rows.append(f"note: {entry['where']}: exclusion of {entry['file']}:"
+                        f"{entry['seen'][0]}-{entry['seen'][1]} moved to lines "
+                        f"{entry['first']}-{entry['last']}")
         if not entry["used"]:
-            rows.append(f"warning: {entry['where']}: exclusion matches no point")
+            errors.append(f"{entry['where']}: exclusion of {entry['file']}:{entry['first']}-"
+                          f"{entry['last']} matches no point")
+    verdict = (line_rate >= args.min and branch_rate >= args.min and not errors and
+               missed_covers == 0 and live_covers > 0)
     rows.extend(errors)
     rows.append(f"total lines {line_rate:.1f}%, branches {branch_rate:.1f}%, "
                 f"required {args.min:.0f}%: {'PASS' if verdict else 'FAIL'}")
