@@ -150,6 +150,7 @@ longint unsigned reg_op_count;
 task automatic reg_op(input reg_op_e kind, input logic [11:0] addr, input logic [31:0] data,
                       input logic [31:0] mask, input logic [3:0] strb, input int expected,
                       output logic [31:0] result);
+  /* verilator no_inline_task */  // called from many places
   reg_op_t op;
   op.op = kind;
   op.addr = addr;
@@ -201,6 +202,7 @@ initial begin : register_server
 end
 
 task automatic write_reg(input logic [11:0] addr, input logic [31:0] data);
+  /* verilator no_inline_task */  // called from many places
   logic [31:0] unused;
   reg_op(OP_WRITE, addr, data, '0, 4'hF, 0, unused);
 endtask
@@ -208,22 +210,26 @@ endtask
 // A write whose outcome the test decides, bypassing the prediction.
 task automatic write_reg_expect(input logic [11:0] addr, input logic [31:0] data,
                                 input logic [3:0] strb, input int expected);
+  /* verilator no_inline_task */  // called from many places
   logic [31:0] unused;
   reg_op(OP_WRITE_EXPECT, addr, data, '0, strb, expected, unused);
 endtask
 
 task automatic read_reg(input logic [11:0] addr, output logic [31:0] data);
+  /* verilator no_inline_task */  // called from many places
   reg_op(OP_READ, addr, '0, '0, 4'hF, 0, data);
 endtask
 
 // Reads a register and compares it with the register model.
 task automatic check_reg(input logic [11:0] addr);
+  /* verilator no_inline_task */  // called from many places
   logic [31:0] unused;
   reg_op(OP_CHECK, addr, '0, '0, 4'hF, 0, unused);
 endtask
 
 task automatic expect_reg(input logic [11:0] addr, input logic [31:0] expected,
                           input logic [31:0] mask);
+  /* verilator no_inline_task */  // called from many places
   logic [31:0] unused;
   reg_op(OP_EXPECT, addr, expected, mask, 4'hF, 0, unused);
 endtask
@@ -231,6 +237,7 @@ endtask
 // Polls a register until the masked value matches, at most timeout cycles.
 task automatic wait_reg(input logic [11:0] addr, input logic [31:0] mask,
                         input logic [31:0] value, input longint unsigned timeout, output bit ok);
+  /* verilator no_inline_task */  // called from many places
   logic [31:0] data;
   longint unsigned start;
   start = cycle;
