@@ -29,15 +29,12 @@ build_name() {
 export -f build_name
 
 # BUILD
-# One model a build serves all its tests, which pick theirs by +test. Only rtl/ is instrumented,
-# so the testbench, the RAM models and the unit benches add no points. Chip models are built
-# one at a time with COV_BUILD_JOBS compile jobs. Verilator ends before the compile starts, so
-# that its 2.2 GB (large build) are free by then. The C++ is split into about 40 groups and
-# compiled at COV_OPT (-O1). Without optimization no accessor of a wide signal was inlined and
-# the model ran 5.5 times slower, with the same coverage counts. The testbench's initial block
-# is one coroutine of 50 MB of C++ that cannot be split, so every file over 8 MB is compiled
-# without optimization, which still takes 5 to 6 GB. Verilator stops on the testbench helpers
-# that take arrays by reference and read the models' state (IMPURE), so that warning is off.
+# One model a build serves all its tests, which pick theirs by +test. Only rtl/ is instrumented
+# (cov.vlt). Chip models are built one at a time, because a compile peaks at about 6.3 GB.
+# The C++ is compiled at COV_OPT (-O1), since without optimization the model ran 5.5 times
+# slower. The testbench's test dispatcher is one coroutine of about 50 MB of C++, so every file
+# over 8 MB is compiled without optimization. Clang 14 ran out of memory at 18.8 GB on that
+# file, so the compile stays with GCC.
 build_one() {
   local flist=$1 top=$2 out=$3 threads=$4 vlt=$5
   local name log start dir
@@ -57,9 +54,7 @@ build_one() {
     timer=(/usr/bin/time -a -o "$out/log/build-$name.time" -f "verilator %U %S %M")
     timer_cc=(/usr/bin/time -a -o "$out/log/build-$name.time" -f "compile %U %S %M")
   fi
-  if ! "${timer[@]}" verilator --main --exe --timing --assert --coverage-line --coverage-user \
-       -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE -Wno-UNOPTFLAT --x-assign unique \
-       --x-initial unique -fno-inline -fno-dfg --output-split 20000 --output-split-cfuncs 2000 \
+  if ! "${timer[@]}" verilator -f "$(dirname "$vlt")/cov_verilator.f" \
        --output-groups "${COV_OUTPUT_GROUPS:-40}" ${COV_VFLAGS:-} -f "$flist" "$vlt" --top-module "$top" \
        -Mdir "$dir" >"$log" 2>&1; then
     echo "FAIL build $name ($log)"
