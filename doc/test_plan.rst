@@ -372,7 +372,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``render_blend``
    * - ``chr_rop.wide_second_wait``
      - the second half of an RGBA16F quad waiting
-     - ``format_blend_fp16``
+     - ``format_fp16_late``
    * - ``chr_rop.forward_into_read``
      - a bank write forwarded into a read
      - ``render_blend``
