@@ -91,11 +91,14 @@ make elab        # synthesis lint: no latch, loop, undriven or multiply driven n
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
 make mutants     # the 33 planted faults (deliberate test bugs), each against its test or
                  # its equivalence proof, with the counts of the table
-make coverage    # line and branch coverage in Verilator with the test plan's cover points, over
-                 # the runs of dv/cov/runs.list (outside CI; COV_REUSE=1 reuses a built model,
-                 # COV_KEEP=1 the runs that passed); make coverage-all runs the whole test list
+make coverage    # line and branch coverage of the small build in Verilator with the test plan's
+                 # cover points, over the runs of dv/cov/runs.list (COV_REUSE=1 reuses a built
+                 # model, COV_KEEP=1 the runs that passed); make coverage-all runs the whole
+                 # test list
 make coverage-points  # the same over the runs of the tests that the test plan names for its
                  # cover points, both builds
+make coverage-unmeasured  # the lines, branches and cover points that only the large build
+                 # elaborates, which make coverage does not measure
 make synth       # synthesis of both builds and a worst-slack table per unit (outside CI)
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
 make pnr         # each unit of the top placed and routed at both corners, and its routed
@@ -109,7 +112,7 @@ make model       # Murphi model of the ordering protocol (outside CI, needs rumu
 make tables      # regenerates the lookup tables
 ```
 
-`.ci/run` runs lint, elab, the proofs, the whole mutant table, and the tests. `make test`
+`.ci/run` runs lint, elab, the proofs, coverage, the whole mutant table, and the tests. `make test`
 starts the runs listed in `dv/tests/tests.weights` first, heaviest first. The runs named in
 `dv/tests/tests.two_state` start the block in two states from a random state drawn from the
 seed, for about a third less CPU, and the others start from unknown values. The isolation run
