@@ -73,13 +73,17 @@ Missed targets
   store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
   preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
   3,039 alone on the large build.
-- ``make coverage`` runs the ten runs of ``dv/cov/runs.list``: nine of the small build and
-  the small build's ``tb_chr_tile_buf``. They were chosen from the runs of ``make
-  coverage-points``' small build and the tile buffer bench on the RTL of commit 3f24ac1, and
-  gave lines 94.8% and branches 93.0% with every cover point that those runs hit. The large
-  build is not in the target, so code elaborated only there is not measured. An end-to-end run
-  of the target itself was not made, and its CPU time is the sum below
-  (``doc/results.rst``).
+- ``make coverage`` runs the small build only: ten chip runs and ``tb_chr_tile_buf``. The
+  large build's further instances (a second lane, a second texture unit, contexts 2 and 3) and
+  its parameter values (256-bit AXI, 16x anisotropy) are not measured, although ``make
+  coverage-unmeasured`` found no line, branch or cover point of ``rtl/`` that only the large
+  build elaborates. A large chip model took at least 1,550 s of CPU and 6.3 GB to build in an
+  earlier measurement on older RTL (``make coverage`` over 93 runs of both builds), which the
+  CPU budget of CI does not hold.
+- The target's 90% holds for the whole RTL, and five units are below it in lines or branches
+  (``make coverage``): ``chr_regs`` (lines 74.2%), ``chr_rop`` (lines 86.3%, branches 85.0%),
+  ``chr_zs`` (lines 83.8%), ``chr_tex_unit`` (branches 85.5%) and ``chr_order`` (branches
+  89.0%). ``chr_dispatch`` is at exactly 90.0% of its 10 branches.
 - The 22 small build runs of ``make coverage-points`` gave lines 95.1% and branches 93.5%, and
   every one passed. ``tb_chr_tile_buf`` now prepares both slots together and hit
   ``both_done``, ``both_bounds``, ``both_clears``, ``drop_pulse_waits`` and ``bound_held`` on
@@ -237,12 +241,20 @@ CI time
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
-- ``.ci/run`` does not run coverage yet. The parts of ``make coverage`` took about 2,820 s of
-  CPU on a machine with a load of about 20 on 8 cores: 1,787 s for the small chip model (126 s
-  Verilator, 1,661 s compile, 6.6 GB peak), 131 s for the tile buffer bench (built with
-  ``--unroll-stmts 64``, and not measured with the target's own options) and 901 s for the
-  ten runs. That is over the 2,500 s we aimed at. The same chip model took 1,181 s on a
-  quieter machine before.
+- ``make coverage`` took 1,471 s of CPU and 20 minutes of wall time in a fresh clone of commit
+  bcd908c with two jobs, at a load of about 25 on 8 cores, and 1,549 s before at a load of
+  1 to 10 (``doc/results.rst``). Its compile of the small chip model took 727 s in one run and
+  926 s in the next at the same load, so its CPU figure scatters by about a quarter on the
+  shared machine. Keeping the register access tasks apart from their callers took the
+  testbench's dispatcher from 390 to 297 s of CPU, compiled alone, and the 2,000 s we aimed at
+  holds on these figures, but the whole target was not measured on an idle machine. With the 9,793 s of ``.ci/run`` above, CI needs about 11,300 s of CPU, or
+  about 94 minutes on two cores if both stay busy, against its 120 (an estimate, not a run).
+  The chip model peaks at 6.3 GB, which a 2-core CI machine must hold. Three further cuts
+  were tried and not kept. Clang 14 needed 18.8 GB for the testbench's dispatcher and was
+  stopped by the kernel. GCC's ``-Og`` compiled one group of the model 23% faster than
+  ``-O1``, but its run speed was not measured. Keeping ``render_execute`` and
+  ``render_check_context`` apart from their callers too shrank the dispatcher from 53.2 to
+  41.9 MB of C++ in a trial, but the render tests were left as they are.
 - The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
   state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
   took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
@@ -375,9 +387,19 @@ Weaknesses
   port's clients, which the specification does not give. Waits inside a client, before its
   first offer, are caught only by the room rule, and pass times there are reported, not
   checked.
-- The cover points are checked over the runs of ``dv/cov/runs.list`` only. Coverage
-  exclusions are by line number and the run list was picked on the RTL of commit 3f24ac1, so
-  both drift when the RTL or the tests change (``dv/cov/pick_runs.py`` picks the list again).
+- The cover points are checked over the runs of ``dv/cov/runs.list`` only, and that list was
+  picked on the RTL of commit 3f24ac1. It drifts when the RTL or the tests change
+  (``dv/cov/pick_runs.py`` picks the list again). On this RTL ``format_blend_fp16`` on the
+  small build at seed 6 no longer hit ``chr_rop.wide_second_wait``, and ``format_fp16_late``,
+  which did, took its place in the list and the test plan. Whether ``format_blend_fp16``
+  hits it on the large build was not run.
+- A coverage exclusion is placed by the text of its first line and a digest of its lines, so
+  an edit inside an excluded span makes it stale and fails ``make coverage`` until its row
+  is made again (``cov_report.py --anchor``). An edit that leaves the span's text as it was
+  but changes what it means, through a parameter or a macro, is not seen.
+- In ``dv/tb/chr_test_list.svh`` the review4 test names are read into the list of all test
+  names and then overwritten, so ``+test=all`` and ``+test=review4*`` select none of the
+  review4 tests. A run by exact name is not affected.
 - Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
   in which a clock edge resumed the process, where the language keeps the last. A bench that
   clears a valid after a clock and sets it again for the next transfer loses that transfer in

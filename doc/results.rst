@@ -308,11 +308,12 @@ Verification
        synthesis run took 33 minutes and 12,747 s
      - ``.ci/run``, ``make test``
    * - line and branch coverage
-     - the ten runs of ``dv/cov/runs.list`` (nine of the small build and the small build's
-       ``tb_chr_tile_buf``), RTL of commit 3f24ac1: lines 94.8%, branches 93.0% and every
-       cover point those runs hit, against 90% and every point. The large build is not
-       measured (``doc/known_issues.rst``)
-     - ``make coverage`` (from its parts)
+     - the eleven runs of ``dv/cov/runs.list`` (ten of the small build and the small build's
+       ``tb_chr_tile_buf``), fresh clone of commit bcd908c: lines 94.9%, branches 93.4% and
+       61 of 61 cover points, against 90% and every point, in 1,471 s of CPU. Only the small
+       build is run, and the large build elaborates no further line, branch or point
+       (Coverage below)
+     - ``make coverage``, ``make coverage-unmeasured``
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
        (3,056,573 cells) of the RTL of commit ff3f450, twice, in 165 s and 219 s with 206 s
@@ -330,15 +331,12 @@ Verification
 Coverage
 ========
 
-Line and branch coverage per unit of the top over the 93 runs above, with the exclusions of
-``dv/cov/exclusions.txt`` (``make coverage`` on a list of those runs). They are the chip runs
-of the earlier measurement with ``cover_read_contention`` added, the tile buffer and ROP
-benches, and a sample of 34 further runs of both builds, every fourth of the unmeasured runs
-by their time in ``dv/tests/tests.weights``, the shortest first, up to 694 s. They hold every run of ``make coverage-points``'
-list but the large build's ``format_clear_load``. The 54 chip runs without the sample took
-2,976 s of CPU in Verilator, 1.33 times the time in ``dv/tests/tests.weights`` of the 52 of
-them that have one, and the sample 553 s, 0.80 times, on a machine whose load fell from about
-35 to 8 meanwhile.
+Line and branch coverage of ``rtl/`` in Verilator over the eleven runs of
+``dv/cov/runs.list``, ten chip runs of the small build and the small build's
+``tb_chr_tile_buf`` (``make coverage``, in a fresh clone of commit bcd908c with an empty
+HOME). Every run passed, and the target passed with lines at 94.9% (4,204 of 4,431) and
+branches at 93.4% (1,820 of 1,948) against 90%, and with all 61 cover points of the test plan
+hit. The three excluded constant functions hold 20 further points. Per unit:
 
 .. list-table::
    :header-rows: 1
@@ -357,77 +355,94 @@ them that have one, and the sample 553 s, 0.80 times, on a machine whose load fe
      - 90.0% (9 of 10)
    * - chr_hiz
      - 100.0% (97 of 97)
-     - 100.0% (40 of 40)
+     - 97.5% (39 of 40)
    * - chr_mem_port
      - 97.8% (182 of 186)
-     - 98.0% (200 of 204)
+     - 91.7% (187 of 204)
    * - chr_order
-     - 99.0% (198 of 200)
-     - 90.7% (107 of 118)
+     - 98.5% (197 of 200)
+     - 89.0% (105 of 118)
    * - chr_raster
-     - 97.1% (409 of 421)
+     - 96.4% (406 of 421)
      - 96.6% (85 of 88)
    * - chr_rbe (top)
      - 100.0% (3 of 3)
      - 100.0% (0 of 0)
    * - chr_regs
-     - 98.7% (148 of 150)
-     - 97.8% (45 of 46)
+     - 74.2% (112 of 151)
+     - 89.1% (41 of 46)
    * - chr_rop
-     - 89.9% (355 of 395)
-     - 95.0% (76 of 80)
+     - 86.3% (341 of 395)
+     - 85.0% (68 of 80)
    * - chr_setup
-     - 96.0% (288 of 300)
+     - 95.7% (287 of 300)
      - 97.4% (111 of 114)
    * - chr_tex_unit
-     - 98.9% (1,209 of 1,222)
-     - 90.8% (376 of 414)
+     - 95.3% (1,178 of 1,236)
+     - 85.5% (359 of 420)
    * - chr_tile_buf
      - 99.2% (502 of 506)
-     - 98.3% (297 of 302)
+     - 99.7% (301 of 302)
    * - chr_tile_fetch
-     - 99.3% (294 of 296)
-     - 97.0% (130 of 134)
+     - 98.3% (291 of 296)
+     - 95.5% (128 of 134)
    * - chr_zs
-     - 83.6% (153 of 183)
-     - 98.4% (61 of 62)
+     - 83.8% (155 of 185)
+     - 95.2% (59 of 62)
    * - common
      - 100.0% (87 of 87)
      - 100.0% (62 of 62)
 
-``chr_mem_port_rd.contention`` was hit by ``cover_read_contention`` alone, 20 times on the
-large build and 32 times on the small.
-``chr_tile_buf_load_slot.orphan_read`` and ``reuse_wait_seen`` were hit by ``tb_chr_tile_buf``
-on both builds, 16 and 1,813 times, and by no top-level run. The five points missed are
-listed in ``doc/known_issues.rst``.
+The target is set on the whole RTL. ``chr_regs``, ``chr_rop`` and ``chr_zs`` are below 90% in
+lines, and ``chr_order``, ``chr_rop`` and ``chr_tex_unit`` in branches. The runs that first
+hit each cover point are listed in ``build/cov/covers_by_run.txt``.
 
-The cost of a coverage job was measured on the same machine, in CPU seconds and peak memory
-(``make coverage``, whose build logs hold them in ``build-<model>.time``):
+Only the small build is run. ``make coverage-unmeasured`` runs Verilator on both builds and
+found no line, branch or cover point of ``rtl/`` that the large build elaborates and the small
+build does not. Both declare the same 4,448 lines and 1,949 branches (exclusions taken out).
+The large build declares 17,822 points against 17,076, because it holds more instances of the
+same code (a second lane, a second texture unit, contexts 2 and 3). Counts are merged per
+source line over instances, so those instances, and the large build's parameter values
+(256-bit AXI, 16x anisotropy), are not measured. The target took 205 s of CPU and peaked at
+3.8 GB.
+
+The cost of ``make coverage`` in CPU seconds (user and system) and peak memory, from the
+``build-<model>.time`` and run ``.time`` files of its logs and from the whole make under
+``/usr/bin/time``. All three were measured on the shared 8-core machine, whose load is given:
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - large build
-     - small build
+     - commit 7c05ab6, load 1 to 10
+     - with the register tasks kept apart, load about 26
+     - commit bcd908c, fresh clone, load about 25
    * - Verilator, chip model
-     - 152 s, 3.6 GB
-     - 110 s, 2.2 GB
+     - 75 s, 2.4 GB
+     - 83 s, 2.4 GB
+     - 83 s, 2.4 GB
    * - C++ compile, chip model
-     - 1,398 s or more, 6.3 GB (testbench object 357 s)
-     - 1,071 s, 6.0 GB
-   * - Verilator and compile, ``tb_chr_tile_buf`` model
-     - 262 s, 0.6 GB
-     - 240 s, 0.5 GB
-   * - Verilator and compile, ``tb_chr_rop`` model
-     - 379 s, 1.1 GB
-     - 382 s, 1.1 GB
-   * - runs of ``make coverage-points``' list
-     - 1,277 s for 21 of its 22 runs (``format_clear_load`` was not run)
-     - 1,172 s for its 22 runs, and 16 s for ``tb_chr_tile_buf``
+     - 940 s, 6.8 GB
+     - 727 s, 6.3 GB
+     - 926 s, 6.3 GB
+   * - Verilator and compile, ``tb_chr_tile_buf``
+     - 150 s, 0.6 GB
+     - 114 s, 0.6 GB
+     - 107 s, 0.6 GB
+   * - runs
+     - 383 s (ten runs)
+     - 448 s (eleven, with ``format_blend_fp16``)
+     - 354 s (eleven, with ``format_fp16_late``)
+   * - whole target
+     - 1,549 s, 15 minutes, failed (60 of 61 cover points)
+     - 1,374 s, 20 minutes, failed (60 of 61 cover points)
+     - 1,471 s, 20 minutes, passed
 
-The large build's compile was stopped once for memory and resumed, and one of its pieces was
-not timed, so its figure is a lower bound.
+The testbench's test dispatcher is compiled without optimization as one file, of 60.3 MB of
+C++ at commit 7c05ab6 and of 53.2 MB since the register access tasks are no longer inlined.
+Compiled alone one after the other, at a load of 15 to 25, the two files took 390 s of CPU
+(6.7 GB) and 297 s (6.3 GB). The two compiles of the whole model with the smaller file above
+differ by 27% at the same load, so the machine's scatter is as large as that saving.
 
 Synthesis
 =========

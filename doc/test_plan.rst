@@ -282,6 +282,18 @@ for the small build (``dv/gate/tb_gate_small.f``). ``make gate GATE_UNITS="chr_s
 runs the same tests with the named units' netlists from ``make synth-unit`` inside the RTL of the
 rest of the large build, for use where no whole-block netlist exists.
 
+Coverage
+========
+
+``make coverage`` measures line and branch coverage of ``rtl/`` in Verilator over the runs of
+``dv/cov/runs.list`` and fails when either is below 90%, when a run fails or when a cover point
+below is missed. The testbench is not instrumented. Every exclusion in
+``dv/cov/exclusions.txt`` gives its reason, and is placed by the text of its first line and a
+digest of its lines. An excluded span that only moved is still excluded and reported as moved,
+and one whose text changed is reported as stale, is not applied and fails the target. The runs
+are of the small build only. ``make coverage-unmeasured`` lists the lines, branches and cover
+points that only the large build elaborates.
+
 Cover points
 ============
 
