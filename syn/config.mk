@@ -38,10 +38,18 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 
 # FLOORPLAN AND PLACEMENT
-export CORE_UTILIZATION  ?= 45
+# chr_order takes its return channel at the block's port budget, which draws the return tag's
+# decode and the scoreboard writes behind it toward those pins. The unit gets a larger core, a
+# lower placement density and a free site on each side of a cell for pin access.
+CORE_UTILIZATION_chr_order = 35
+PLACE_DENSITY_chr_order    = 0.50
+CELL_PAD_chr_order         = 1
+
+export CORE_UTILIZATION  ?= $(or $(CORE_UTILIZATION_$(UNIT)),45)
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
-export PLACE_DENSITY     ?= 0.60
+export PLACE_DENSITY     ?= $(or $(PLACE_DENSITY_$(UNIT)),0.60)
+export CELL_PAD_IN_SITES_DETAIL_PLACEMENT ?= $(or $(CELL_PAD_$(UNIT)),0)
 
 # TIMING REPAIR
 # Hold is repaired to 20 ps past the SDC's own hold margin. With no margin, chr_zs ended
