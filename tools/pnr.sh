@@ -5,6 +5,7 @@
 # at a reduced size. NUM_CORES sets the threads of every step (2 by default), PNR_EQ_RSS_GB the
 # memory of the equivalence check in GB (no cap by default). PNR_FROM=eqcheck
 # runs the equivalence check and the checks of the figures again on the layout of an earlier run.
+# PNR_PARTS names modules of the unit that are checked each on its own (below).
 # The run passes only if the routed netlist is proved equal to the RTL and tools/pnr_table.py
 # --check finds no negative slack at either corner, no router DRC violation, no unrouted net
 # and every figure it reads.
@@ -15,6 +16,8 @@ file_list=$2
 out=$(realpath -m "$3")
 shift 3
 parameters=("$@")
+read -r -a parts <<< "${PNR_PARTS:-}"
+hierarchical=$(( ${#parts[@]} > 0 ))
 cores=${NUM_CORES:-2}
 repo=$(pwd)
 platform=$FLOW_HOME/platforms/asap7
@@ -63,19 +66,35 @@ mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib
 if [[ $from == synth ]]; then
 
 # SYNTHESIS
+# Parts stay modules with the ports of the RTL, and the flow keeps them in the routed netlist.
 step synth gatesyn tools/synth.tcl "$file_list" "$out/synth" "$cores" "$unit" syn/chr_unit.sdc \
-  "$out/synth/stages" "${parameters[*]}"
+  "$out/synth/stages" "${parameters[*]}" "${parts[*]}"
 
-# REFERENCE
+# REFERENCES
+# The unit's own reference holds its parts as black boxes, and each part has a reference of its
+# own. Parts take the RTL's default parameters, as the unit's parameters do not reach them here.
 ref_args=()
-for parameter in "${parameters[@]}"; do
-  ref_args+=(-G "$parameter")
-done
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
-step ref gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
-  --threads "$cores" "${ref_args[@]}" --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v"
+write_refs() {
+  local unit_args=()
+  for parameter in "${parameters[@]}"; do
+    unit_args+=(-G "$parameter")
+  done
+  for part in "${parts[@]}"; do
+    unit_args+=(--blackbox "$part")
+  done
+  gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
+    --threads "$cores" "${ref_args[@]}" "${unit_args[@]}" --findings "$out/eq/in/ref.found" \
+    -o "$out/eq/in/ref.v" || return 1
+  for part in "${parts[@]}"; do
+    gatesyn ref --top "$part" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
+      --threads "$cores" "${ref_args[@]}" --findings "$out/eq/in/ref_$part.found" \
+      -o "$out/eq/in/ref_$part.v" || return 1
+  done
+}
+step ref write_refs
 
 # LAYOUT
 # The flow takes the netlist and the constraints as they are: with -o make does not run its own
@@ -87,14 +106,39 @@ cp -p syn/chr_unit.sdc "$results/1_2_yosys.sdc"
 step flow make -C "$out/flow" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$repo/syn/config.mk" UNIT="$unit" WORK_HOME="$out/flow" \
   OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" \
-  POST_FLOORPLAN_TCL="$repo/tools/pnr_align.tcl" \
+  POST_FLOORPLAN_TCL="$repo/tools/pnr_align.tcl" OPENROAD_HIERARCHICAL="$hierarchical" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
 
 fi
 
 # EQUIVALENCE
 # eqcheck wants its inputs one folder below its working folder and no links on the way.
+# Without parts the routed netlist is checked whole. With parts, each part's module of the
+# routed netlist is checked against the part's reference, and the unit against its own with the
+# parts' modules taken out of the netlist as black boxes.
 cp "$results/6_final.v" "$out/eq/in/net.v"
+for part in "${parts[@]}"; do
+  cp "$results/6_final.v" "$out/eq/in/net_$part.v"
+done
+if (( ${#parts[@]} > 0 )); then
+  python3 - "$out/eq/in/net.v" "${parts[@]}" <<'DROP' || exit 1
+import re
+import sys
+
+path, parts = sys.argv[1], set(sys.argv[2:])
+text = open(path).read()
+kept, dropped = [], set()
+for module in re.split(r"(?m)^(?=module\s)", text):
+    name = re.match(r"module\s+(\S+?)\s*[(;#]", module)
+    if name and name[1] in parts:
+        dropped.add(name[1])
+        continue
+    kept.append(module)
+if dropped != parts:
+    sys.exit(f"pnr: no module {', '.join(sorted(parts - dropped))} in the routed netlist")
+open(path, "w").write("".join(kept))
+DROP
+fi
 rm -rf "$out/eq/in/stages" "$out/eq/in/lib"
 cp -r "$out/synth/stages" "$out/eq/in/stages"
 mkdir -p "$out/eq/in/lib"
@@ -108,51 +152,73 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   fi
   eq_libs+=("'in/lib/$name'")
 done
+
+# One job a design: the unit (job.yaml) and each part (job_PART.yaml).
 # The reference of chr_rop is 188,156,859 in eqcheck's measure of a flat design, past its
 # default limit of 2^27, so the limit is raised to 2^29.
-# Both designs are compared from the reset on, as the block is always reset before use.
+# Both designs are compared from the reset on, as the block is always reset before use. A part
+# without the reset port is compared from any start.
 # Where the reference holds x (a read past the end of an array, an undriven net or a case that
 # names no default), the netlist may give any value there. Such a pass is marked in the verdict.
-golden_x=free
-verdict=equivalent
-if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/eq/in/ref.found"; then
-  golden_x=dont_care
-  verdict="equivalent, x as don't care"
-fi
-cat > "$out/eq/job.yaml" <<JOB
+x_care=free
+write_job() {
+  local top=$1 suffix=$2 golden_x=free
+  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/eq/in/ref$suffix.found"; then
+    golden_x=dont_care
+    x_care=dont_care
+  fi
+  cat > "$out/eq/job$suffix.yaml" <<JOB
 input_paths:
-  - ['in/ref.v', 'in/ref.v.boxes']
-  - ['in/net.v', 'in/ref.v.boxes']
-verilog_design1_top: '$unit'
-verilog_design2_top: '$unit'
+  - ['in/ref$suffix.v', 'in/ref$suffix.v.boxes']
+  - ['in/net$suffix.v', 'in/ref$suffix.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
 liberty_files: [$(IFS=,; echo "${eq_libs[*]}")]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['clk_i']
-reset: {rst_ni: 0}
-reset_cycles: 2
 hints: ['in/stages']
 threads: $cores
 max_size: 536870912
 budget_wall_s: 3600
-report_json: 'report.json'
+report_json: 'report$suffix.json'
 JOB
-# PNR_EQ_RSS_GB caps the check's memory, and a check stopped at the cap gives no answer.
-if [[ -n ${PNR_EQ_RSS_GB:-} ]]; then
-  echo "budget_rss_gb: $PNR_EQ_RSS_GB" >> "$out/eq/job.yaml"
-fi
+  if grep -qE "^\s*input\b.*\brst_ni\b" "$out/eq/in/ref$suffix.v"; then
+    printf 'reset: {rst_ni: 0}\nreset_cycles: 2\n' >> "$out/eq/job$suffix.yaml"
+  fi
+  # PNR_EQ_RSS_GB caps the check's memory, and a check stopped at the cap gives no answer.
+  if [[ -n ${PNR_EQ_RSS_GB:-} ]]; then
+    echo "budget_rss_gb: $PNR_EQ_RSS_GB" >> "$out/eq/job$suffix.yaml"
+  fi
+}
+write_job "$unit" ""
+for part in "${parts[@]}"; do
+  write_job "$part" "_$part"
+done
+
 # Exit 0 alone is a proof: 1 is a difference, 2 no answer, 3 to 5 a refused input or a crash.
+# With parts the first job that fails names its design in the verdict.
 eq_result() {
-  local rc=0
-  (cd "$out/eq" && eqcheck --config job.yaml) || rc=$?
-  case $rc in
-    0) echo "$verdict" > "$out/eqcheck.txt" ;;
-    1) echo different > "$out/eqcheck.txt" ;;
-    2) echo "no answer" > "$out/eqcheck.txt" ;;
-    *) echo "refused ($rc)" > "$out/eqcheck.txt" ;;
-  esac
-  return $rc
+  local rc=0 suffix top
+  for suffix in "${parts[@]/#/_}" ""; do
+    top=${suffix#_}
+    (cd "$out/eq" && eqcheck --config "job$suffix.yaml") || rc=$?
+    if (( rc != 0 )); then
+      local where=""
+      (( ${#parts[@]} > 0 )) && where=" (${top:-$unit})"
+      case $rc in
+        1) echo "different$where" > "$out/eqcheck.txt" ;;
+        2) echo "no answer$where" > "$out/eqcheck.txt" ;;
+        *) echo "refused ($rc)$where" > "$out/eqcheck.txt" ;;
+      esac
+      return $rc
+    fi
+  done
+  local verdict=equivalent
+  (( ${#parts[@]} > 0 )) && verdict="equivalent by parts"
+  [[ $x_care == dont_care ]] && verdict="$verdict, x as don't care"
+  echo "$verdict" > "$out/eqcheck.txt"
 }
 step eqcheck eq_result
 

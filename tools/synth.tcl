@@ -1,8 +1,9 @@
 # Synthesis of one build for ASAP7 at the slow corner, with timing reports per unit.
-# Words: FILE_LIST OUT_DIR THREADS [TOP SDC [STAGES_DIR [PARAMETERS]]], by default the whole
-# block under syn/chr_rbe.sdc. STAGES_DIR receives the inner stages that guide eqcheck, and
-# PARAMETERS (NAME=VALUE, parted by spaces) set parameters of the top.
-lassign $argv file_list out_dir threads top sdc stages_dir parameters
+# Words: FILE_LIST OUT_DIR THREADS [TOP SDC [STAGES_DIR [PARAMETERS [PARTS]]]], by default the
+# whole block under syn/chr_rbe.sdc. STAGES_DIR receives the inner stages that guide eqcheck,
+# PARAMETERS (NAME=VALUE, parted by spaces) set parameters of the top, and PARTS names modules
+# that stay modules of their own with the ports of the RTL, so that eqcheck can take them apart.
+lassign $argv file_list out_dir threads top sdc stages_dir parameters parts
 if {$top eq ""} { set top chr_rbe }
 if {$sdc eq ""} { set sdc syn/chr_rbe.sdc }
 file mkdir $out_dir
@@ -39,6 +40,9 @@ foreach parameter $parameters { lappend read_args -parameter $parameter }
 read_rtl {*}$read_args {*}$sources
 
 set_keep_hierarchy -min_size 2000
+if {$parts ne ""} {
+  set_keep_hierarchy -ports {*}$parts
+}
 set_design_rules -same_polarity
 link_design $top
 read_sdc $sdc

@@ -26,9 +26,9 @@ synth_unit_cmd = $(SYNTH) tools/synth.tcl $(1) $(2) 2 $(3) syn/chr_unit.sdc
 # where the RTL file list, if given, supplies the rest of the block around unit netlists
 gate_cmd = GATE_RTL="$(4)" GATE_TB="$(5)" tools/gate_sim.sh "$(1)" $(2) $(3)
 
-# Layout of one unit with its synthesis and the equivalence check:
-# $(call pnr_unit_cmd,FILELIST,UNIT,OUTDIR,PARAMETERS)
-pnr_unit_cmd = NUM_CORES=$(PNR_CORES) tools/pnr.sh $(2) $(1) $(3) $(4)
+# Layout of one unit with its synthesis and the equivalence check, part by part where PARTS
+# names modules: $(call pnr_unit_cmd,FILELIST,UNIT,OUTDIR,PARAMETERS,PARTS)
+pnr_unit_cmd = NUM_CORES=$(PNR_CORES) PNR_PARTS="$(5)" tools/pnr.sh $(2) $(1) $(3) $(4)
 
 # Layout figures of the units laid out: $(call pnr_table_cmd,UNIT_DIRS)
 pnr_table_cmd = python3 tools/pnr_table.py $(1)
