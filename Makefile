@@ -70,23 +70,26 @@ gate:
 # parameter that shrinks them, so they are laid out whole. chr_order has 228,000 cells and keeps
 # 78,000 even at 16 entries and 16 positions, so it is laid out whole too. The reset
 # synchronizer (two flops) has no layout of its own. PNR_PARAMETERS_<unit> and PNR_SMALL lay a
-# unit out at a reduced size, by its parameters or from the small build. Runs go one at a time
-# on PNR_CORES threads.
+# unit out at a reduced size, by its parameters or from the small build. chr_rop is too large
+# for one equivalence check, so PNR_PARTS_chr_rop keeps its blend datapaths as modules through
+# the layout, and each is proved against its own RTL and the rest of the unit with them as black
+# boxes. Runs go one at a time on PNR_CORES threads.
 PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_dispatch \
              chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop chr_tex_unit
 PNR_SMALL :=
 PNR_CORES ?= 2
+PNR_PARTS_chr_rop := chr_rop_unorm chr_rop_fp16
 pnr_list = rtl/chr_$(if $(filter $(1),$(PNR_SMALL)),small,large).f
 
 pnr:
 	status=0; \
-	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit),$(PNR_PARAMETERS_$(unit))) || status=1;) \
+	$(foreach unit,$(PNR_UNITS),$(call pnr_unit_cmd,$(call pnr_list,$(unit)),$(unit),$(OUT)/pnr/$(unit),$(PNR_PARAMETERS_$(unit)),$(PNR_PARTS_$(unit))) || status=1;) \
 	$(call pnr_table_cmd,$(addprefix $(OUT)/pnr/,$(PNR_UNITS))) && exit $$status
 
 # One unit, for example make pnr-unit UNIT=chr_rop
 pnr-unit:
 	test -n "$(UNIT)"
-	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT),$(PNR_PARAMETERS_$(UNIT)))
+	$(call pnr_unit_cmd,$(call pnr_list,$(UNIT)),$(UNIT),$(OUT)/pnr/$(UNIT),$(PNR_PARAMETERS_$(UNIT)),$(PNR_PARTS_$(UNIT)))
 	$(call pnr_table_cmd,$(OUT)/pnr/$(UNIT))
 
 # GENERATED TABLES
