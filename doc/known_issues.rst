@@ -25,18 +25,14 @@ Missed targets
   shorten the texture path. The cross path needs the slot job registered on the tile buffer's
   side.
 - Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_mem_port, chr_raster, chr_setup and
-  chr_tile_buf meet setup and hold at both corners with no router DRC fault, no unrouted net
-  and a proof of equivalence in their last layout (``make pnr-unit``). chr_regs, chr_dispatch
-  and chr_mem_port were laid out under the block-port budget, the others before it or with no
-  block port. The others miss:
+  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_order, chr_mem_port, chr_raster,
+  chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no
+  unrouted net and a proof of equivalence in their last layout (``make pnr-unit``). chr_regs,
+  chr_dispatch, chr_order and chr_mem_port were laid out under the block-port budget, the
+  others before it or with no block port. chr_order was routed under that budget at its own
+  lower utilization and density (``doc/results.rst``). Its hold slack at the fast corner is
+  7.8 ps. The others miss:
 
-  - chr_order did not route under the block-port budget of its return channel. On the RTL of
-    commit 3f24ac1 with the layout settings of commit 4ff2256, the router ended its 64 passes
-    after 61 minutes with 295 DRC violations (184 shorts and one open) and an unrouted net, so
-    the flow stopped (``make pnr-unit UNIT=chr_order``, 2 threads, 5.7 GB peak). This was one
-    attempt, with no time left for a second. Its last passing layout, from the RTL of commit
-    c314838 under the old 300 ps budget on those pins, is the row of ``doc/results.rst``.
   - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
     at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
     reference is 188,156,859 in the equivalence checker's measure of a flat design, past its

@@ -836,12 +836,14 @@ read. WC is the slow corner and BC the fast one. Cells exclude fill, decap and t
 area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
 uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
 (``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
-padding on nearly every port path at the fast corner.
+padding on nearly every port path at the fast corner. The RTL column gives the commit whose RTL
+was laid out.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - RTL
      - cells
      - area um2
      - utilization
@@ -853,6 +855,7 @@ padding on nearly every port path at the fast corner.
      - unrouted
      - equivalence
    * - chr_cmd
+     - not recorded
      - 10,631
      - 1,394.3
      - 54.5%
@@ -864,6 +867,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_regs
+     - 3f24ac1
      - 13,741
      - 1,929.0
      - 54.4%
@@ -875,6 +879,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_hiz
+     - not recorded
      - 28,244
      - 4,132.5
      - 50.5%
@@ -886,6 +891,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_dispatch (9 RAMs)
+     - 3f24ac1
      - 74,491
      - 10,725.1
      - 50.6%
@@ -897,6 +903,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_ctx_sched
+     - 1f79ecb
      - 52,001
      - 6,958.9
      - 55.6%
@@ -908,6 +915,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_tile_fetch (14 RAMs)
+     - 2b1e5c3
      - 49,682
      - 11,036.5
      - 49.9%
@@ -919,6 +927,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_zs (48 RAMs)
+     - c314838
      - 109,251
      - 17,370.3
      - 61.1%
@@ -930,6 +939,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_mem_port (59 RAMs)
+     - 3f24ac1
      - 175,656
      - 39,721.8
      - 50.4%
@@ -941,17 +951,19 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_order (92 RAMs)
-     - 346,516
-     - 71,193.8
-     - 53.4%
-     - +700.2
-     - +30.2
-     - +1,359.6
-     - +16.3
+     - 7c05ab6
+     - 363,499
+     - 73,485.4
+     - 42.5%
+     - +595.1
+     - +28.9
+     - +778.6
+     - +7.8
      - 0
      - 0
      - proved
    * - chr_raster
+     - 1f79ecb
      - 199,225
      - 26,164.1
      - 50.5%
@@ -963,6 +975,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_setup
+     - 1f79ecb
      - 200,102
      - 26,883.2
      - 49.5%
@@ -974,6 +987,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_rop
+     - 1f79ecb
      - 349,740
      - 43,700.3
      - 49.5%
@@ -985,6 +999,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - stopped (memory)
    * - chr_tile_buf (64 RAMs)
+     - 1f79ecb
      - 406,151
      - 67,949.9
      - 51.7%
@@ -1011,15 +1026,22 @@ minutes for chr_regs, 12.1 for chr_dispatch and 17.0 for chr_mem_port, and 705, 
 29,944 of their cells are hold buffers. The equivalence check's peak memory, as eqcheck reports
 it, was 0.6, 2.7 and 2.6 GB.
 
-chr_ctx_sched, chr_zs and chr_order were laid out from the RTL of commit c314838 with the hold
-repair above, and chr_order before its return channel took the block-port budget. Under that
-budget chr_order did not route (``doc/known_issues.rst``).
-chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
+chr_order was laid out under the block-port budget from the RTL of commit 7c05ab6 at 35% core
+utilization, a placement density of 0.50 and one site of padding on each side of a cell in
+detailed placement, against 45% and 0.60 with no padding for the other units (``syn/config.mk``).
+Its return channel's tag decode and the scoreboard writes behind it are drawn toward the
+channel's pins, and at the common settings the router left shorts there. Synthesis gave it
+230,290 cells, and hold repair added 102,639. The run took 17.1 minutes on 2 threads, of which
+14.1 went to the flow and 2.3 to the equivalence check. The flow peaked at 4.7 GB and the check
+at 4.0 GB.
+
+chr_ctx_sched and chr_zs were laid out from the RTL of commit c314838 with the hold repair
+above. chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
 record, in 15.0 minutes on 2 threads, and its routed netlist was then proved equal to the RTL.
 Before, synthesis had removed two unread RAMs that the RTL kept, and the check gave no answer.
-chr_cmd and chr_hiz were laid out from earlier RTL without it. Hold buffers are 8,095 of
-chr_ctx_sched's cells, 42,361 of chr_zs's and 88,341 of chr_order's. A run took 7.6 minutes for
-chr_ctx_sched, 8.1 for chr_zs and 38.7 for chr_order on 3 threads of a shared machine.
+chr_cmd and chr_hiz were laid out from earlier RTL without it, whose commit was not recorded.
+Hold buffers are 8,095 of chr_ctx_sched's cells and 42,361 of chr_zs's. A run took 7.6 minutes
+for chr_ctx_sched and 8.1 for chr_zs on 3 threads of a shared machine.
 chr_ctx_sched was laid out again from the RTL of commit 1f79ecb, whose scheduler files are those
 of c314838, and gave the same figures in 4.5 minutes on 2 threads.
 
