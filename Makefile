@@ -73,9 +73,13 @@ gate:
 # unit out at a reduced size, by its parameters or from the small build. chr_rop is too large
 # for one equivalence check, so PNR_PARTS_chr_rop keeps its blend datapaths as modules through
 # the layout, and each is proved against its own RTL and the rest of the unit with them as black
-# boxes. Runs go one at a time on PNR_CORES threads.
+# boxes. chr_tex_unit has 573,634 cells, too many for one layout on the shared machine, so it is
+# laid out unit by unit as chr_tex_addr, chr_tex_cache and chr_tex_filter, which hold all of its
+# logic, with its request and return channels at the block's budget. Runs go one at a time on
+# PNR_CORES threads.
 PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_dispatch \
-             chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop chr_tex_unit
+             chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop \
+             chr_tex_filter chr_tex_addr chr_tex_cache
 PNR_SMALL :=
 PNR_CORES ?= 2
 PNR_PARTS_chr_rop := chr_rop_unorm chr_rop_fp16

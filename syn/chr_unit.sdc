@@ -30,17 +30,21 @@ set_output_delay -clock core_io_clk -max $io_max [all_outputs]
 set_output_delay -clock core_io_clk -min $io_min [all_outputs]
 
 # BLOCK PORTS
+# chr_tex_unit is laid out as its three parts, so its request channel is timed at chr_tex_addr
+# and its return channel at chr_tex_filter.
 # The router gives current_design as a name, synthesis as a design object.
 set design [current_design]
 if {![string match chr_* $design]} {
   set design [get_name $design]
 }
 set block_ports {
-  chr_regs     {s_axil_* irq_o}
-  chr_mem_port {m_axi_*}
-  chr_dispatch {disp_*}
-  chr_order    {ret_*}
-  chr_tex_unit {req_* rsp_*}
+  chr_regs       {s_axil_* irq_o}
+  chr_mem_port   {m_axi_*}
+  chr_dispatch   {disp_*}
+  chr_order      {ret_*}
+  chr_tex_unit   {req_* rsp_*}
+  chr_tex_addr   {req_*}
+  chr_tex_filter {rsp_*}
 }
 if {[dict exists $block_ports $design]} {
   foreach pattern [dict get $block_ports $design] {
