@@ -17,7 +17,6 @@ out=$(realpath -m "$3")
 shift 3
 parameters=("$@")
 read -r -a parts <<< "${PNR_PARTS:-}"
-hierarchical=$(( ${#parts[@]} > 0 ))
 cores=${NUM_CORES:-2}
 repo=$(pwd)
 platform=$FLOW_HOME/platforms/asap7
@@ -66,32 +65,36 @@ mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib
 if [[ $from == synth ]]; then
 
 # SYNTHESIS
-# Parts stay modules with the ports of the RTL, and the flow keeps them in the routed netlist.
+# Parts stay modules with the ports of the RTL.
 step synth gatesyn tools/synth.tcl "$file_list" "$out/synth" "$cores" "$unit" syn/chr_unit.sdc \
   "$out/synth/stages" "${parameters[*]}" "${parts[*]}"
 
 # REFERENCES
-# The unit's own reference holds its parts as black boxes, and each part has a reference of its
-# own. Parts take the RTL's default parameters, as the unit's parameters do not reach them here.
+# The unit's reference holds its parts as black boxes, and each part has a reference of its own
+# with the other parts as black boxes, so that a part can lie inside another. Parts take the
+# RTL's default parameters, as the unit's parameters do not reach them here.
 ref_args=()
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
+other_boxes() {
+  local part
+  for part in "${parts[@]}"; do
+    [[ $part == "$1" ]] || echo "--blackbox $part"
+  done
+}
 write_refs() {
-  local unit_args=()
+  local unit_args=() part
   for parameter in "${parameters[@]}"; do
     unit_args+=(-G "$parameter")
   done
-  for part in "${parts[@]}"; do
-    unit_args+=(--blackbox "$part")
-  done
   gatesyn ref --top "$unit" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
-    --threads "$cores" "${ref_args[@]}" "${unit_args[@]}" --findings "$out/eq/in/ref.found" \
-    -o "$out/eq/in/ref.v" || return 1
+    --threads "$cores" "${ref_args[@]}" "${unit_args[@]}" $(other_boxes "") \
+    --findings "$out/eq/in/ref.found" -o "$out/eq/in/ref.v" || return 1
   for part in "${parts[@]}"; do
     gatesyn ref --top "$part" -f "$file_list" +define+CHR_USE_MACROS --ignore-assertions \
-      --threads "$cores" "${ref_args[@]}" --findings "$out/eq/in/ref_$part.found" \
-      -o "$out/eq/in/ref_$part.v" || return 1
+      --threads "$cores" "${ref_args[@]}" $(other_boxes "$part") \
+      --findings "$out/eq/in/ref_$part.found" -o "$out/eq/in/ref_$part.v" || return 1
   done
 }
 step ref write_refs
@@ -106,27 +109,29 @@ cp -p syn/chr_unit.sdc "$results/1_2_yosys.sdc"
 step flow make -C "$out/flow" -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$repo/syn/config.mk" UNIT="$unit" WORK_HOME="$out/flow" \
   OPENROAD_EXE="$(command -v laypnr)" SYNTH_NETLIST_FILES="$out/synth/$unit.v" NUM_CORES="$cores" \
-  POST_FLOORPLAN_TCL="$repo/tools/pnr_align.tcl" OPENROAD_HIERARCHICAL="$hierarchical" \
+  POST_FLOORPLAN_TCL="$repo/tools/pnr_align.tcl" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" finish
 
 fi
 
 # EQUIVALENCE
 # eqcheck wants its inputs one folder below its working folder and no links on the way.
-# Without parts the routed netlist is checked whole. With parts, each part's module of the
-# routed netlist is checked against the part's reference, and the unit against its own with the
-# parts' modules taken out of the netlist as black boxes.
+# Without parts the routed netlist is checked whole against the reference. With parts, the
+# synthesized netlist, which keeps them with the ports of the RTL, is checked part by part: each
+# part's module against the part's reference (job_PART.yaml) and the rest of the unit against
+# the unit's reference (job.yaml), with the other parts' modules taken out as black boxes. The
+# routed netlist is then checked whole against the synthesized one, gates against gates
+# (job_routed.yaml). The router's repair adds ports to a kept module, so its own modules cannot
+# be compared with the RTL's.
 cp "$results/6_final.v" "$out/eq/in/net.v"
-for part in "${parts[@]}"; do
-  cp "$results/6_final.v" "$out/eq/in/net_$part.v"
-done
-if (( ${#parts[@]} > 0 )); then
-  python3 - "$out/eq/in/net.v" "${parts[@]}" <<'DROP' || exit 1
+# Writes the synthesized netlist less the modules named, to be compared as black boxes
+drop_modules() {
+  python3 - "$out/synth/$unit.v" "$@" <<'DROP'
 import re
 import sys
 
-path, parts = sys.argv[1], set(sys.argv[2:])
-text = open(path).read()
+source, target, parts = sys.argv[1], sys.argv[2], set(sys.argv[3:])
+text = open(source).read()
 kept, dropped = [], set()
 for module in re.split(r"(?m)^(?=module\s)", text):
     name = re.match(r"module\s+(\S+?)\s*[(;#]", module)
@@ -135,9 +140,17 @@ for module in re.split(r"(?m)^(?=module\s)", text):
         continue
     kept.append(module)
 if dropped != parts:
-    sys.exit(f"pnr: no module {', '.join(sorted(parts - dropped))} in the routed netlist")
-open(path, "w").write("".join(kept))
+    sys.exit(f"pnr: no module {', '.join(sorted(parts - dropped))} in the synthesized netlist")
+open(target, "w").write("".join(kept))
 DROP
+}
+if (( ${#parts[@]} > 0 )); then
+  cp "$out/synth/$unit.v" "$out/eq/in/synth.v"
+  drop_modules "$out/eq/in/synth_rest.v" "${parts[@]}" || exit 1
+  for part in "${parts[@]}"; do
+    drop_modules "$out/eq/in/synth_$part.v" "$unit" $(other_boxes "$part" | sed 's/^--blackbox //') \
+      || exit 1
+  done
 fi
 rm -rf "$out/eq/in/stages" "$out/eq/in/lib"
 cp -r "$out/synth/stages" "$out/eq/in/stages"
@@ -153,60 +166,77 @@ for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   eq_libs+=("'in/lib/$name'")
 done
 
-# One job a design: the unit (job.yaml) and each part (job_PART.yaml).
 # The reference of chr_rop is 188,156,859 in eqcheck's measure of a flat design, past its
 # default limit of 2^27, so the limit is raised to 2^29.
 # Both designs are compared from the reset on, as the block is always reset before use. A part
-# without the reset port is compared from any start.
+# without the reset port is compared from any start, and one without a clock as logic alone.
 # Where the reference holds x (a read past the end of an array, an undriven net or a case that
 # names no default), the netlist may give any value there. Such a pass is marked in the verdict.
 x_care=free
+# Words: JOB TOP GOLDEN CANDIDATE, and a reference's name (ref or ref_PART) or nothing for two
+# netlists
 write_job() {
-  local top=$1 suffix=$2 golden_x=free
-  if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/eq/in/ref$suffix.found"; then
-    golden_x=dont_care
-    x_care=dont_care
-  fi
-  cat > "$out/eq/job$suffix.yaml" <<JOB
-input_paths:
-  - ['in/ref$suffix.v', 'in/ref$suffix.v.boxes']
-  - ['in/net$suffix.v', 'in/ref$suffix.v.boxes']
-verilog_design1_top: '$top'
-verilog_design2_top: '$top'
-liberty_files: [$(IFS=,; echo "${eq_libs[*]}")]
-mode: replace
-golden_x: $golden_x
-coarse_cells: true
-clock: ['clk_i']
-hints: ['in/stages']
-threads: $cores
-max_size: 536870912
-budget_wall_s: 3600
-report_json: 'report$suffix.json'
-JOB
-  if grep -qE "^\s*input\b.*\brst_ni\b" "$out/eq/in/ref$suffix.v"; then
-    printf 'reset: {rst_ni: 0}\nreset_cycles: 2\n' >> "$out/eq/job$suffix.yaml"
-  fi
-  # PNR_EQ_RSS_GB caps the check's memory, and a check stopped at the cap gives no answer.
-  if [[ -n ${PNR_EQ_RSS_GB:-} ]]; then
-    echo "budget_rss_gb: $PNR_EQ_RSS_GB" >> "$out/eq/job$suffix.yaml"
-  fi
+  local job=$1 top=$2 golden=$3 candidate=$4 ref=${5:-} golden_x=free
+  {
+    if [[ -n $ref ]]; then
+      if grep -qE '^(x|undriven|full_case|parallel_case) ' "$out/eq/in/$ref.found"; then
+        golden_x=dont_care
+        x_care=dont_care
+      fi
+      echo "input_paths:"
+      echo "  - ['in/$golden', 'in/$ref.v.boxes']"
+      echo "  - ['in/$candidate', 'in/$ref.v.boxes']"
+    else
+      echo "input_paths: ['in/$golden', 'in/$candidate']"
+    fi
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    echo "liberty_files: [$(IFS=,; echo "${eq_libs[*]}")]"
+    echo "mode: replace"
+    echo "golden_x: $golden_x"
+    if [[ -n $ref ]]; then
+      echo "coarse_cells: true"
+      echo "hints: ['in/stages']"
+    fi
+    if grep -qE '^\s*input\b.*\bclk_i\b' "$out/eq/in/$golden"; then
+      echo "clock: ['clk_i']"
+    fi
+    if grep -qE '^\s*input\b.*\brst_ni\b' "$out/eq/in/$golden"; then
+      echo "reset: {rst_ni: 0}"
+      echo "reset_cycles: 2"
+    fi
+    echo "threads: $cores"
+    echo "max_size: 536870912"
+    echo "budget_wall_s: 3600"
+    echo "report_json: 'report${job#job}.json'"
+    # PNR_EQ_RSS_GB caps the check's memory, and a check stopped at the cap gives no answer.
+    if [[ -n ${PNR_EQ_RSS_GB:-} ]]; then
+      echo "budget_rss_gb: $PNR_EQ_RSS_GB"
+    fi
+  } > "$out/eq/$job.yaml"
 }
-write_job "$unit" ""
-for part in "${parts[@]}"; do
-  write_job "$part" "_$part"
-done
+jobs=(job)
+if (( ${#parts[@]} > 0 )); then
+  jobs=(job_routed)
+  write_job job_routed "$unit" synth.v net.v
+  for part in "${parts[@]}"; do
+    jobs+=("job_$part")
+    write_job "job_$part" "$part" "ref_$part.v" "synth_$part.v" "ref_$part"
+  done
+  jobs+=(job)
+  write_job job "$unit" ref.v synth_rest.v ref
+else
+  write_job job "$unit" ref.v net.v ref
+fi
 
 # Exit 0 alone is a proof: 1 is a difference, 2 no answer, 3 to 5 a refused input or a crash.
-# With parts the first job that fails names its design in the verdict.
+# With parts the first job that fails is named in the verdict.
 eq_result() {
-  local rc=0 suffix top
-  for suffix in "${parts[@]/#/_}" ""; do
-    top=${suffix#_}
-    (cd "$out/eq" && eqcheck --config "job$suffix.yaml") || rc=$?
+  local rc=0 job where=""
+  for job in "${jobs[@]}"; do
+    (cd "$out/eq" && eqcheck --config "$job.yaml") || rc=$?
     if (( rc != 0 )); then
-      local where=""
-      (( ${#parts[@]} > 0 )) && where=" (${top:-$unit})"
+      (( ${#parts[@]} > 0 )) && where=" ($job)"
       case $rc in
         1) echo "different$where" > "$out/eqcheck.txt" ;;
         2) echo "no answer$where" > "$out/eqcheck.txt" ;;
