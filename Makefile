@@ -71,15 +71,15 @@ gate:
 # 78,000 even at 16 entries and 16 positions, so it is laid out whole too. The reset
 # synchronizer (two flops) has no layout of its own. PNR_PARAMETERS_<unit> and PNR_SMALL lay a
 # unit out at a reduced size, by its parameters or from the small build. chr_rop is too large
-# for one equivalence check, so PNR_PARTS_chr_rop keeps its blend datapaths as modules through
-# the layout, and each is proved against its own RTL and the rest of the unit with them as black
-# boxes. chr_tex_unit has 573,634 cells, too many for one layout on the shared machine, so it is
-# laid out unit by unit as chr_tex_addr, chr_tex_cache and chr_tex_filter, which hold all of its
-# logic, with its request and return channels at the block's budget. Runs go one at a time on
-# PNR_CORES threads.
+# for one equivalence check, so synthesis keeps the modules of PNR_PARTS_chr_rop with the ports
+# of the RTL. Each is proved against its own RTL, the rest of the unit against its RTL with them
+# as black boxes, and the routed netlist against the synthesized one. chr_tex_unit has 573,634
+# cells, too many for one layout on the shared machine, so it is laid out unit by unit as
+# chr_tex_addr, chr_tex_filter and chr_tex_cache, which hold all of its logic, with its request
+# and return channels at the block's budget. Runs go one at a time on PNR_CORES threads.
 PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_dispatch \
              chr_order chr_mem_port chr_raster chr_setup chr_tile_buf chr_rop \
-             chr_tex_filter chr_tex_addr chr_tex_cache
+             chr_tex_addr chr_tex_filter chr_tex_cache
 PNR_SMALL :=
 PNR_CORES ?= 2
 PNR_PARTS_chr_rop := chr_rop_unorm chr_rop_fp16 chr_srgb_dec_table chr_srgb_enc_table
