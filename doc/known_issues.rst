@@ -41,12 +41,11 @@ Missed targets
     the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is
     to check the unit part by part (chr_rop_fp16, chr_rop_unorm and the rest), each against its
     own netlist.
-  - chr_tex_unit has not been laid out. Alone it has 573,634 cells from synthesis and meets the
-    clock by 33.5 ps since its tag stage writes its lines a clock after the lookup (``make
-    synth-unit UNIT=chr_tex_unit``), a figure taken before its request and return channels
-    took the block-port budget. The small build still has 473,747 cells (``BUILD=small``),
-    so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58 minutes, so neither
-    build fitted the time.
+  - chr_tex_unit is laid out unit by unit, as its 573,634 cells from synthesis are too many for
+    one layout on the shared machine (``doc/results.rst``). chr_tex_addr and chr_tex_filter
+    pass every check. chr_tex_cache has not been laid out yet. The texture unit as a whole is
+    neither timed nor routed, so the wires between its three parts are checked only against the
+    budget between two units.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes 7,773 and 14,973
   clocks after its two doorbells on the large build and 21,162 and 21,391 on the small,

@@ -1010,6 +1010,30 @@ was laid out.
      - 0
      - 0
      - proved, x as don't care
+   * - chr_tex_addr (51 RAMs)
+     - 7c05ab6
+     - 92,392
+     - 18,694.8
+     - 49.5%
+     - +712.5
+     - +33.6
+     - +1,073.3
+     - +13.3
+     - 0
+     - 0
+     - proved
+   * - chr_tex_filter (6 RAMs)
+     - 7c05ab6
+     - 248,663
+     - 35,975.6
+     - 49.0%
+     - +639.1
+     - +34.7
+     - +1,011.3
+     - +15.4
+     - 0
+     - 0
+     - proved
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -1051,4 +1075,14 @@ to which hold repair added 17,774, 18,378, 27,010 and 57,372. A run took 16.8 mi
 chr_raster, 14.6 for chr_setup and 58.3 for chr_tile_buf, of which 14.2 went to its equivalence
 check. chr_rop took 25 minutes up to its equivalence check, which was stopped
 (``doc/known_issues.rst``). The reference of chr_tile_buf holds an x constant, so its proof takes
-x as don't care. chr_tex_unit was not laid out.
+x as don't care.
+
+chr_tex_unit has 573,634 cells from synthesis, too many for one layout on the shared machine, so
+it is laid out unit by unit. Its three parts, chr_tex_addr, chr_tex_filter and chr_tex_cache,
+hold all of its logic, and each is laid out alone under ``syn/chr_unit.sdc`` like a unit of the
+top. Its request channel is a block port at chr_tex_addr and its return channel at
+chr_tex_filter, so those pins take the block's budget. The pins between the parts take the budget
+between two units. chr_tex_addr and chr_tex_filter were laid out from the RTL of commit 7c05ab6,
+on 2 threads. Synthesis gave them 73,862 and 217,416 cells, and hold repair added 9,966 and
+18,370. A run took 9.2 minutes for chr_tex_addr and 11.9 for chr_tex_filter, and the equivalence
+check peaked at 1.8 and 4.5 GB.
