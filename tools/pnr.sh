@@ -35,7 +35,7 @@ case $from in
       exit 1
     fi
     sed -i '/^eqcheck /d; /^check /d' "$out/times.txt"
-    rm -rf "$out/eq/job.yaml" "$out/eq/report.json" "$out/eq"/eqcheck.work.* "$out/eqcheck.txt" \
+    rm -rf "$out/eq"/job*.yaml "$out/eq"/report*.json "$out/eq"/eqcheck.work.* "$out/eqcheck.txt" \
       "$out/check.log" "$out/status.txt"
     ;;
   *)
@@ -58,6 +58,14 @@ step() {
   echo "$name $((SECONDS - start))" >> "$out/times.txt"
 }
 
+# Options naming every part but the one given as a black box
+other_boxes() {
+  local part
+  for part in "${parts[@]}"; do
+    [[ $part == "$1" ]] || echo "--blackbox $part"
+  done
+}
+
 # LIBRARIES
 mapfile -t cell_libs < <(ls "$platform"/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib* | grep -v FAKE)
 mapfile -t macro_libs < <(ls "$platform"/lib/NLDM/fakeram7_*.lib "$platform"/lib/NLDM/fakeregfile_*.lib)
@@ -77,12 +85,6 @@ ref_args=()
 for lib in "${cell_libs[@]}" "${macro_libs[@]}"; do
   ref_args+=(--lib "$lib")
 done
-other_boxes() {
-  local part
-  for part in "${parts[@]}"; do
-    [[ $part == "$1" ]] || echo "--blackbox $part"
-  done
-}
 write_refs() {
   local unit_args=() part
   for parameter in "${parameters[@]}"; do
@@ -215,16 +217,16 @@ write_job() {
     fi
   } > "$out/eq/$job.yaml"
 }
+# The parts go last, in the order given.
 jobs=(job)
 if (( ${#parts[@]} > 0 )); then
-  jobs=(job_routed)
+  jobs=(job_routed job)
   write_job job_routed "$unit" synth.v net.v
+  write_job job "$unit" ref.v synth_rest.v ref
   for part in "${parts[@]}"; do
     jobs+=("job_$part")
     write_job "job_$part" "$part" "ref_$part.v" "synth_$part.v" "ref_$part"
   done
-  jobs+=(job)
-  write_job job "$unit" ref.v synth_rest.v ref
 else
   write_job job "$unit" ref.v net.v ref
 fi
