@@ -82,7 +82,7 @@ PNR_UNITS := chr_cmd chr_regs chr_hiz chr_ctx_sched chr_tile_fetch chr_zs chr_di
              chr_tex_addr chr_tex_filter chr_tex_cache
 PNR_SMALL :=
 PNR_CORES ?= 2
-PNR_PARTS_chr_rop := chr_rop_unorm chr_rop_fp16 chr_srgb_dec_table chr_srgb_enc_table
+PNR_PARTS_chr_rop := chr_srgb_dec_table chr_srgb_enc_table chr_rop_fp16 chr_rop_unorm
 pnr_list = rtl/chr_$(if $(filter $(1),$(PNR_SMALL)),small,large).f
 
 pnr:
