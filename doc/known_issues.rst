@@ -24,14 +24,17 @@ Missed targets
   line with each queue head's line in the data stage, instead of masking all 512 lines, would
   shorten the texture path. The cross path needs the slot job registered on the tile buffer's
   side.
-- Layout (``make pnr``): each unit of the top is laid out alone. chr_cmd, chr_regs, chr_hiz,
-  chr_ctx_sched, chr_tile_fetch, chr_dispatch, chr_zs, chr_order, chr_mem_port, chr_raster,
-  chr_setup and chr_tile_buf meet setup and hold at both corners with no router DRC fault, no
-  unrouted net and a proof of equivalence in their last layout (``make pnr-unit``). chr_regs,
-  chr_dispatch, chr_order and chr_mem_port were laid out under the block-port budget, the
-  others before it or with no block port. chr_order was routed under that budget at its own
-  lower utilization and density (``doc/results.rst``). Its hold slack at the fast corner is
-  7.8 ps. The others miss:
+- Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
+  parts (``doc/results.rst``). chr_cmd, chr_regs, chr_hiz, chr_ctx_sched, chr_tile_fetch,
+  chr_dispatch, chr_zs, chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf and
+  chr_tex_unit meet setup and hold at both corners with no router DRC fault, no unrouted net and
+  a proof of equivalence in their last layout (``make pnr-unit``). chr_regs, chr_dispatch,
+  chr_order, chr_mem_port and chr_tex_unit were laid out under the block-port budget, the others
+  before it or with no block port. chr_order was routed under that budget at its own lower
+  utilization and density. The texture unit as a whole is neither timed nor routed, so the wires
+  between its three parts are checked only against the budget between two units. The thinnest
+  hold margins at the fast corner are 7.8 ps on chr_order and 9.0 ps on chr_tex_cache. One unit
+  misses:
 
   - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
     at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
@@ -41,11 +44,6 @@ Missed targets
     the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is
     to check the unit part by part (chr_rop_fp16, chr_rop_unorm and the rest), each against its
     own netlist.
-  - chr_tex_unit is laid out unit by unit, as its 573,634 cells from synthesis are too many for
-    one layout on the shared machine (``doc/results.rst``). chr_tex_addr and chr_tex_filter
-    pass every check. chr_tex_cache has not been laid out yet. The texture unit as a whole is
-    neither timed nor routed, so the wires between its three parts are checked only against the
-    budget between two units.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes 7,773 and 14,973
   clocks after its two doorbells on the large build and 21,162 and 21,391 on the small,

@@ -1034,6 +1034,18 @@ was laid out.
      - 0
      - 0
      - proved
+   * - chr_tex_cache (116 RAMs)
+     - 7c05ab6
+     - 351,377
+     - 67,782.5
+     - 50.4%
+     - +686.4
+     - +28.3
+     - +1,301.0
+     - +9.0
+     - 0
+     - 0
+     - proved, x as don't care
 
 The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
@@ -1082,7 +1094,8 @@ it is laid out unit by unit. Its three parts, chr_tex_addr, chr_tex_filter and c
 hold all of its logic, and each is laid out alone under ``syn/chr_unit.sdc`` like a unit of the
 top. Its request channel is a block port at chr_tex_addr and its return channel at
 chr_tex_filter, so those pins take the block's budget. The pins between the parts take the budget
-between two units. chr_tex_addr and chr_tex_filter were laid out from the RTL of commit 7c05ab6,
-on 2 threads. Synthesis gave them 73,862 and 217,416 cells, and hold repair added 9,966 and
-18,370. A run took 9.2 minutes for chr_tex_addr and 11.9 for chr_tex_filter, and the equivalence
-check peaked at 1.8 and 4.5 GB.
+between two units. The three parts were laid out from the RTL of commit 7c05ab6, on 2 threads.
+Synthesis gave chr_tex_addr, chr_tex_filter and chr_tex_cache 73,862, 217,416 and 269,274
+cells, and hold repair added 9,966, 18,370 and 44,412. A run took 9.2, 11.9 and 22.4 minutes,
+and the equivalence check peaked at 1.8, 4.5 and 4.7 GB. The reference of chr_tex_cache holds an
+x (an index of the cache), so its proof takes x as don't care.
