@@ -25,25 +25,22 @@ Missed targets
   shorten the texture path. The cross path needs the slot job registered on the tile buffer's
   side.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). chr_cmd, chr_regs, chr_hiz, chr_ctx_sched, chr_tile_fetch,
-  chr_dispatch, chr_zs, chr_order, chr_mem_port, chr_raster, chr_setup, chr_tile_buf and
-  chr_tex_unit meet setup and hold at both corners with no router DRC fault, no unrouted net and
-  a proof of equivalence in their last layout (``make pnr-unit``). chr_regs, chr_dispatch,
-  chr_order, chr_mem_port and chr_tex_unit were laid out under the block-port budget, the others
-  before it or with no block port. chr_order was routed under that budget at its own lower
-  utilization and density. The texture unit as a whole is neither timed nor routed, so the wires
-  between its three parts are checked only against the budget between two units. The thinnest
-  hold margins at the fast corner are 7.8 ps on chr_order and 9.0 ps on chr_tex_cache. One unit
-  misses:
+  parts (``doc/results.rst``). All 14 units meet setup and hold at both corners with no router
+  DRC fault, no unrouted net and a proof of equivalence in their last layout (``make
+  pnr-unit``), chr_rop by parts. chr_regs, chr_dispatch, chr_order, chr_mem_port and
+  chr_tex_unit were laid out under the block-port budget, the others before it or with no block
+  port. chr_order was routed under that budget at its own lower utilization and density. These
+  weaknesses remain:
 
-  - chr_rop meets setup and hold at both corners (worst +673.0 ps setup at WC and +15.8 ps hold
-    at BC) with no DRC fault and no unrouted net, but its equivalence has not been proved. The
-    reference is 188,156,859 in the equivalence checker's measure of a flat design, past its
-    default limit of 2^27, so the check was refused. With the limit raised to 2^29 the check
-    held 12 to 17 GB and had no answer after six and a half minutes, and it was stopped to keep
-    the shared machine's memory (chr_tile_buf's check needed 16 GB and 14 minutes). The fix is
-    to check the unit part by part (chr_rop_fp16, chr_rop_unorm and the rest), each against its
-    own netlist.
+  - The texture unit as a whole is neither timed nor routed, so the wires between its three
+    parts are checked only against the budget between two units.
+  - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
+    netlist, not against the RTL directly. Its worst setup slack at WC is +311.6 ps with the
+    parts kept apart, against +673.0 ps with the unit flattened on earlier RTL.
+  - The thinnest hold margins at the fast corner are 7.8 ps on chr_order and 9.0 ps on
+    chr_tex_cache.
+  - Only chr_order, chr_rop and chr_tex_unit were laid out from the RTL of commit 7c05ab6. The
+    other units' layouts are of older RTL, as the RTL column of the layout table shows.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes 7,773 and 14,973
   clocks after its two doorbells on the large build and 21,162 and 21,391 on the small,

@@ -987,17 +987,17 @@ was laid out.
      - 0
      - proved
    * - chr_rop
-     - 1f79ecb
-     - 349,740
-     - 43,700.3
-     - 49.5%
-     - +673.0
-     - +34.2
-     - +1,268.3
-     - +15.8
+     - 7c05ab6
+     - 349,546
+     - 43,883.3
+     - 49.9%
+     - +311.6
+     - +42.6
+     - +1,169.1
+     - +15.9
      - 0
      - 0
-     - stopped (memory)
+     - proved by parts, x as don't care
    * - chr_tile_buf (64 RAMs)
      - 1f79ecb
      - 406,151
@@ -1081,13 +1081,59 @@ for chr_ctx_sched and 8.1 for chr_zs on 3 threads of a shared machine.
 chr_ctx_sched was laid out again from the RTL of commit 1f79ecb, whose scheduler files are those
 of c314838, and gave the same figures in 4.5 minutes on 2 threads.
 
-chr_raster, chr_setup, chr_rop and chr_tile_buf were laid out whole from the RTL of commit
-1f79ecb, with the same settings. Synthesis gave them 165,236, 171,952, 305,305 and 312,354 cells,
-to which hold repair added 17,774, 18,378, 27,010 and 57,372. A run took 16.8 minutes for
-chr_raster, 14.6 for chr_setup and 58.3 for chr_tile_buf, of which 14.2 went to its equivalence
-check. chr_rop took 25 minutes up to its equivalence check, which was stopped
-(``doc/known_issues.rst``). The reference of chr_tile_buf holds an x constant, so its proof takes
-x as don't care.
+chr_raster, chr_setup and chr_tile_buf were laid out whole from the RTL of commit 1f79ecb, with
+the same settings. Synthesis gave them 165,236, 171,952 and 312,354 cells, to which hold repair
+added 17,774, 18,378 and 57,372. A run took 16.8 minutes for chr_raster, 14.6 for chr_setup and
+58.3 for chr_tile_buf, of which 14.2 went to its equivalence check. The reference of
+chr_tile_buf holds an x constant, so its proof takes x as don't care.
+
+chr_rop's flat reference is too large for one equivalence check on the shared machine, so it is
+checked part by part (``PNR_PARTS_chr_rop`` in the Makefile). Synthesis keeps chr_rop_unorm,
+chr_rop_fp16 and the sRGB decode and encode tables as modules with the ports of the RTL, and the
+layout itself is flat. Each part of the synthesized netlist is checked against its own RTL and
+the rest of chr_rop against its RTL, each with the other parts compared at their pins, and the
+routed netlist against the whole synthesized netlist. chr_rop was laid out this way from the RTL
+of commit 7c05ab6. Synthesis gave it 301,759 cells, and hold repair added 18,333. Its worst
+setup slack at WC is +311.6 ps, against +673.0 ps with the unit flattened on the RTL of commit
+1f79ecb. Whether the kept borders or the RTL changed since then account for the difference was
+not measured. The flow took 20.5 minutes on 2 threads of a loaded machine and peaked at 4.4 GB.
+The checks were then run on that layout with ``PNR_FROM=eqcheck``, each on 2 threads under a
+5 GB budget, and gave the following (seconds and peak memory as eqcheck reports them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - result
+     - seconds
+     - peak GB
+   * - routed netlist against the synthesized one
+     - equivalent
+     - 10.6
+     - 1.1
+   * - chr_rop less its parts
+     - equivalent
+     - 6.3
+     - 0.5
+   * - chr_srgb_dec_table
+     - equivalent
+     - 2.7
+     - 0.4
+   * - chr_srgb_enc_table
+     - equivalent
+     - 16.9
+     - 0.8
+   * - chr_rop_fp16
+     - equivalent
+     - 88.5
+     - 3.2
+   * - chr_rop_unorm
+     - equivalent, x as don't care
+     - 1,252.0
+     - 1.6
+
+The reference of chr_rop_unorm holds x (the rank of a store word, for example), so its proof takes
+x as don't care. The run took 46.5 minutes in all, of which 23.0 went to the checks.
 
 chr_tex_unit has 573,634 cells from synthesis, too many for one layout on the shared machine, so
 it is laid out unit by unit. Its three parts, chr_tex_addr, chr_tex_filter and chr_tex_cache,
