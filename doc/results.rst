@@ -876,12 +876,14 @@ read. WC is the slow corner and BC the fast one. Cells exclude fill, decap and t
 area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
 uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
 (``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
-padding on nearly every port path at the fast corner.
+padding on nearly every port path at the fast corner. The RTL column gives the commit whose RTL
+was laid out.
 
 .. list-table::
    :header-rows: 1
 
    * - unit
+     - RTL
      - cells
      - area um2
      - utilization
@@ -893,6 +895,7 @@ padding on nearly every port path at the fast corner.
      - unrouted
      - equivalence
    * - chr_cmd
+     - not recorded
      - 10,631
      - 1,394.3
      - 54.5%
@@ -904,6 +907,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_regs
+     - 3f24ac1
      - 13,741
      - 1,929.0
      - 54.4%
@@ -915,6 +919,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_hiz
+     - not recorded
      - 28,244
      - 4,132.5
      - 50.5%
@@ -926,6 +931,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_dispatch (9 RAMs)
+     - 3f24ac1
      - 74,491
      - 10,725.1
      - 50.6%
@@ -937,6 +943,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_ctx_sched
+     - 1f79ecb
      - 52,001
      - 6,958.9
      - 55.6%
@@ -948,6 +955,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_tile_fetch (14 RAMs)
+     - 2b1e5c3
      - 49,682
      - 11,036.5
      - 49.9%
@@ -959,6 +967,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_zs (48 RAMs)
+     - c314838
      - 109,251
      - 17,370.3
      - 61.1%
@@ -970,6 +979,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_mem_port (59 RAMs)
+     - 3f24ac1
      - 175,656
      - 39,721.8
      - 50.4%
@@ -981,17 +991,19 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_order (92 RAMs)
-     - 346,516
-     - 71,193.8
-     - 53.4%
-     - +700.2
-     - +30.2
-     - +1,359.6
-     - +16.3
+     - 7c05ab6
+     - 363,499
+     - 73,485.4
+     - 42.5%
+     - +595.1
+     - +28.9
+     - +778.6
+     - +7.8
      - 0
      - 0
      - proved
    * - chr_raster
+     - 1f79ecb
      - 199,225
      - 26,164.1
      - 50.5%
@@ -1003,6 +1015,7 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_setup
+     - 1f79ecb
      - 200,102
      - 26,883.2
      - 49.5%
@@ -1014,17 +1027,19 @@ padding on nearly every port path at the fast corner.
      - 0
      - proved
    * - chr_rop
-     - 349,740
-     - 43,700.3
-     - 49.5%
-     - +673.0
-     - +34.2
-     - +1,268.3
-     - +15.8
+     - 7c05ab6
+     - 349,546
+     - 43,883.3
+     - 49.9%
+     - +311.6
+     - +42.6
+     - +1,169.1
+     - +15.9
      - 0
      - 0
-     - stopped (memory)
+     - proved by parts, x as don't care
    * - chr_tile_buf (64 RAMs)
+     - 1f79ecb
      - 406,151
      - 67,949.9
      - 51.7%
@@ -1032,6 +1047,42 @@ padding on nearly every port path at the fast corner.
      - +16.0
      - +1,158.1
      - +14.0
+     - 0
+     - 0
+     - proved, x as don't care
+   * - chr_tex_addr (51 RAMs)
+     - 7c05ab6
+     - 92,392
+     - 18,694.8
+     - 49.5%
+     - +712.5
+     - +33.6
+     - +1,073.3
+     - +13.3
+     - 0
+     - 0
+     - proved
+   * - chr_tex_filter (6 RAMs)
+     - 7c05ab6
+     - 248,663
+     - 35,975.6
+     - 49.0%
+     - +639.1
+     - +34.7
+     - +1,011.3
+     - +15.4
+     - 0
+     - 0
+     - proved
+   * - chr_tex_cache (116 RAMs)
+     - 7c05ab6
+     - 351,377
+     - 67,782.5
+     - 50.4%
+     - +686.4
+     - +28.3
+     - +1,301.0
+     - +9.0
      - 0
      - 0
      - proved, x as don't care
@@ -1051,22 +1102,86 @@ minutes for chr_regs, 12.1 for chr_dispatch and 17.0 for chr_mem_port, and 705, 
 29,944 of their cells are hold buffers. The equivalence check's peak memory, as eqcheck reports
 it, was 0.6, 2.7 and 2.6 GB.
 
-chr_ctx_sched, chr_zs and chr_order were laid out from the RTL of commit c314838 with the hold
-repair above, and chr_order before its return channel took the block-port budget. Under that
-budget chr_order did not route (``doc/known_issues.rst``).
-chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
+chr_order was laid out under the block-port budget from the RTL of commit 7c05ab6 at 35% core
+utilization, a placement density of 0.50 and one site of padding on each side of a cell in
+detailed placement, against 45% and 0.60 with no padding for the other units (``syn/config.mk``).
+Its return channel's tag decode and the scoreboard writes behind it are drawn toward the
+channel's pins, and at the common settings the router left shorts there. Synthesis gave it
+230,290 cells, and hold repair added 102,639. The run took 17.1 minutes on 2 threads, of which
+14.1 went to the flow and 2.3 to the equivalence check. The flow peaked at 4.7 GB and the check
+at 4.0 GB.
+
+chr_ctx_sched and chr_zs were laid out from the RTL of commit c314838 with the hold repair
+above. chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
 record, in 15.0 minutes on 2 threads, and its routed netlist was then proved equal to the RTL.
 Before, synthesis had removed two unread RAMs that the RTL kept, and the check gave no answer.
-chr_cmd and chr_hiz were laid out from earlier RTL without it. Hold buffers are 8,095 of
-chr_ctx_sched's cells, 42,361 of chr_zs's and 88,341 of chr_order's. A run took 7.6 minutes for
-chr_ctx_sched, 8.1 for chr_zs and 38.7 for chr_order on 3 threads of a shared machine.
+chr_cmd and chr_hiz were laid out from earlier RTL without it, whose commit was not recorded.
+Hold buffers are 8,095 of chr_ctx_sched's cells and 42,361 of chr_zs's. A run took 7.6 minutes
+for chr_ctx_sched and 8.1 for chr_zs on 3 threads of a shared machine.
 chr_ctx_sched was laid out again from the RTL of commit 1f79ecb, whose scheduler files are those
 of c314838, and gave the same figures in 4.5 minutes on 2 threads.
 
-chr_raster, chr_setup, chr_rop and chr_tile_buf were laid out whole from the RTL of commit
-1f79ecb, with the same settings. Synthesis gave them 165,236, 171,952, 305,305 and 312,354 cells,
-to which hold repair added 17,774, 18,378, 27,010 and 57,372. A run took 16.8 minutes for
-chr_raster, 14.6 for chr_setup and 58.3 for chr_tile_buf, of which 14.2 went to its equivalence
-check. chr_rop took 25 minutes up to its equivalence check, which was stopped
-(``doc/known_issues.rst``). The reference of chr_tile_buf holds an x constant, so its proof takes
-x as don't care. chr_tex_unit was not laid out.
+chr_raster, chr_setup and chr_tile_buf were laid out whole from the RTL of commit 1f79ecb, with
+the same settings. Synthesis gave them 165,236, 171,952 and 312,354 cells, to which hold repair
+added 17,774, 18,378 and 57,372. A run took 16.8 minutes for chr_raster, 14.6 for chr_setup and
+58.3 for chr_tile_buf, of which 14.2 went to its equivalence check. The reference of
+chr_tile_buf holds an x constant, so its proof takes x as don't care.
+
+chr_rop's flat reference is too large for one equivalence check on the shared machine, so it is
+checked part by part (``PNR_PARTS_chr_rop`` in the Makefile). Synthesis keeps chr_rop_unorm,
+chr_rop_fp16 and the sRGB decode and encode tables as modules with the ports of the RTL, and the
+layout itself is flat. Each part of the synthesized netlist is checked against its own RTL and
+the rest of chr_rop against its RTL, each with the other parts compared at their pins, and the
+routed netlist against the whole synthesized netlist. chr_rop was laid out this way from the RTL
+of commit 7c05ab6. Synthesis gave it 301,759 cells, and hold repair added 18,333. Its worst
+setup slack at WC is +311.6 ps, against +673.0 ps with the unit flattened on the RTL of commit
+1f79ecb. Whether the kept borders or the RTL changed since then account for the difference was
+not measured. The flow took 20.5 minutes on 2 threads of a loaded machine and peaked at 4.4 GB.
+The checks were then run on that layout with ``PNR_FROM=eqcheck``, each on 2 threads under a
+5 GB budget, and gave the following (seconds and peak memory as eqcheck reports them).
+
+.. list-table::
+   :header-rows: 1
+
+   * - job
+     - result
+     - seconds
+     - peak GB
+   * - routed netlist against the synthesized one
+     - equivalent
+     - 10.6
+     - 1.1
+   * - chr_rop less its parts
+     - equivalent
+     - 6.3
+     - 0.5
+   * - chr_srgb_dec_table
+     - equivalent
+     - 2.7
+     - 0.4
+   * - chr_srgb_enc_table
+     - equivalent
+     - 16.9
+     - 0.8
+   * - chr_rop_fp16
+     - equivalent
+     - 88.5
+     - 3.2
+   * - chr_rop_unorm
+     - equivalent, x as don't care
+     - 1,252.0
+     - 1.6
+
+The reference of chr_rop_unorm holds x (the rank of a store word, for example), so its proof takes
+x as don't care. The run took 46.5 minutes in all, of which 23.0 went to the checks.
+
+chr_tex_unit has 573,634 cells from synthesis, too many for one layout on the shared machine, so
+it is laid out unit by unit. Its three parts, chr_tex_addr, chr_tex_filter and chr_tex_cache,
+hold all of its logic, and each is laid out alone under ``syn/chr_unit.sdc`` like a unit of the
+top. Its request channel is a block port at chr_tex_addr and its return channel at
+chr_tex_filter, so those pins take the block's budget. The pins between the parts take the budget
+between two units. The three parts were laid out from the RTL of commit 7c05ab6, on 2 threads.
+Synthesis gave chr_tex_addr, chr_tex_filter and chr_tex_cache 73,862, 217,416 and 269,274
+cells, and hold repair added 9,966, 18,370 and 44,412. A run took 9.2, 11.9 and 22.4 minutes,
+and the equivalence check peaked at 1.8, 4.5 and 4.7 GB. The reference of chr_tex_cache holds an
+x (an index of the cache), so its proof takes x as don't care.
