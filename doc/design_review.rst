@@ -409,7 +409,8 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
        current tile, which has a next tile and must not be stopped.
      - unclear specification
      - Apply the move rule to take-backs and state the order of the two re-grants.
-     - ``review4_takeback_cut`` (xfail). Confirmed on both builds.
+     - ``review4_takeback_cut``, ``preempt_late_stop`` (both xfail). Confirmed on both
+       builds.
 
 Rules the review found unstated: the tile fetch buffer's size and split, the priority bucket's
 units and start value, whether two contexts may both be priority contexts, when a slot's job

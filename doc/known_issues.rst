@@ -113,16 +113,25 @@ Missed targets
     the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
     ``review4_regulated_protect`` the doorbell after a save found both victim slots
     protected, so R4-2 does not arise there.
-  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
-    the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
-    of 3 on the small). The cut tiles were saved and restored, and the images match the
-    model. A scheduler that keeps such a tile, as Preemption requires, takes the next tile
-    back only once its slot is in DRAIN, as for a move (Cheonan-RBE interface, chr_ctx_sched).
-    With it the test sees no take-back pulse beside a tile in RASTER and fails its own check
-    that one came, and ``preempt_restart`` fails on both builds, because the one stop after a
-    PRIM_END that it requires was, on each build, of a tile that had a next tile or whose
-    context had a tile to grant again. The other preemption tests pass with it, so the
-    scheduler is left as it is until both tests follow the rule.
+  - R4-11: ``review4_takeback_cut`` and ``preempt_late_stop`` fail on both builds. The
+    pulse that takes back a waiting next tile reaches the rasterizer too, so it stops the
+    tile in RASTER of that slot, whose PRIM_END has been sent and which has that next tile.
+    In ``review4_takeback_cut`` 4 such stops came on each build, and 4 of them on the large
+    build and 3 on the small ended in a cut (the fourth tile had nothing left). In
+    ``preempt_late_stop`` one came on each build. The cut tiles were saved or restarted, and
+    the images match the model. Both tests check the rule of Preemption at every stop of a
+    victim tile after its PRIM_END (no next tile, no tile of its context waiting to be
+    granted again), and that a priority tile is never sent to a slot whose tile the rule
+    leaves stoppable. Neither requires a take-back beside a tile in RASTER, since a
+    take-back, like a move, needs its slot in DRAIN or STORE or stopped already
+    (Cheonan-RBE interface, chr_ctx_sched). ``preempt_late_stop`` also requires that its
+    doorbells found both cases, a tile with its next tile waiting and a tile without one.
+  - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its
+    doorbells come at any victim tile whose PRIM_END has been sent, nearly always beside a
+    next tile, so the rule does not call for a stop there. On the present RTL its stops after
+    PRIM_END (1 on the large build, 5 on the small) were all of tiles with a next tile or
+    with a tile of their context owed, which breaks the rule. The test passes, and only
+    ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a stop.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
     pixel with 16 probes on two levels, and the priority passes offered their first quads
     13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
@@ -174,7 +183,8 @@ does not fail on them.
 
 - ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
   finding R4-4 (above).
-- ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
+- ``review4_takeback_cut`` and ``preempt_late_stop`` on both builds: design review finding
+  R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
 - ``preempt_wait_restarted`` and ``preempt_wait_restore`` on both builds (``make test``) miss

@@ -97,6 +97,21 @@ bit              pre_moving_valid;
 int unsigned     pre_moves;
 int unsigned     pre_takebacks;             // waiting victim tiles taken back, not sent again
 
+// Stops of victim tiles in RASTER whose PRIM_END has left tile fetch. Preemption allows such a
+// stop only while the tile has no next tile and its context owes no tile, and requires it then.
+bit              pre_end_out [NumSlots];    // PRIM_END of the slot's tile has left tile fetch
+bit              pre_stopped [NumSlots];    // a pulse reached the slot's tile in RASTER
+bit              pre_restarted [NumSlots];  // restarted tile, protected until its raster_done
+pre_owed_t       pre_restart_due[$];        // tiles released by a discarding store, not yet granted
+int unsigned     pre_restart_count [string];  // discarding stores per victim tile
+int unsigned     pre_wrong_stops;           // stopped with a next tile or a tile owed
+int unsigned     pre_rule_stops;            // stopped with neither
+int unsigned     pre_next_chances;          // preemptions beside a late tile with a next tile
+int unsigned     pre_stop_chances;          // preemptions that found a late tile to stop
+int unsigned     pre_missed_stops;          // ... and left it running
+longint unsigned pre_stop_due [NumSlots];   // clock by which the found tile must be stopped
+longint unsigned pre_chance_last;           // clock of the last preemption looked at
+
 task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
                                input addr_t load_last);
   for (int s = 0; s < NumSlots; s++) begin
@@ -108,6 +123,20 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
   pre_moving_valid = 1'b0;
   pre_moves = 0;
   pre_takebacks = 0;
+  for (int s = 0; s < NumSlots; s++) begin
+    pre_end_out[s] = 1'b0;
+    pre_stopped[s] = 1'b0;
+    pre_restarted[s] = 1'b0;
+    pre_stop_due[s] = 0;
+  end
+  pre_restart_due.delete();
+  pre_restart_count.delete();
+  pre_wrong_stops = 0;
+  pre_rule_stops = 0;
+  pre_next_chances = 0;
+  pre_stop_chances = 0;
+  pre_missed_stops = 0;
+  pre_chance_last = 0;
   pre_owed.delete();
   pre_repaid.delete();
   pre_early_restores = 0;
@@ -220,6 +249,42 @@ function automatic pre_event_t pre_event(input int unsigned slot, input tile_job
   return item;
 endfunction
 
+// STOPS AFTER PRIM_END
+function automatic string pre_tile_key(input tile_job_t job);
+  return $sformatf("%08h/%0d", job.pass.tile_table, job.index);
+endfunction
+
+typedef enum int unsigned {
+  PRE_LATE_NONE,  // no victim tile in RASTER after its PRIM_END
+  PRE_LATE_NEXT,  // its next tile waits for the slot
+  PRE_LATE_OWED,  // its context owes a dropped, saved, restarted or taken-back tile
+  PRE_LATE_FREE   // neither, so a preemption stops it
+} pre_late_e;
+
+function automatic pre_late_e pre_late_kind(input int unsigned slot);
+  if (pre_state_q[slot] != SLOT_RASTER || int'(pre_job_q[slot].pass.ctx) != PreVictim ||
+      !pre_end_out[slot]) begin
+    return PRE_LATE_NONE;
+  end
+  if (pre_waiting_valid[slot] && int'(pre_waiting[slot].pass.ctx) == PreVictim) return PRE_LATE_NEXT;
+  if (pre_owed.size() != 0) return PRE_LATE_OWED;
+  return PRE_LATE_FREE;
+endfunction
+
+// A stop that Preemption requires of the slot's tile now. A tile of the context stopped in the
+// other slot, or a waiting tile just taken back, will be owed, and the order of the two stops
+// is free, so either excuses this one.
+function automatic bit pre_stop_required(input int unsigned slot);
+  if (pre_late_kind(slot) != PRE_LATE_FREE || pre_stopped[slot] || pre_protected[slot] ||
+      pre_restarted[slot] || pre_moving_valid) begin
+    return 1'b0;
+  end
+  for (int s = 0; s < NumSlots; s++) begin
+    if (s != int'(slot) && pre_stopped[s] && int'(pre_job_q[s].pass.ctx) == PreVictim) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && pre_watch) begin
     // Slot states and jobs
@@ -245,8 +310,26 @@ always @(posedge clk) begin
             pre_last_drop = cycle;
           end
           pre_protected[s] = 1'b0;
+          if (pre_restarted[s]) begin
+            pre_owed_t due;
+            due.pass_key = pre_job_q[s].pass.tile_table;
+            due.index = pre_job_q[s].index;
+            due.restore = 1'b0;
+            pre_restart_due.push_back(due);
+          end
         end
         if (state == SLOT_PREPARE) begin
+          pre_restarted[s] = 1'b0;
+          if (int'(job.pass.ctx) == PreVictim && !job.restore) begin
+            foreach (pre_restart_due[i]) begin
+              if (pre_restart_due[i].pass_key == job.pass.tile_table &&
+                  pre_restart_due[i].index == int'(job.index)) begin
+                pre_restarted[s] = 1'b1;
+                pre_restart_due.delete(i);
+                break;
+              end
+            end
+          end
           pre_waiting_valid[s] = 1'b0;
           pre_grants.push_back(pre_event(s, job));
           pre_protected[s] = 1'b0;
@@ -265,6 +348,9 @@ always @(posedge clk) begin
           if (int'(job.pass.ctx) == PreVictim && job.restore) pre_restores++;
         end
       end
+      if (state != SLOT_RASTER) pre_end_out[s] = 1'b0;
+      if (state == SLOT_FREE || state == SLOT_PREPARE) pre_stopped[s] = 1'b0;
+      if (state != SLOT_PREPARE && state != SLOT_RASTER) pre_restarted[s] = 1'b0;
       pre_state_q[s] = state;
       pre_job_q[s] = job;
     end
@@ -303,6 +389,22 @@ always @(posedge clk) begin
         pre_waiting_valid[job.slot] = 1'b1;
       end
     end
+    // A priority tile granted while no slot is free never goes to a slot whose tile can still
+    // be stopped for it, which is stopped first. The pulse is looked for over a few clocks.
+    if (u_dut.u_ctx_sched.fetch_job_valid_o && u_dut.u_ctx_sched.fetch_job_ready_i &&
+        int'(u_dut.u_ctx_sched.fetch_job_o.pass.ctx) != PreVictim) begin
+      bit busy;
+      busy = 1'b1;
+      for (int s = 0; s < NumSlots; s++) if (pre_state_q[s] == SLOT_FREE) busy = 1'b0;
+      if (busy) begin
+        int unsigned slot;
+        slot = int'(u_dut.u_ctx_sched.fetch_job_o.slot);
+        for (int s = 0; s < NumSlots; s++) begin
+          if (pre_late_kind(s) == PRE_LATE_NEXT && !pre_stopped[s]) pre_next_chances++;
+        end
+        if (pre_stop_required(slot) && pre_stop_due[slot] == 0) pre_stop_due[slot] = cycle + 16;
+      end
+    end
     if (u_dut.u_ctx_sched.store_valid_o && u_dut.u_ctx_sched.store_ready_i &&
         u_dut.u_ctx_sched.store_save_o) begin
       pre_owed_t owed;
@@ -324,6 +426,8 @@ always @(posedge clk) begin
       owed.index = u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].index;
       owed.restore = 1'b0;
       pre_owed.push_back(owed);
+      pre_restart_due.push_back(owed);
+      pre_restart_count[pre_tile_key(u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o])]++;
       if (pre_trace) $display("[%0t] restart store issued", $time);
     end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
@@ -335,6 +439,24 @@ always @(posedge clk) begin
         $display("[%0t] preempt pulse slot %0d in %s, protected %0d", $time, slot,
                  pre_state_q[slot].name(), pre_protected[slot]);
       end
+      // Classified before the pulse takes effect in the monitor
+      for (int s = 0; s < NumSlots; s++) begin
+        if (pre_late_kind(s) == PRE_LATE_NEXT && !pre_stopped[s]) pre_next_chances++;
+      end
+      if (pre_state_q[slot] == SLOT_RASTER && !pre_stopped[slot]) begin
+        pre_late_e kind;
+        kind = pre_late_kind(slot);
+        if (kind == PRE_LATE_FREE) pre_rule_stops++;
+        if (kind == PRE_LATE_NEXT || kind == PRE_LATE_OWED) begin
+          pre_wrong_stops++;
+          if (pre_wrong_stops <= 4) begin
+            $display("[%0t] %s: victim tile %0d in slot %0d stopped after its PRIM_END, %s",
+                     $time, test_name, pre_job_q[slot].index, slot,
+                     (kind == PRE_LATE_NEXT) ? "with its next tile waiting" : "with a tile of its context owed");
+          end
+        end
+      end
+      if (pre_state_q[slot] == SLOT_RASTER) pre_stopped[slot] = 1'b1;
       // A pulse for a slot in DRAIN or STORE moves the next tile waiting for it to the other slot
       if (pre_state_q[slot] == SLOT_DRAIN || pre_state_q[slot] == SLOT_STORE) begin
         if (pre_moving_valid) pre_owe_moving();
@@ -402,6 +524,22 @@ always @(posedge clk) begin
       end
     end
     pre_ar_stalled_q = m_axi_arvalid && !m_axi_arready;
+
+    // Tiles found stoppable at a priority grant, and PRIM_END after this clock's pulses
+    for (int s = 0; s < NumSlots; s++) begin
+      if (pre_stop_due[s] != 0 && cycle >= pre_stop_due[s]) begin
+        if (pre_stop_required(s)) begin
+          pre_missed_stops++;
+          if (pre_missed_stops <= 4) begin
+            $display("[%0t] %s: victim tile %0d in slot %0d after its PRIM_END, with no next tile and no tile owed, was not stopped for the priority tile sent to its slot",
+                     $time, test_name, pre_job_q[s].index, s);
+          end
+        end
+        pre_stop_due[s] = 0;
+      end
+      if (pre_stopped[s]) pre_stop_due[s] = 0;
+    end
+    if (u_dut.u_ctx_sched.fetch_done_i) pre_end_out[u_dut.u_ctx_sched.fetch_done_slot_i] = 1'b1;
 
     // Write bursts and their responses
     if (m_axi_bvalid && m_axi_bready && pre_aw_open[m_axi_bid].size() != 0) begin
@@ -517,6 +655,29 @@ task automatic pre_common_checks();
     end
   end
 endtask
+
+// Stops of victim tiles after their PRIM_END against the rule of Preemption
+task automatic pre_late_note();
+  note($sformatf("stops after PRIM_END: %0d allowed, %0d with a next tile or a tile owed, %0d stoppable tiles left running; %0d preemptions beside a tile whose next tile waited",
+                 pre_rule_stops, pre_wrong_stops, pre_missed_stops, pre_next_chances));
+endtask
+
+task automatic pre_late_checks();
+  check(pre_wrong_stops == 0,
+        $sformatf("%0d victim tiles were stopped after their PRIM_END with a next tile or a tile of their context owed",
+                  pre_wrong_stops));
+  check(pre_missed_stops == 0,
+        $sformatf("%0d victim tiles after their PRIM_END, with no next tile and no tile owed, were not stopped for the priority tile sent to their slot",
+                  pre_missed_stops));
+endtask
+
+// Most discarding stores of one victim tile
+function automatic int unsigned pre_most_restarts();
+  int unsigned most;
+  most = 0;
+  foreach (pre_restart_count[key]) if (pre_restart_count[key] > most) most = pre_restart_count[key];
+  return most;
+endfunction
 
 // BUILD
 // A context's scene at the heap offset, with a ring of 2^ring_log2 entries.
@@ -1349,7 +1510,9 @@ endtask
 // RESTART
 // The victim has no save area, so its stopped tiles are restarted from their start. Its pass
 // covers a tile with many triangles, and each priority doorbell is rung once the rasterizer
-// holds a victim tile's PRIM_END.
+// holds a victim tile's PRIM_END. Such a tile is stopped only while it has no next tile and its
+// context owes no tile, so a stop of it is required only where a priority tile is sent to its
+// slot then. Whether a stop broke the rule is checked by preempt_late_stop.
 task automatic preempt_restart(output bit passed);
   render_setup_t fill;
   pre_setup_t setup;
@@ -1414,11 +1577,14 @@ task automatic preempt_restart(output bit passed);
   pre_summary(test_name);
   note($sformatf("%0d stops after PRIM_END, %0d discarding stores",
                  pre_late_stops, pre_discards));
+  pre_late_note();
   $display("preempt_restart: build=%s worst=%0d mean=%0.0f target=%0d doorbells=%0d",
            (NumLanes == 1) ? "small" : "large", worst, mean, PreLatencyTarget, latencies.size());
   check(latencies.size() >= 4, $sformatf("only %0d doorbells measured while the victim rendered",
                                          latencies.size()));
-  check(pre_late_stops != 0, "no victim tile was stopped after its PRIM_END");
+  check(pre_missed_stops == 0,
+        $sformatf("%0d victim tiles after their PRIM_END, with no next tile and no tile owed, were not stopped for the priority tile sent to their slot",
+                  pre_missed_stops));
   check(pre_discards != 0, "no stopped victim tile was restarted");
   check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
   check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",

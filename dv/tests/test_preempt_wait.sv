@@ -160,7 +160,8 @@ endtask
 // Both rings to their end, the latencies against the target, and both contexts against the
 // model. The victim's counters take the result given.
 task automatic wait_finish(const ref pre_setup_t setup, input chr_ref_pkg::ref_result_t victim_result,
-                           input longint unsigned latencies[$], input int unsigned bells);
+                           input longint unsigned latencies[$], input int unsigned bells,
+                           input bit latency_check = 1'b1);
   longint unsigned worst;
   real mean;
   string figures;
@@ -179,6 +180,7 @@ task automatic wait_finish(const ref pre_setup_t setup, input chr_ref_pkg::ref_r
            (NumLanes == 1) ? "small" : "large", worst, figures, PreLatencyTarget, latencies.size());
   check(latencies.size() == bells, $sformatf("%0d of %0d doorbells measured", latencies.size(), bells));
   foreach (latencies[i]) begin
+    if (!latency_check) break;
     check(latencies[i] <= PreLatencyTarget,
           $sformatf("doorbell %0d: preemption latency %0d clocks, target %0d", i + 1, latencies[i],
                     PreLatencyTarget));
@@ -271,9 +273,77 @@ task automatic preempt_wait_restore(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// STOPS AFTER PRIM_END
+// The victim has no save area and one pass of four tiles of 5 layers. Each doorbell is rung
+// once, for 32 clocks, a victim tile in RASTER after its PRIM_END has had no next tile, its
+// context has owed no tile, and the other slot has held a tile that is neither in PREPARE nor
+// fed, or after 60,000 clocks without it. While the next tile waits for the slot fed before,
+// that slot's tile must be kept and the other one stopped.
+localparam int unsigned LateBells = 3;
+localparam int unsigned LateSteady = 32;
+
+function automatic bit late_case_now();
+  bit stoppable;
+  stoppable = 1'b0;
+  for (int s = 0; s < NumSlots; s++) begin
+    if (pre_state_q[s] == SLOT_FREE || pre_state_q[s] == SLOT_PREPARE) return 1'b0;
+    if (pre_stop_required(s)) stoppable = 1'b1;
+    else if (pre_state_q[s] == SLOT_RASTER && !pre_end_out[s]) return 1'b0;
+  end
+  return stoppable;
+endfunction
+
+task automatic late_case_wait(input longint unsigned timeout, output bit found);
+  longint unsigned start;
+  int unsigned steady;
+  start = cycle;
+  steady = 0;
+  while (steady < LateSteady && cycle - start < timeout && !irq[PreVictim]) begin
+    @(posedge clk);
+    steady = late_case_now() ? steady + 1 : 0;
+  end
+  found = steady >= LateSteady;
+endtask
+
+task automatic preempt_late_stop(output bit passed);
+  pre_setup_t setup;
+  longint unsigned latencies[$];
+  int index;
+  int unsigned found;
+  bit ok;
+
+  set_budget(600_000);
+  wait_scenes(setup, wait_victim_pass(128, 32, 5), LateBells);
+  wait_start(setup, 32'h0);
+
+  found = 0;
+  for (int unsigned bell = 1; bell <= LateBells; bell++) begin
+    bit now;
+    late_case_wait(60_000, now);
+    if (now) found++;
+    wait_bell(bell, index);
+    wait_measure(index, bell, latencies);
+    wait_ring_tail(WaitPriority, bell, 200_000, ok);
+  end
+
+  wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, LateBells, 1'b0);
+  note($sformatf("%0d of %0d doorbells rung at a stoppable tile after its PRIM_END", found, LateBells));
+  pre_late_note();
+  check(found != 0, "no doorbell found a victim tile after its PRIM_END that could be stopped");
+  check(pre_rule_stops + pre_missed_stops != 0,
+        "no preemption found a victim tile after its PRIM_END with no next tile and no tile owed");
+  check(pre_next_chances != 0,
+        "no preemption came while a victim tile after its PRIM_END had its next tile waiting");
+  pre_late_checks();
+  check(pre_most_restarts() <= 1,
+        $sformatf("a victim tile was restarted %0d times", pre_most_restarts()));
+  check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic preempt_wait_test_names(output string names[$]);
-  names = '{"preempt_wait_restarted", "preempt_wait_restore"};
+  names = '{"preempt_wait_restarted", "preempt_wait_restore", "preempt_late_stop"};
 endtask
 
 task automatic run_preempt_wait_test(input string name, output bit found, output bit passed);
@@ -283,6 +353,7 @@ task automatic run_preempt_wait_test(input string name, output bit found, output
   case (name)
     "preempt_wait_restarted": preempt_wait_restarted(passed);
     "preempt_wait_restore": preempt_wait_restore(passed);
+    "preempt_late_stop": preempt_late_stop(passed);
     default: found = 1'b0;
   endcase
   pre_watch = 1'b0;

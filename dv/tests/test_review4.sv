@@ -621,10 +621,11 @@ endtask
 
 // TAKE-BACK OF A WAITING NEXT TILE
 // A victim tile in RASTER whose PRIM_END has been sent, with its context's next tile waiting
-// at tile fetch for the same slot, has a next tile and must not be stopped (Preemption). A
-// priority doorbell then takes the next tile back with a preempt pulse for that slot. Each
-// such pulse is marked, and the slot's following raster_done must not report a cut unless
-// another pulse for the slot came between them.
+// at tile fetch for the same slot, has a next tile and must not be stopped (Preemption). The
+// next tile can be taken back only once the slot is in DRAIN or STORE, as for a move, because
+// the pulse also reaches the rasterizer. A pulse for such a slot is marked, and the slot's
+// following raster_done must not report a cut unless another pulse for the slot came between
+// them.
 bit          rv4_cut_watch;
 bit          rv4_armed [NumSlots];
 int unsigned rv4_takebacks_seen;
@@ -736,11 +737,14 @@ task automatic review4_takeback_cut(output bit passed);
   rv4_cut_watch = 1'b0;
 
   pre_summary(test_name);
-  note($sformatf("%0d doorbells, %0d take-back pulses on a slot whose tile had sent its PRIM_END, %0d of those tiles cut, %0d kept",
+  pre_late_note();
+  note($sformatf("%0d doorbells, %0d pulses on a slot in RASTER whose tile had sent its PRIM_END and had its next tile waiting, %0d of those tiles cut, %0d kept",
                  bell, rv4_takebacks_seen, rv4_wrong_cuts, rv4_kept));
-  check(rv4_takebacks_seen != 0, "no doorbell took back a waiting next tile beside its slot's tile in RASTER");
+  check(pre_next_chances != 0,
+        "no preemption came while a victim tile in RASTER after its PRIM_END had its next tile waiting");
   check(rv4_wrong_cuts == 0,
         $sformatf("%0d victim tiles with a next tile were stopped after their PRIM_END", rv4_wrong_cuts));
+  pre_late_checks();
   rv4_check_contexts(setup, one, bell);
   pre_compare(setup.expected, setup.targets, test_name);
   passed = (test_failures == 0);
