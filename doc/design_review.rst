@@ -98,8 +98,10 @@ First review
      - target missed
      - At a priority doorbell a non-priority tile in PREPARE is dropped and its slot handed over.
      - ``preempt_drop_prepare`` and ``preempt_random`` (PREPARE tiles dropped at priority
-       doorbells, counted from the scheduler's ports), and ``preempt_latency`` (the delay from
-       the doorbell's answer to the first priority quad against the 6,000-clock target).
+       doorbells, counted from the scheduler's ports), ``preempt_latency`` (the delay from
+       the doorbell's answer to the first priority quad against the 6,000-clock target) and
+       ``preempt_wait_sweep`` (the same delay for doorbells rung at each victim state seen on
+       the ports, a tile loading among them).
    * - R9
      - HiZ rejects a block for a state whose shader writes a nearer depth, and skips a
        stencil-fail INCR that strict order would apply.

@@ -57,8 +57,10 @@ Missed targets
   against 6,000 (``make test``, ``isolation``, which prints the figure and does not check it).
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
   lane), and they and the drain pass chr_order at the victim's quota and texture pace.
-  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds
-  (Failing tests). ``preempt_latency`` and ``preempt_restart`` meet it on both builds.
+  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds,
+  and ``preempt_wait_sweep`` on the small build (Failing tests). ``preempt_latency`` and
+  ``preempt_restart`` meet it on both builds, and ``preempt_wait_sweep`` on the large build
+  (worst 5,018 clocks of 16 doorbells).
 - Isolation passes by a small margin: 0.918 on the large build and 0.908 on the small against
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
@@ -198,6 +200,15 @@ does not fail on them.
   read 14,344 on the large build and 4,388 on the small. On both builds two stops of victim
   tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
   and pass ends match the model.
+- ``preempt_wait_sweep`` on the small build misses the same target in two of its 16
+  doorbells. Its victim passes are of 2x1 tiles of 3 layers. With a save area, the second
+  doorbell rung 300 clocks after the first one's answer waited 6,957 clocks, and the one rung
+  at the victim's first read of its save area 6,890. The first of these includes the rest of
+  the priority context's first pass, since a pass waits for the previous pass of its context
+  (Passes and tiles). The other
+  14 doorbells waited 1,182 to 4,921 clocks, and the large build met the target in all 16
+  (worst 5,018). Images, counters and pass ends match the model, and no victim tile was
+  restarted twice.
 
 - ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
   was halted, so the test's case was not reached and the test fails its own check that it was.

@@ -160,7 +160,10 @@ Test groups
        a restore while the save's write responses are held back, doorbells every 1,000
        clocks that stop a victim tile before its PRIM_END on both builds, the delay from the
        doorbell's answer to the first priority quad on quad dispatch, also for a doorbell
-       during a victim tile's restart or restore, the victim faulting or
+       during a victim tile's restart or restore and for doorbells rung at each victim state
+       seen on the ports (a tile loading, fed, draining, storing, restoring or restarted, and
+       a second doorbell 300 clocks after the first), with and without a save area, where no
+       victim tile may be restarted twice, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older

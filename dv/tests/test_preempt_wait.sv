@@ -341,9 +341,181 @@ task automatic preempt_late_stop(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// DOORBELL SWEEP
+// Twelve rounds, each of one victim pass of 2x1 tiles of 3 layers and one or two one-tile
+// priority passes whose doorbell is rung at a victim state seen on the ports. The victim loads
+// color and depth in the loading rounds and clears them otherwise, and has a save area in the
+// rounds marked so. A fed tile counts as rasterizing only while no victim tile is in PREPARE,
+// which a doorbell would drop instead. A second doorbell follows a first one rung while a
+// victim tile is fed: in the restore round at the victim's first read of its save area, in
+// the restart round when the stopped tile is granted again, and otherwise 300 clocks after
+// the first doorbell's answer.
+typedef enum int unsigned {
+  SWEEP_LOADING,    // a victim tile in PREPARE
+  SWEEP_RASTER,     // a victim tile in RASTER before its PRIM_END
+  SWEEP_DRAIN,
+  SWEEP_STORE,
+  SWEEP_RESTORE,
+  SWEEP_RESTARTED,
+  SWEEP_SECOND
+} sweep_point_e;
+
+typedef struct {
+  sweep_point_e point;
+  bit           save;
+} sweep_round_t;
+
+localparam int unsigned SweepSecondGap = 300;
+
+function automatic bit sweep_at(input sweep_point_e point);
+  if (point == SWEEP_RASTER) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (int'(pre_job_q[s].pass.ctx) == PreVictim && pre_state_q[s] == SLOT_PREPARE) return 1'b0;
+    end
+  end
+  for (int s = 0; s < NumSlots; s++) begin
+    if (int'(pre_job_q[s].pass.ctx) != PreVictim) continue;
+    case (point)
+      SWEEP_LOADING: if (pre_state_q[s] == SLOT_PREPARE) return 1'b1;
+      SWEEP_DRAIN: if (pre_state_q[s] == SLOT_DRAIN) return 1'b1;
+      SWEEP_STORE: if (pre_state_q[s] == SLOT_STORE) return 1'b1;
+      SWEEP_RESTARTED: if (pre_restarted[s]) return 1'b1;
+      default: if (pre_state_q[s] == SLOT_RASTER && !pre_end_out[s]) return 1'b1;
+    endcase
+  end
+  return 1'b0;
+endfunction
+
+// Waits for the point and reports whether it came before the victim's pass ended, which
+// raises its interrupt.
+task automatic sweep_wait(input sweep_point_e point, output bit seen);
+  longint unsigned start;
+  start = cycle;
+  seen = 1'b0;
+  while (!seen && cycle - start < 100_000 && !irq[PreVictim]) begin
+    @(posedge clk);
+    if (point == SWEEP_RESTORE) begin
+      seen = m_axi_arvalid && int'(m_axi_arid) == PreVictim && pre_in_save(m_axi_araddr, m_axi_arlen);
+    end else begin
+      seen = sweep_at(point);
+    end
+  end
+endtask
+
+task automatic preempt_wait_sweep(output bit passed);
+  sweep_round_t rounds[$];
+  chr_scene_pkg::scene_pass_t victim_passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  pre_setup_t setup;
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  real mean;
+  string names[$];
+  int unsigned bell;
+  bit ok;
+
+  set_budget(1_500_000);
+  for (int save = 1; save >= 0; save--) begin
+    sweep_round_t round;
+    round.save = save[0];
+    round.point = SWEEP_LOADING;
+    rounds.push_back(round);
+    round.point = SWEEP_RASTER;
+    rounds.push_back(round);
+    round.point = SWEEP_DRAIN;
+    rounds.push_back(round);
+    round.point = SWEEP_STORE;
+    rounds.push_back(round);
+    round.point = SWEEP_SECOND;
+    rounds.push_back(round);
+    round.point = save ? SWEEP_RESTORE : SWEEP_RESTARTED;
+    rounds.push_back(round);
+  end
+
+  // Both rings, built and modelled in round order
+  bell = 0;
+  foreach (rounds[r]) begin
+    chr_scene_pkg::scene_pass_t pass;
+    pass = wait_victim_pass(64, 32, 3);
+    if (rounds[r].point == SWEEP_LOADING) begin
+      pass.color_load = LOAD_LOAD;
+      pass.depth_load = LOAD_LOAD;
+    end
+    victim_passes.push_back(pass);
+    priority_passes.push_back(wait_priority_pass(++bell));
+    if (rounds[r].point inside {SWEEP_SECOND, SWEEP_RESTORE, SWEEP_RESTARTED}) begin
+      priority_passes.push_back(wait_priority_pass(++bell));
+    end
+  end
+  pre_build(PreVictim, victim_passes, 4, setup.image, setup.expected, setup.victim);
+  pre_build(WaitPriority, priority_passes, 5, setup.image, setup.expected, setup.prio);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(WaitPriority, setup.prio, setup.targets);
+  note($sformatf("victim: %0d passes, %0d tiles; priority: %0d passes", rounds.size(),
+                 setup.victim.result.tile_count, setup.prio.result.passes));
+
+  setup.victim.ring.ring_head = 0;
+  wait_start(setup, PreSaveSize);
+  setup.victim.ring.ring_head = rounds.size();
+
+  bell = 0;
+  foreach (rounds[r]) begin
+    string name;
+    int index;
+    int second;
+    bit seen;
+    name = $sformatf("%s%s", rounds[r].point.name(), rounds[r].save ? " with save area" : "");
+    if (r != 0) begin
+      clear_irq(PreVictim, 2'b01);
+      clear_irq(WaitPriority, 2'b01);
+    end
+    write_reg(ctx_reg(PreVictim, SAVE_SIZE), rounds[r].save ? PreSaveSize : 32'h0);
+    ring_doorbell(PreVictim, r + 1);
+
+    sweep_wait((rounds[r].point inside {SWEEP_SECOND, SWEEP_RESTORE, SWEEP_RESTARTED}) ?
+               SWEEP_RASTER : rounds[r].point, seen);
+    check(seen, $sformatf("round %0d (%s): the victim state was not seen", r, name));
+    wait_bell(++bell, index);
+    names.push_back(name);
+    second = -1;
+    if (rounds[r].point == SWEEP_SECOND) begin
+      if (index >= 0) begin
+        while (cycle < bell_waits[index].answered + SweepSecondGap) @(posedge clk);
+      end
+      wait_bell(++bell, second);
+    end else if (rounds[r].point inside {SWEEP_RESTORE, SWEEP_RESTARTED}) begin
+      sweep_wait(rounds[r].point, seen);
+      check(seen, $sformatf("round %0d (%s): the victim state was not seen", r, name));
+      wait_bell(++bell, second);
+    end
+    wait_measure(index, bell - (second >= 0), latencies);
+    if (second >= 0) begin
+      names.push_back({name, ", second doorbell"});
+      wait_measure(second, bell, latencies);
+    end
+
+    wait_ring_tail(PreVictim, r + 1, 300_000, ok);
+    wait_ring_tail(WaitPriority, bell, 300_000, ok);
+    note($sformatf("round %0d (%s) ended", r, name));
+  end
+
+  foreach (latencies[i]) begin
+    $display("%s: %s: preemption latency %0d clocks", test_name, names[i], latencies[i]);
+  end
+  wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, bell);
+  pre_late_note();
+  note($sformatf("%0d discarding stores, at most %0d of one tile", pre_discards, pre_most_restarts()));
+  check(pre_most_restarts() <= 1,
+        $sformatf("a victim tile was restarted %0d times", pre_most_restarts()));
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic preempt_wait_test_names(output string names[$]);
-  names = '{"preempt_wait_restarted", "preempt_wait_restore", "preempt_late_stop"};
+  names = '{"preempt_wait_restarted", "preempt_wait_restore", "preempt_late_stop",
+            "preempt_wait_sweep"};
 endtask
 
 task automatic run_preempt_wait_test(input string name, output bit found, output bit passed);
@@ -354,6 +526,7 @@ task automatic run_preempt_wait_test(input string name, output bit found, output
     "preempt_wait_restarted": preempt_wait_restarted(passed);
     "preempt_wait_restore": preempt_wait_restore(passed);
     "preempt_late_stop": preempt_late_stop(passed);
+    "preempt_wait_sweep": preempt_wait_sweep(passed);
     default: found = 1'b0;
   endcase
   pre_watch = 1'b0;
