@@ -168,8 +168,8 @@ Test groups
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older
        holding a guarded victim tile of a later pass and the younger a priority tile, and a
-       victim without a save area whose tiles are stopped and restarted, checked by its
-       discarding stores, TILE_COUNT and images. A victim tile after its PRIM_END may be
+       victim without a save area whose tiles are stopped and restarted, none twice, checked by
+       its discarding stores, TILE_COUNT and images. A victim tile after its PRIM_END may be
        stopped only while it has no next tile and its context owes no tile, and a priority
        tile is never sent to the slot of a tile that the rule leaves stoppable, with doorbells
        rung where both cases stand side by side (``preempt_late_stop``). Every

@@ -103,7 +103,8 @@ bit              pre_end_out [NumSlots];    // PRIM_END of the slot's tile has l
 bit              pre_stopped [NumSlots];    // a pulse reached the slot's tile in RASTER
 bit              pre_restarted [NumSlots];  // restarted tile, protected until its raster_done
 pre_owed_t       pre_restart_due[$];        // tiles released by a discarding store, not yet granted
-int unsigned     pre_restart_count [string];  // discarding stores per victim tile
+bit              pre_restart_job [NumSlots];  // the slot's job is a restart, until FREE
+int unsigned     pre_double_restarts;        // discarding stores of a restarted tile
 int unsigned     pre_wrong_stops;           // stopped with a next tile or a tile owed
 int unsigned     pre_rule_stops;            // stopped with neither
 int unsigned     pre_next_chances;          // preemptions beside a late tile with a next tile
@@ -130,7 +131,8 @@ task automatic pre_watch_start(input addr_t save_base, input addr_t load_first,
     pre_stop_due[s] = 0;
   end
   pre_restart_due.delete();
-  pre_restart_count.delete();
+  for (int s = 0; s < NumSlots; s++) pre_restart_job[s] = 1'b0;
+  pre_double_restarts = 0;
   pre_wrong_stops = 0;
   pre_rule_stops = 0;
   pre_next_chances = 0;
@@ -250,10 +252,6 @@ function automatic pre_event_t pre_event(input int unsigned slot, input tile_job
 endfunction
 
 // STOPS AFTER PRIM_END
-function automatic string pre_tile_key(input tile_job_t job);
-  return $sformatf("%08h/%0d", job.pass.tile_table, job.index);
-endfunction
-
 typedef enum int unsigned {
   PRE_LATE_NONE,  // no victim tile in RASTER after its PRIM_END
   PRE_LATE_NEXT,  // its next tile waits for the slot
@@ -330,6 +328,7 @@ always @(posedge clk) begin
               end
             end
           end
+          pre_restart_job[s] = pre_restarted[s];
           pre_waiting_valid[s] = 1'b0;
           pre_grants.push_back(pre_event(s, job));
           pre_protected[s] = 1'b0;
@@ -350,6 +349,7 @@ always @(posedge clk) begin
       end
       if (state != SLOT_RASTER) pre_end_out[s] = 1'b0;
       if (state == SLOT_FREE || state == SLOT_PREPARE) pre_stopped[s] = 1'b0;
+      if (state == SLOT_FREE) pre_restart_job[s] = 1'b0;
       if (state != SLOT_PREPARE && state != SLOT_RASTER) pre_restarted[s] = 1'b0;
       pre_state_q[s] = state;
       pre_job_q[s] = job;
@@ -427,7 +427,11 @@ always @(posedge clk) begin
       owed.restore = 1'b0;
       pre_owed.push_back(owed);
       pre_restart_due.push_back(owed);
-      pre_restart_count[pre_tile_key(u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o])]++;
+      if (pre_restart_job[u_dut.u_ctx_sched.store_o]) begin
+        pre_double_restarts++;
+        $display("[%0t] %s: victim tile %0d released for a restart a second time", $time, test_name,
+                 u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.store_o].index);
+      end
       if (pre_trace) $display("[%0t] restart store issued", $time);
     end
     if (u_dut.u_ctx_sched.raster_block_i) pre_protected[u_dut.u_ctx_sched.raster_block_slot_i] = 1'b0;
@@ -670,14 +674,6 @@ task automatic pre_late_checks();
         $sformatf("%0d victim tiles after their PRIM_END, with no next tile and no tile owed, were not stopped for the priority tile sent to their slot",
                   pre_missed_stops));
 endtask
-
-// Most discarding stores of one victim tile
-function automatic int unsigned pre_most_restarts();
-  int unsigned most;
-  most = 0;
-  foreach (pre_restart_count[key]) if (pre_restart_count[key] > most) most = pre_restart_count[key];
-  return most;
-endfunction
 
 // BUILD
 // A context's scene at the heap offset, with a ring of 2^ring_log2 entries.
@@ -1586,6 +1582,8 @@ task automatic preempt_restart(output bit passed);
         $sformatf("%0d victim tiles after their PRIM_END, with no next tile and no tile owed, were not stopped for the priority tile sent to their slot",
                   pre_missed_stops));
   check(pre_discards != 0, "no stopped victim tile was restarted");
+  check(pre_double_restarts == 0,
+        $sformatf("%0d victim tiles were restarted a second time", pre_double_restarts));
   check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
   check(worst <= PreLatencyTarget, $sformatf("worst preemption latency %0d clocks, target %0d",
                                              worst, PreLatencyTarget));

@@ -335,8 +335,8 @@ task automatic preempt_late_stop(output bit passed);
   check(pre_next_chances != 0,
         "no preemption came while a victim tile after its PRIM_END had its next tile waiting");
   pre_late_checks();
-  check(pre_most_restarts() <= 1,
-        $sformatf("a victim tile was restarted %0d times", pre_most_restarts()));
+  check(pre_double_restarts == 0,
+        $sformatf("%0d victim tiles were restarted a second time", pre_double_restarts));
   check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
   passed = (test_failures == 0);
 endtask
@@ -506,9 +506,10 @@ task automatic preempt_wait_sweep(output bit passed);
   end
   wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, bell);
   pre_late_note();
-  note($sformatf("%0d discarding stores, at most %0d of one tile", pre_discards, pre_most_restarts()));
-  check(pre_most_restarts() <= 1,
-        $sformatf("a victim tile was restarted %0d times", pre_most_restarts()));
+  note($sformatf("%0d discarding stores, %0d of them of a restarted tile", pre_discards,
+                 pre_double_restarts));
+  check(pre_double_restarts == 0,
+        $sformatf("%0d victim tiles were restarted a second time", pre_double_restarts));
   passed = (test_failures == 0);
 endtask
 
