@@ -286,6 +286,11 @@ CI time
   within the scatter of the shared machine and was not kept. The largest preemption runs are
   ``preempt_restart``, ``preempt_random``, ``preempt_grant_order`` and ``preempt_latency`` at
   81 to 116 s each, whose doorbell counts and victims were kept as they are.
+- ``preempt_late_stop`` and ``preempt_wait_sweep`` add four runs to that group. Two at a
+  time at a load of about 22 on 8 cores they took 44 and 32 s of CPU (``preempt_late_stop``,
+  large and small build) and 75 and 58 s (``preempt_wait_sweep``). The large build's sweep
+  took 50 s at a lower load, so it stays near the 60 s we allow it only while the machine is
+  not crowded. Their wall seconds in ``tests.weights`` were measured at the load of 22.
 
 Weaknesses
 ==========
