@@ -205,10 +205,9 @@ does not fail on them.
   doorbell rung 300 clocks after the first one's answer waited 6,957 clocks, and the one rung
   at the victim's first read of its save area 6,890. The first of these includes the rest of
   the priority context's first pass, since a pass waits for the previous pass of its context
-  (Passes and tiles). The other
-  14 doorbells waited 1,182 to 4,921 clocks, and the large build met the target in all 16
-  (worst 5,018). Images, counters and pass ends match the model, and no victim tile was
-  restarted twice.
+  (Passes and tiles). The other 14 doorbells waited 1,182 to 4,921 clocks, and the large
+  build met the target in all 16 (worst 5,018). Images, counters and pass ends match the
+  model, and no victim tile was restarted twice.
 
 - ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
   was halted, so the test's case was not reached and the test fails its own check that it was.
@@ -295,6 +294,18 @@ CI time
 Weaknesses
 ==========
 
+- Preemption says that a doorbell preempts every non-priority tile that holds a slot, but the
+  tests check only the slot that the priority tile is sent to. Run with color and depth
+  loaded in every round and 4 layers (seed 1, large build), ``preempt_wait_sweep`` saw a
+  priority tile sent four times to a victim slot in DRAIN or STORE while the victim's other
+  tile, in RASTER after its PRIM_END with no next tile and no tile owed, went on, and none
+  of its 10 drops of a tile in PREPARE came with a stop of a victim tile in RASTER. Whether every such
+  tile must stop, or only the tile whose slot the priority tile takes, is not settled by the
+  specification, so no test fails on it.
+- The preemption monitor counts a waiting tile as owed by its context only once it is seen
+  not to be sent again for the other slot, and a stopped tile only once its save or
+  discarding store is issued. A stop after PRIM_END in those few clocks is not counted as
+  breaking the rule.
 - A restore reads at about a third of the bus rate at 256 clocks of read latency, because the
   memory port gives the tile buffer's load client a 4 KiB response buffer and a burst takes
   its beats at issue. A 16 KiB buffer for that client took a restore's reads from 3,281 to 1,569
