@@ -299,9 +299,9 @@ Weaknesses
   loaded in every round and 4 layers (seed 1, large build), ``preempt_wait_sweep`` saw a
   priority tile sent four times to a victim slot in DRAIN or STORE while the victim's other
   tile, in RASTER after its PRIM_END with no next tile and no tile owed, went on, and none
-  of its 10 drops of a tile in PREPARE came with a stop of a victim tile in RASTER. Whether every such
-  tile must stop, or only the tile whose slot the priority tile takes, is not settled by the
-  specification, so no test fails on it.
+  of its 10 drops of a tile in PREPARE came with a stop of a victim tile in RASTER. Whether
+  every such tile must stop, or only the tile whose slot the priority tile takes, is not
+  settled by the specification, so no test fails on it.
 - The preemption monitor counts a waiting tile as owed by its context only once it is seen
   not to be sent again for the other slot, and a stopped tile only once its save or
   discarding store is issued. A stop after PRIM_END in those few clocks is not counted as
