@@ -44,8 +44,10 @@ Missed targets
   against 6,000 (``make test``, ``isolation``, which prints the figure and does not check it).
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
   lane), and they and the drain pass chr_order at the victim's quota and texture pace.
-  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds
-  (Failing tests). ``preempt_latency`` and ``preempt_restart`` meet it on both builds.
+  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds,
+  and ``preempt_wait_sweep`` on the small build (Failing tests). ``preempt_latency`` and
+  ``preempt_restart`` meet it on both builds, and ``preempt_wait_sweep`` on the large build
+  (worst 5,018 clocks of 16 doorbells).
 - Isolation passes by a small margin: 0.918 on the large build and 0.908 on the small against
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
@@ -104,16 +106,25 @@ Missed targets
     the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
     ``review4_regulated_protect`` the doorbell after a save found both victim slots
     protected, so R4-2 does not arise there.
-  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
-    the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
-    of 3 on the small). The cut tiles were saved and restored, and the images match the
-    model. A scheduler that keeps such a tile, as Preemption requires, takes the next tile
-    back only once its slot is in DRAIN, as for a move (Cheonan-RBE interface, chr_ctx_sched).
-    With it the test sees no take-back pulse beside a tile in RASTER and fails its own check
-    that one came, and ``preempt_restart`` fails on both builds, because the one stop after a
-    PRIM_END that it requires was, on each build, of a tile that had a next tile or whose
-    context had a tile to grant again. The other preemption tests pass with it, so the
-    scheduler is left as it is until both tests follow the rule.
+  - R4-11: ``review4_takeback_cut`` and ``preempt_late_stop`` fail on both builds. The
+    pulse that takes back a waiting next tile reaches the rasterizer too, so it stops the
+    tile in RASTER of that slot, whose PRIM_END has been sent and which has that next tile.
+    In ``review4_takeback_cut`` 4 such stops came on each build, and 4 of them on the large
+    build and 3 on the small ended in a cut (the fourth tile had nothing left). In
+    ``preempt_late_stop`` one came on each build. The cut tiles were saved or restarted, and
+    the images match the model. Both tests check the rule of Preemption at every stop of a
+    victim tile after its PRIM_END (no next tile, no tile of its context waiting to be
+    granted again), and that a priority tile is never sent to a slot whose tile the rule
+    leaves stoppable. Neither requires a take-back beside a tile in RASTER, since a
+    take-back, like a move, needs its slot in DRAIN or STORE or stopped already
+    (Cheonan-RBE interface, chr_ctx_sched). ``preempt_late_stop`` also requires that its
+    doorbells found both cases, a tile with its next tile waiting and a tile without one.
+  - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its
+    doorbells come at any victim tile whose PRIM_END has been sent, nearly always beside a
+    next tile, so the rule does not call for a stop there. On the present RTL its stops after
+    PRIM_END (1 on the large build, 5 on the small) were all of tiles with a next tile or
+    with a tile of their context owed, which breaks the rule. The test passes, and only
+    ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a stop.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
     pixel with 16 probes on two levels, and the priority passes offered their first quads
     13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
@@ -165,7 +176,8 @@ does not fail on them.
 
 - ``review4_regulated_protect`` and ``review4_regulated_store`` on both builds: design review
   finding R4-4 (above).
-- ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
+- ``review4_takeback_cut`` and ``preempt_late_stop`` on both builds: design review finding
+  R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
 - ``preempt_wait_restarted`` and ``preempt_wait_restore`` on both builds (``make test``) miss
@@ -179,6 +191,14 @@ does not fail on them.
   read 14,344 on the large build and 4,388 on the small. On both builds two stops of victim
   tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
   and pass ends match the model.
+- ``preempt_wait_sweep`` on the small build misses the same target in two of its 16
+  doorbells. Its victim passes are of 2x1 tiles of 3 layers. With a save area, the second
+  doorbell rung 300 clocks after the first one's answer waited 6,957 clocks, and the one rung
+  at the victim's first read of its save area 6,890. The first of these includes the rest of
+  the priority context's first pass, since a pass waits for the previous pass of its context
+  (Passes and tiles). The other 14 doorbells waited 1,182 to 4,921 clocks, and the large
+  build met the target in all 16 (worst 5,018). Images, counters and pass ends match the
+  model, and no victim tile was restarted twice.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency took
   1,602 clocks on the large build and 3,332 on the small (``make test``), against the save or
@@ -270,6 +290,11 @@ CI time
   within the scatter of the shared machine and was not kept. The largest preemption runs are
   ``preempt_restart``, ``preempt_random``, ``preempt_grant_order`` and ``preempt_latency`` at
   81 to 116 s each, whose doorbell counts and victims were kept as they are.
+- ``preempt_late_stop`` and ``preempt_wait_sweep`` add four runs to that group. Two at a
+  time at a load of about 22 on 8 cores they took 44 and 32 s of CPU (``preempt_late_stop``,
+  large and small build) and 75 and 58 s (``preempt_wait_sweep``). The large build's sweep
+  took 50 s at a lower load, so it stays near the 60 s we allow it only while the machine is
+  not crowded. Their wall seconds in ``tests.weights`` were measured at the load of 22.
 
 Weaknesses
 ==========
@@ -286,6 +311,18 @@ Weaknesses
 - The load buffer covers 256 clocks of read latency at one beat per clock. Between 256 and the
   400 clocks of Preemption a restore reads more slowly than the bus rate, which was not
   measured.
+- Preemption says that a doorbell preempts every non-priority tile that holds a slot, but the
+  tests check only the slot that the priority tile is sent to. Run with color and depth
+  loaded in every round and 4 layers (seed 1, large build), ``preempt_wait_sweep`` saw a
+  priority tile sent four times to a victim slot in DRAIN or STORE while the victim's other
+  tile, in RASTER after its PRIM_END with no next tile and no tile owed, went on, and none
+  of its 10 drops of a tile in PREPARE came with a stop of a victim tile in RASTER. Whether
+  every such tile must stop, or only the tile whose slot the priority tile takes, is not
+  settled by the specification, so no test fails on it.
+- The preemption monitor counts a waiting tile as owed by its context only once it is seen
+  not to be sent again for the other slot, and a stopped tile only once its save or
+  discarding store is issued. A stop after PRIM_END in those few clocks is not counted as
+  breaking the rule.
 - ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
   the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
   clocks were measured before. It passes with little margin (its list entry run with

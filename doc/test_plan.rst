@@ -160,13 +160,19 @@ Test groups
        a restore while the save's write responses are held back, doorbells every 1,000
        clocks that stop a victim tile before its PRIM_END on both builds, the delay from the
        doorbell's answer to the first priority quad on quad dispatch, also for a doorbell
-       during a victim tile's restart or restore, the victim faulting or
+       during a victim tile's restart or restore and for doorbells rung at each victim state
+       seen on the ports (a tile loading, fed, draining, storing, restoring or restarted, and
+       a second doorbell 300 clocks after the first), with and without a save area, where no
+       victim tile may be restarted twice, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older
        holding a guarded victim tile of a later pass and the younger a priority tile, and a
-       victim without a save area whose tiles are stopped after their PRIM_END and restarted,
-       checked by its discarding stores, TILE_COUNT and images. Every
+       victim without a save area whose tiles are stopped and restarted, none twice, checked by
+       its discarding stores, TILE_COUNT and images. A victim tile after its PRIM_END may be
+       stopped only while it has no next tile and its context owes no tile, and a priority
+       tile is never sent to the slot of a tile that the rule leaves stoppable, with doorbells
+       rung where both cases stand side by side (``preempt_late_stop``). Every
        test checks from the scheduler's ports and the bus that its preemption happened, that
        no restore read precedes the save's last write response, that a context holds one saved
        tile, and that both images match the model. A regulated victim stopped with texture

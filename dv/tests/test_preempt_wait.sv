@@ -160,7 +160,8 @@ endtask
 // Both rings to their end, the latencies against the target, and both contexts against the
 // model. The victim's counters take the result given.
 task automatic wait_finish(const ref pre_setup_t setup, input chr_ref_pkg::ref_result_t victim_result,
-                           input longint unsigned latencies[$], input int unsigned bells);
+                           input longint unsigned latencies[$], input int unsigned bells,
+                           input bit latency_check = 1'b1);
   longint unsigned worst;
   real mean;
   string figures;
@@ -179,6 +180,7 @@ task automatic wait_finish(const ref pre_setup_t setup, input chr_ref_pkg::ref_r
            (NumLanes == 1) ? "small" : "large", worst, figures, PreLatencyTarget, latencies.size());
   check(latencies.size() == bells, $sformatf("%0d of %0d doorbells measured", latencies.size(), bells));
   foreach (latencies[i]) begin
+    if (!latency_check) break;
     check(latencies[i] <= PreLatencyTarget,
           $sformatf("doorbell %0d: preemption latency %0d clocks, target %0d", i + 1, latencies[i],
                     PreLatencyTarget));
@@ -271,9 +273,250 @@ task automatic preempt_wait_restore(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// STOPS AFTER PRIM_END
+// The victim has no save area and one pass of four tiles of 5 layers. Each doorbell is rung
+// once, for 32 clocks, a victim tile in RASTER after its PRIM_END has had no next tile, its
+// context has owed no tile, and the other slot has held a tile that is neither in PREPARE nor
+// fed, or after 60,000 clocks without it. While the next tile waits for the slot fed before,
+// that slot's tile must be kept and the other one stopped.
+localparam int unsigned LateBells = 3;
+localparam int unsigned LateSteady = 32;
+
+function automatic bit late_case_now();
+  bit stoppable;
+  stoppable = 1'b0;
+  for (int s = 0; s < NumSlots; s++) begin
+    if (pre_state_q[s] == SLOT_FREE || pre_state_q[s] == SLOT_PREPARE) return 1'b0;
+    if (pre_stop_required(s)) stoppable = 1'b1;
+    else if (pre_state_q[s] == SLOT_RASTER && !pre_end_out[s]) return 1'b0;
+  end
+  return stoppable;
+endfunction
+
+task automatic late_case_wait(input longint unsigned timeout, output bit found);
+  longint unsigned start;
+  int unsigned steady;
+  start = cycle;
+  steady = 0;
+  while (steady < LateSteady && cycle - start < timeout && !irq[PreVictim]) begin
+    @(posedge clk);
+    steady = late_case_now() ? steady + 1 : 0;
+  end
+  found = steady >= LateSteady;
+endtask
+
+task automatic preempt_late_stop(output bit passed);
+  pre_setup_t setup;
+  longint unsigned latencies[$];
+  int index;
+  int unsigned found;
+  bit ok;
+
+  set_budget(600_000);
+  wait_scenes(setup, wait_victim_pass(128, 32, 5), LateBells);
+  wait_start(setup, 32'h0);
+
+  found = 0;
+  for (int unsigned bell = 1; bell <= LateBells; bell++) begin
+    bit now;
+    late_case_wait(60_000, now);
+    if (now) found++;
+    wait_bell(bell, index);
+    wait_measure(index, bell, latencies);
+    wait_ring_tail(WaitPriority, bell, 200_000, ok);
+  end
+
+  wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, LateBells, 1'b0);
+  note($sformatf("%0d of %0d doorbells rung at a stoppable tile after its PRIM_END", found, LateBells));
+  pre_late_note();
+  check(found != 0, "no doorbell found a victim tile after its PRIM_END that could be stopped");
+  check(pre_rule_stops + pre_missed_stops != 0,
+        "no preemption found a victim tile after its PRIM_END with no next tile and no tile owed");
+  check(pre_next_chances != 0,
+        "no preemption came while a victim tile after its PRIM_END had its next tile waiting");
+  pre_late_checks();
+  check(pre_double_restarts == 0,
+        $sformatf("%0d victim tiles were restarted a second time", pre_double_restarts));
+  check(pre_saves == 0 && pre_save_writes.size() == 0, "the victim without a save area saved a tile");
+  passed = (test_failures == 0);
+endtask
+
+// DOORBELL SWEEP
+// Twelve rounds, each of one victim pass of 2x1 tiles of 3 layers and one or two one-tile
+// priority passes whose doorbell is rung at a victim state seen on the ports. The victim loads
+// color and depth in the loading rounds and clears them otherwise, and has a save area in the
+// rounds marked so. A fed tile counts as rasterizing only while no victim tile is in PREPARE,
+// which a doorbell would drop instead. A second doorbell follows a first one rung while a
+// victim tile is fed: in the restore round at the victim's first read of its save area, in
+// the restart round when the stopped tile is granted again, and otherwise 300 clocks after
+// the first doorbell's answer.
+typedef enum int unsigned {
+  SWEEP_LOADING,    // a victim tile in PREPARE
+  SWEEP_RASTER,     // a victim tile in RASTER before its PRIM_END
+  SWEEP_DRAIN,
+  SWEEP_STORE,
+  SWEEP_RESTORE,
+  SWEEP_RESTARTED,
+  SWEEP_SECOND
+} sweep_point_e;
+
+typedef struct {
+  sweep_point_e point;
+  bit           save;
+} sweep_round_t;
+
+localparam int unsigned SweepSecondGap = 300;
+
+function automatic bit sweep_at(input sweep_point_e point);
+  if (point == SWEEP_RASTER) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (int'(pre_job_q[s].pass.ctx) == PreVictim && pre_state_q[s] == SLOT_PREPARE) return 1'b0;
+    end
+  end
+  for (int s = 0; s < NumSlots; s++) begin
+    if (int'(pre_job_q[s].pass.ctx) != PreVictim) continue;
+    case (point)
+      SWEEP_LOADING: if (pre_state_q[s] == SLOT_PREPARE) return 1'b1;
+      SWEEP_DRAIN: if (pre_state_q[s] == SLOT_DRAIN) return 1'b1;
+      SWEEP_STORE: if (pre_state_q[s] == SLOT_STORE) return 1'b1;
+      SWEEP_RESTARTED: if (pre_restarted[s]) return 1'b1;
+      default: if (pre_state_q[s] == SLOT_RASTER && !pre_end_out[s]) return 1'b1;
+    endcase
+  end
+  return 1'b0;
+endfunction
+
+// Waits for the point and reports whether it came before the victim's pass ended, which
+// raises its interrupt.
+task automatic sweep_wait(input sweep_point_e point, output bit seen);
+  longint unsigned start;
+  start = cycle;
+  seen = 1'b0;
+  while (!seen && cycle - start < 100_000 && !irq[PreVictim]) begin
+    @(posedge clk);
+    if (point == SWEEP_RESTORE) begin
+      seen = m_axi_arvalid && int'(m_axi_arid) == PreVictim && pre_in_save(m_axi_araddr, m_axi_arlen);
+    end else begin
+      seen = sweep_at(point);
+    end
+  end
+endtask
+
+task automatic preempt_wait_sweep(output bit passed);
+  sweep_round_t rounds[$];
+  chr_scene_pkg::scene_pass_t victim_passes[$];
+  chr_scene_pkg::scene_pass_t priority_passes[$];
+  pre_setup_t setup;
+  longint unsigned latencies[$];
+  longint unsigned worst;
+  real mean;
+  string names[$];
+  int unsigned bell;
+  bit ok;
+
+  set_budget(1_500_000);
+  for (int save = 1; save >= 0; save--) begin
+    sweep_round_t round;
+    round.save = save[0];
+    round.point = SWEEP_LOADING;
+    rounds.push_back(round);
+    round.point = SWEEP_RASTER;
+    rounds.push_back(round);
+    round.point = SWEEP_DRAIN;
+    rounds.push_back(round);
+    round.point = SWEEP_STORE;
+    rounds.push_back(round);
+    round.point = SWEEP_SECOND;
+    rounds.push_back(round);
+    round.point = save ? SWEEP_RESTORE : SWEEP_RESTARTED;
+    rounds.push_back(round);
+  end
+
+  // Both rings, built and modelled in round order
+  bell = 0;
+  foreach (rounds[r]) begin
+    chr_scene_pkg::scene_pass_t pass;
+    pass = wait_victim_pass(64, 32, 3);
+    if (rounds[r].point == SWEEP_LOADING) begin
+      pass.color_load = LOAD_LOAD;
+      pass.depth_load = LOAD_LOAD;
+    end
+    victim_passes.push_back(pass);
+    priority_passes.push_back(wait_priority_pass(++bell));
+    if (rounds[r].point inside {SWEEP_SECOND, SWEEP_RESTORE, SWEEP_RESTARTED}) begin
+      priority_passes.push_back(wait_priority_pass(++bell));
+    end
+  end
+  pre_build(PreVictim, victim_passes, 4, setup.image, setup.expected, setup.victim);
+  pre_build(WaitPriority, priority_passes, 5, setup.image, setup.expected, setup.prio);
+  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
+  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  reg_targets(PreVictim, setup.victim, setup.targets);
+  reg_targets(WaitPriority, setup.prio, setup.targets);
+  note($sformatf("victim: %0d passes, %0d tiles; priority: %0d passes", rounds.size(),
+                 setup.victim.result.tile_count, setup.prio.result.passes));
+
+  setup.victim.ring.ring_head = 0;
+  wait_start(setup, PreSaveSize);
+  setup.victim.ring.ring_head = rounds.size();
+
+  bell = 0;
+  foreach (rounds[r]) begin
+    string name;
+    int index;
+    int second;
+    bit seen;
+    name = $sformatf("%s%s", rounds[r].point.name(), rounds[r].save ? " with save area" : "");
+    if (r != 0) begin
+      clear_irq(PreVictim, 2'b01);
+      clear_irq(WaitPriority, 2'b01);
+    end
+    write_reg(ctx_reg(PreVictim, SAVE_SIZE), rounds[r].save ? PreSaveSize : 32'h0);
+    ring_doorbell(PreVictim, r + 1);
+
+    sweep_wait((rounds[r].point inside {SWEEP_SECOND, SWEEP_RESTORE, SWEEP_RESTARTED}) ?
+               SWEEP_RASTER : rounds[r].point, seen);
+    check(seen, $sformatf("round %0d (%s): the victim state was not seen", r, name));
+    wait_bell(++bell, index);
+    names.push_back(name);
+    second = -1;
+    if (rounds[r].point == SWEEP_SECOND) begin
+      if (index >= 0) begin
+        while (cycle < bell_waits[index].answered + SweepSecondGap) @(posedge clk);
+      end
+      wait_bell(++bell, second);
+    end else if (rounds[r].point inside {SWEEP_RESTORE, SWEEP_RESTARTED}) begin
+      sweep_wait(rounds[r].point, seen);
+      check(seen, $sformatf("round %0d (%s): the victim state was not seen", r, name));
+      wait_bell(++bell, second);
+    end
+    wait_measure(index, bell - (second >= 0), latencies);
+    if (second >= 0) begin
+      names.push_back({name, ", second doorbell"});
+      wait_measure(second, bell, latencies);
+    end
+
+    wait_ring_tail(PreVictim, r + 1, 300_000, ok);
+    wait_ring_tail(WaitPriority, bell, 300_000, ok);
+    note($sformatf("round %0d (%s) ended", r, name));
+  end
+
+  foreach (latencies[i]) begin
+    $display("%s: %s: preemption latency %0d clocks", test_name, names[i], latencies[i]);
+  end
+  wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, bell);
+  pre_late_note();
+  note($sformatf("%0d discarding stores, %0d of them of a restarted tile", pre_discards,
+                 pre_double_restarts));
+  check(pre_double_restarts == 0,
+        $sformatf("%0d victim tiles were restarted a second time", pre_double_restarts));
+  passed = (test_failures == 0);
+endtask
+
 // TEST LIST
 task automatic preempt_wait_test_names(output string names[$]);
-  names = '{"preempt_wait_restarted", "preempt_wait_restore"};
+  names = '{"preempt_wait_restarted", "preempt_wait_restore", "preempt_late_stop",
+            "preempt_wait_sweep"};
 endtask
 
 task automatic run_preempt_wait_test(input string name, output bit found, output bit passed);
@@ -283,6 +526,8 @@ task automatic run_preempt_wait_test(input string name, output bit found, output
   case (name)
     "preempt_wait_restarted": preempt_wait_restarted(passed);
     "preempt_wait_restore": preempt_wait_restore(passed);
+    "preempt_late_stop": preempt_late_stop(passed);
+    "preempt_wait_sweep": preempt_wait_sweep(passed);
     default: found = 1'b0;
   endcase
   pre_watch = 1'b0;
