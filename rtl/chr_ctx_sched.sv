@@ -29,6 +29,10 @@ module chr_ctx_sched
     output logic      fetch_job_valid_o,
     input  logic      fetch_job_ready_i,
     output tile_job_t fetch_job_o,
+    output logic      fetch_resume_valid_o,
+    input  logic      fetch_resume_ready_i,
+    output slot_t     fetch_resume_slot_o,
+    output resume_t   fetch_resume_o,
     output logic      raster_go_o,
     output slot_t     raster_slot_o,
     input  logic      raster_done_i,
@@ -95,6 +99,11 @@ module chr_ctx_sched
   logic [NumSlots-1:0] keep;  // restarted, protected until raster_done
   logic [NumSlots-1:0] stopped;  // preempted in RASTER
   logic [NumSlots-1:0] restart;  // stopped without a save area, granted again from its start
+  logic [NumSlots-1:0] hold;  // suspended in place
+  logic [NumSlots-1:0] progress;  // a block rasterized since its feed began
+  logic [NumSlots-1:0] suspend_want;  // ahead of a priority tile, suspended unless stopped
+  logic [NumSlots-1:0] suspend_ok;
+  slot_t fetch_resume_slot;
   resume_t [NumSlots-1:0] resume;
   slot_t last_grant;  // youngest granted slot
   logic fed;
@@ -235,9 +244,37 @@ module chr_ctx_sched
     end
   end
 
-  // A restore waits for every write response of its save.
+  // A context holds one protected tile of its oldest pass at a time, so that
+  // a priority tile finds a slot whose tile can be dropped, stopped or
+  // suspended. A protected tile of a younger pass waits for the older pass,
+  // so it holds nothing back. A restarted tile no longer counts once it
+  // rasterizes, because it is then suspended instead of stopped.
+  logic [NumContexts-1:0] running;  // a tile of the context is past PREPARE
+  logic [NumContexts-1:0] guarded;  // the context holds a protected tile
+
+  always_comb begin
+    running = '0;
+    guarded = '0;
+    for (int s = 0; s < NumSlots; s++) begin
+      if ((state[s] != SLOT_FREE) && (state[s] != SLOT_PREPARE)) begin
+        running[slot_ctx[s]] = 1'b1;
+      end
+      if ((state[s] != SLOT_FREE) && guard[s] && !(keep[s] && in_raster[s]) &&
+          (seq[s] == old_seq[slot_ctx[s]])) begin
+        guarded[slot_ctx[s]] = 1'b1;
+      end
+      if (pre_valid[s] && pre_guard[s] && (pre_seq[s] == old_seq[pre_ctx[s]])) begin
+        guarded[pre_ctx[s]] = 1'b1;
+      end
+    end
+  end
+
+  // A restore waits for every write response of its save, and for the other
+  // tiles of its context to leave the slots, so that the slot beside it stays
+  // free for a priority tile while the restore reads.
   for (genvar c = 0; c < NumContexts; c++) begin : g_eligible
-    assign wait_ready[c] = !wait_head_restore[c] || stores_idle[c];
+    assign wait_ready[c] = !guarded[c] &&
+        (!wait_head_restore[c] || (stores_idle[c] && !running[c]));
     assign eligible[c] = !halt[c] && !ctx_reset_i[c] && !stopping[c] &&
         (wait_valid[c][0] ? wait_ready[c] : iter_valid[c]);
   end
@@ -276,7 +313,8 @@ module chr_ctx_sched
     pre_any   = 1'b0;
     pre_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
-      pre_open[s] = (pre_valid == '0) && (unfed_slot == slot_t'(s)) &&
+      pre_open[s] = (pre_valid == '0) && (unfed_slot == slot_t'(s)) && !hold[s] &&
+          !suspend_want[s] &&
           ((state[s] == SLOT_RASTER) || (state[s] == SLOT_DRAIN) ||
            (state[s] == SLOT_STORE));
       if ((state[s] == SLOT_FREE) && !pre_valid[s]) begin
@@ -293,7 +331,8 @@ module chr_ctx_sched
   for (genvar s = 0; s < NumSlots; s++) begin : g_prio_open
     assign victim_ctx[s] = !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] &&
         !ctx_reset_i[slot_ctx[s]] && !keep[s];
-    assign prio_open[s] = (pre_valid == '0) && !(fed && (fed_slot == slot_t'(s))) &&
+    assign prio_open[s] = (pre_valid == '0) && !(fed && (fed_slot == slot_t'(s))) && !hold[s] &&
+        !suspend_want[s] &&
         ((stopped[s] && (state[s] != SLOT_FREE)) || (state[s] == SLOT_DRAIN) ||
          (state[s] == SLOT_STORE) || ((state[s] == SLOT_RASTER) && !victim_ctx[s]));
     assign prio_rank[s] = (state[s] == SLOT_STORE) ? 2'd2 : (state[s] == SLOT_DRAIN) ? 2'd1 :
@@ -362,19 +401,26 @@ module chr_ctx_sched
   logic [NumSlots-1:0] oldest_prepare;
   logic [NumSlots-1:0] feed_ok;
 
+  logic [NumSlots-1:0] refeed_ok;
+
   for (genvar s = 0; s < NumSlots; s++) begin : g_prepare
     assign in_prepare[s] = state[s] == SLOT_PREPARE;
     assign waiting[s] = in_prepare[s] || pre_valid[s];
     assign waiting_ctx[s] = pre_valid[s] ? pre_ctx[s] : slot_ctx[s];
     assign blocked[s] = waiting[s] && (pre_valid[s] ? (pre_seq[s] != old_seq[pre_ctx[s]]) :
         (seq[s] != old_seq[slot_ctx[s]]));
-    assign oldest_prepare[s] = in_prepare[s] &&
+    assign oldest_prepare[s] = in_prepare[s] && !hold[NumSlots-1-s] &&
         (!waiting[NumSlots-1-s] || (slot_t'(s) != last_grant));
     assign feed_ok[s] = oldest_prepare[s] || (in_prepare[s] && blocked[NumSlots-1-s] &&
         (prio_q[slot_ctx[s]] || (waiting_ctx[NumSlots-1-s] == slot_ctx[s]) ||
          behind[waiting_ctx[NumSlots-1-s]])) ||
         (in_prepare[s] && prio_q[slot_ctx[s]] && pre_valid[NumSlots-1-s] &&
-         !prio_q[pre_ctx[NumSlots-1-s]]);
+         !prio_q[pre_ctx[NumSlots-1-s]]) ||
+        (in_prepare[s] && hold[NumSlots-1-s] && (prio_q[slot_ctx[s]] || halt[slot_ctx[s]]));
+
+    // A suspended tile resumes after the priority tile beside it has been fed.
+    assign refeed_ok[s] = halt[slot_ctx[s]] || !(in_prepare[NumSlots-1-s] &&
+        prio_q[slot_ctx[NumSlots-1-s]] && !halt[slot_ctx[NumSlots-1-s]]);
   end
 
   // PREEMPTION
@@ -383,11 +429,13 @@ module chr_ctx_sched
   // handed to tile fetch and no preparation request for it is waiting.
   logic need_slot_d, need_slot_q;  // a priority tile is ready and no slot is free
   logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
+  logic need_pass_d, need_pass_q;  // ... or was fed last and has no block yet
   logic [NumSlots-1:0] doomed_d, doomed_q;  // to be dropped once it can be
   logic [NumSlots-1:0] exposed;
   logic [NumSlots-1:0] drop_ok;
   logic [NumSlots-1:0] pre_drop_ok;
   logic [NumSlots-1:0] stop_ok;
+  logic suspend_now;
   logic drop_now;
   logic pre_now;
   logic stop_now;
@@ -398,9 +446,14 @@ module chr_ctx_sched
 
   always_comb begin
     need_feed_d = 1'b0;
+    need_pass_d = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       if (in_prepare[s] && prio_q[slot_ctx[s]] && !halt[slot_ctx[s]]) begin
         need_feed_d = 1'b1;
+      end
+      if ((in_prepare[s] || (in_raster[s] && !progress[s] && (fed_slot == slot_t'(s)))) &&
+          prio_q[slot_ctx[s]] && !halt[slot_ctx[s]]) begin
+        need_pass_d = 1'b1;
       end
     end
   end
@@ -418,7 +471,7 @@ module chr_ctx_sched
     // only to free its slot. The pulse also drops its next tile at tile fetch,
     // which must hold that job already. A context with a save area holds one
     // saved tile at a time.
-    assign stop_ok[s] = exposed[s] && in_raster[s] && !stopped[s] &&
+    assign stop_ok[s] = exposed[s] && in_raster[s] && !stopped[s] && !hold[s] &&
         ((fed && (fed_slot == slot_t'(s)) && (short || need_feed_q)) ||
          (!(fed && (fed_slot == slot_t'(s))) && short && !(fetch_valid && (fetch_slot == slot_t'(s))) &&
           !(pre_valid[s] && (prio_q[pre_ctx[s]] || pre_guard[s])))) &&
@@ -433,6 +486,23 @@ module chr_ctx_sched
         !(fetch_valid && fetch_pre && (fetch_slot == slot_t'(s))) &&
         ((short && !prio_q[pre_ctx[s]] && !pre_guard[s]) || stopping[pre_ctx[s]] ||
          (wait_valid[pre_ctx[s]][0] && !pre_guard[s]));
+  end
+
+  // SUSPENSION
+  // A victim tile in RASTER ahead of a waiting priority tile that cannot be
+  // stopped is suspended in place instead. It keeps its slot and bank, and
+  // resumes at its resume point once the priority tile has been fed. It must
+  // have rasterized a block since it was last fed, so that every suspension
+  // follows progress. A tile with a next tile or with a job waiting for tile
+  // fetch is left alone, because the pulse would drop that job. A priority
+  // tile already fed is waited for only by a tile fed before it, whose
+  // triangles are ahead of its own in the rasterizer.
+  for (genvar s = 0; s < NumSlots; s++) begin : g_suspend
+    assign suspend_want[s] = in_raster[s] && !stopped[s] && !hold[s] && progress[s] &&
+        (need_feed_q || (need_pass_q && (fed_slot != slot_t'(s)))) &&
+        !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] &&
+        !ctx_reset_i[slot_ctx[s]] && !pre_valid[s] && !(fetch_valid && (fetch_slot == slot_t'(s)));
+    assign suspend_ok[s] = suspend_want[s] && !stop_ok[s];
   end
 
   // NEXT TILE MOVE
@@ -456,18 +526,23 @@ module chr_ctx_sched
   assign pre_now = active_q && !drop_now && (pre_drop_ok != '0);
   assign stop_now = active_q && !drop_now && !pre_now && (stop_ok != '0);
   assign move_now = active_q && !drop_now && !pre_now && !stop_now && (move_ok != '0);
+  assign suspend_now = active_q && !drop_now && !pre_now && !stop_now && !move_now &&
+      (suspend_ok != '0);
   assign move_to = move_ok[0] ? slot_t'(1) : slot_t'(0);
 
-  // The fed tile is stopped first, then a tile without a next tile.
+  // A tile whose PRIM_END has been sent is stopped first, because its
+  // triangles are ahead of the fed tile's in the rasterizer. The fed tile is
+  // then suspended if its context cannot be stopped again.
   slot_t stop_slot;
 
-  assign stop_slot = (fed && stop_ok[fed_slot]) ? fed_slot :
+  assign stop_slot = fed ? (stop_ok[unfed_slot] ? unfed_slot : fed_slot) :
       (stop_ok[0] && (!stop_ok[1] || !pre_valid[0])) ? slot_t'(0) : slot_t'(1);
 
   // The older tile goes first, so a context's waiting tiles stay in grant order.
   assign victim = drop_now ? ((drop_ok[0] && (!drop_ok[1] || oldest_prepare[0])) ? slot_t'(0) :
       slot_t'(1)) : pre_now ? (pre_drop_ok[0] ? slot_t'(0) : slot_t'(1)) :
-      stop_now ? stop_slot : (move_ok[0] ? slot_t'(0) : slot_t'(1));
+      stop_now ? stop_slot : move_now ? (move_ok[0] ? slot_t'(0) : slot_t'(1)) :
+      (suspend_ok[0] ? slot_t'(0) : slot_t'(1));
 
   // A drop for a slot dooms every other exposed tile in PREPARE as well, and
   // a stop dooms the younger tiles of its context, which must not rasterize
@@ -550,7 +625,7 @@ module chr_ctx_sched
   slot_t save_slot_q;
   resume_t save_resume_q;
 
-  assign save_cut_d = raster_done_i && raster_done_cut_i;
+  assign save_cut_d = raster_done_i && raster_done_cut_i && !hold[raster_done_slot_i];
   assign save_push = save_cut_q && !halt[slot_ctx[save_slot_q]];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -591,14 +666,17 @@ module chr_ctx_sched
       .stop_restart_i      (!can_save_q[slot_ctx[victim]]),
       .move_now_i          (move_now),
       .move_to_i           (move_to),
+      .suspend_now_i       (suspend_now),
       .victim_i            (victim),
       .pre_drop_ok_i       (pre_drop_ok),
       .prep_load_i         (prep_load),
       .prep_pick_i         (prep_pick),
       .feed_ok_i           (feed_ok),
+      .refeed_ok_i         (refeed_ok),
       .store_load_i        (store_load),
       .store_pick_i        (store_pick),
       .fetch_job_ready_i   (fetch_job_ready_i),
+      .fetch_resume_ready_i(fetch_resume_ready_i),
       .fetch_done_i        (fetch_done_i),
       .fetch_done_slot_i   (fetch_done_slot_i),
       .raster_done_i       (raster_done_i),
@@ -624,6 +702,8 @@ module chr_ctx_sched
       .keep_o              (keep),
       .stopped_o           (stopped),
       .restart_o           (restart),
+      .hold_o              (hold),
+      .progress_o          (progress),
       .resume_o            (resume),
       .last_grant_o        (last_grant),
       .fed_o               (fed),
@@ -637,6 +717,8 @@ module chr_ctx_sched
       .fetch_valid_o       (fetch_valid),
       .fetch_slot_o        (fetch_slot),
       .fetch_pre_o         (fetch_pre),
+      .fetch_resume_valid_o(fetch_resume_valid_o),
+      .fetch_resume_slot_o (fetch_resume_slot),
       .prep_valid_o        (prep_valid),
       .prep_slot_o         (prep_slot),
       .store_valid_o       (store_valid),
@@ -726,6 +808,8 @@ module chr_ctx_sched
   // OUTPUTS
   assign fetch_job_valid_o = fetch_valid;
   assign fetch_job_o = fetch_pre ? pre_job[fetch_slot] : job[fetch_slot];
+  assign fetch_resume_slot_o = fetch_resume_slot;
+  assign fetch_resume_o = resume[fetch_resume_slot];
   assign prep_valid_o = prep_valid;
   assign prep_o = job[prep_slot];
   assign store_valid_o = store_valid;
@@ -736,7 +820,7 @@ module chr_ctx_sched
   assign slot_state_o = state;
   assign slot_job_o = job;
   assign ctx_halt_o = halt;
-  assign preempt_valid_o = drop_now || pre_now || stop_now || move_now;
+  assign preempt_valid_o = drop_now || pre_now || stop_now || move_now || suspend_now;
   assign preempt_slot_o = victim;
   assign prep_drop_o = drop_now;
   assign prep_drop_slot_o = victim;
@@ -748,12 +832,14 @@ module chr_ctx_sched
       owed_q <= 1'b0;
       need_slot_q <= 1'b0;
       need_feed_q <= 1'b0;
+      need_pass_q <= 1'b0;
       doomed_q <= '0;
     end else begin
       active_q <= active_d;
       owed_q <= owed_d;
       need_slot_q <= need_slot_d;
       need_feed_q <= need_feed_d;
+      need_pass_q <= need_pass_d;
       doomed_q <= doomed_d;
     end
   end
@@ -814,6 +900,7 @@ module chr_ctx_sched
                 |-> $past(drop_now && (victim == slot_t'(s))))
     `CHR_ASSERT(guard_held, guard[s] |-> !((drop_now || stop_now) && (victim == slot_t'(s))))
     `CHR_ASSERT(next_tile_busy_slot, pre_valid[s] |-> (state[s] != SLOT_PREPARE))
+    `CHR_ASSERT(held_without_next_tile, hold[s] |-> !pre_valid[s])
   end
   `CHR_ASSERT_KNOWN(raster_done_known, raster_done_i)
   `CHR_ASSERT_KNOWN(store_sent_known, store_sent_i)

@@ -25,6 +25,7 @@ module chr_ctx_sched_slot
     input logic                 stop_now_i,
     input logic                 stop_restart_i,  // the victim's context has no save area
     input logic                 move_now_i,
+    input logic                 suspend_now_i,
     input slot_t                move_to_i,
     input slot_t                victim_i,
     input logic  [NumSlots-1:0] pre_drop_ok_i,
@@ -33,11 +34,13 @@ module chr_ctx_sched_slot
     input logic                 prep_load_i,
     input slot_t                prep_pick_i,
     input logic  [NumSlots-1:0] feed_ok_i,
+    input logic  [NumSlots-1:0] refeed_ok_i,  // a suspended tile may be fed again
     input logic                 store_load_i,
     input slot_t                store_pick_i,
 
     // Handshakes and events of the other units
     input logic                   fetch_job_ready_i,
+    input logic                   fetch_resume_ready_i,
     input logic                   fetch_done_i,
     input slot_t                  fetch_done_slot_i,
     input logic                   raster_done_i,
@@ -65,6 +68,8 @@ module chr_ctx_sched_slot
     output logic [NumSlots-1:0] keep_o,  // protected until raster_done
     output logic [NumSlots-1:0] stopped_o,  // preempted in RASTER
     output logic [NumSlots-1:0] restart_o,  // ... without a save area
+    output logic [NumSlots-1:0] hold_o,  // suspended in place, not yet fed again
+    output logic [NumSlots-1:0] progress_o,  // a block rasterized since its feed began
     output resume_t [NumSlots-1:0] resume_o,
     output slot_t last_grant_o,  // youngest granted slot
     output logic fed_o,
@@ -82,6 +87,8 @@ module chr_ctx_sched_slot
     output logic  fetch_valid_o,
     output slot_t fetch_slot_o,
     output logic  fetch_pre_o,      // the job waiting for tile fetch is a next tile
+    output logic  fetch_resume_valid_o,
+    output slot_t fetch_resume_slot_o,
     output logic  prep_valid_o,
     output slot_t prep_slot_o,
     output logic  store_valid_o,
@@ -108,6 +115,10 @@ module chr_ctx_sched_slot
   logic [NumSlots-1:0] stopped_d, stopped_q;
   logic [NumSlots-1:0] cut_d, cut_q;  // stopped with work left, store is a save
   logic [NumSlots-1:0] restart_d, restart_q;  // stopped without a save area
+  logic [NumSlots-1:0] suspend_d, suspend_q;  // suspend pulse sent, raster_done not yet
+  logic [NumSlots-1:0] parked_d, parked_q;  // suspended with work left
+  logic [NumSlots-1:0] woken_d, woken_q;  // its resume point is at tile fetch
+  logic [NumSlots-1:0] progress_d, progress_q;
   resume_t [NumSlots-1:0] resume_d, resume_q;
   slot_t last_grant_d, last_grant_q;
   ctx_t [NumSlots-1:0] slot_ctx;
@@ -152,6 +163,8 @@ module chr_ctx_sched_slot
   slot_t store_slot_d, store_slot_q;
   logic store_discard_d, store_discard_q;
   logic store_save_d, store_save_q;
+  logic resume_valid_d, resume_valid_q;
+  slot_t resume_slot_d, resume_slot_q;
 
   // A free slot opens with a granted tile, with its own next tile once tile
   // fetch holds it, or with the other slot's next tile moved to it.
@@ -164,6 +177,21 @@ module chr_ctx_sched_slot
     assign enter_own[s] = (state_q[s] == SLOT_FREE) && pre_valid_q[s] && !pre_drop_ok_i[s] &&
         !(fetch_valid_q && fetch_pre_q && (fetch_slot_q == slot_t'(s)));
     assign enter_move[s] = move_now_i && (move_to_i == slot_t'(s));
+  end
+
+  // PREPARE to RASTER
+  // The job must have reached tile fetch, which may still be closing a
+  // dropped job of the same slot. A suspended tile is fed again only in a
+  // clock in which no tile enters RASTER.
+  logic [NumSlots-1:0] enter_raster;
+  logic [NumSlots-1:0] refeed;
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_feed
+    assign enter_raster[s] = in_prepare[s] && prepared_q[s] && feed_ok_i[s] && (!fed_q || fed_end) &&
+        !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
+        !(drop_now_i && (victim_i == slot_t'(s)));
+    assign refeed[s] = parked_q[s] && woken_q[s] && refeed_ok_i[s] && (!fed_q || fed_end) &&
+        (enter_raster == '0);
   end
 
   // SLOT UPDATE
@@ -179,6 +207,12 @@ module chr_ctx_sched_slot
     stopped_d = stopped_q;
     cut_d = cut_q;
     restart_d = restart_q;
+    suspend_d = suspend_q;
+    parked_d = parked_q;
+    woken_d = woken_q;
+    progress_d = progress_q;
+    resume_valid_d = resume_valid_q && !fetch_resume_ready_i;
+    resume_slot_d = resume_slot_q;
     resume_d = resume_q;
     last_grant_d = last_grant_q;
     fed_d = fed_q && !fed_end;
@@ -273,6 +307,22 @@ module chr_ctx_sched_slot
     if (raster_block_i && !keep_q[raster_block_slot_i]) begin
       guard_d[raster_block_slot_i] = 1'b0;
     end
+    if (raster_block_i) begin
+      progress_d[raster_block_slot_i] = 1'b1;
+    end
+
+    // Feed order
+    // A suspended tile goes back into its slot's job at tile fetch as soon as
+    // the stopped job has closed, and is fed again in place of a new tile.
+    if (resume_valid_q && fetch_resume_ready_i) begin
+      woken_d[resume_slot_q] = 1'b1;
+    end
+    for (int s = 0; s < NumSlots; s++) begin
+      if (!resume_valid_q && parked_q[s] && !woken_q[s]) begin
+        resume_valid_d = 1'b1;
+        resume_slot_d  = slot_t'(s);
+      end
+    end
 
     for (int s = 0; s < NumSlots; s++) begin
       // A halted context's tile skips its preparation.
@@ -281,23 +331,36 @@ module chr_ctx_sched_slot
         prepared_d[s]  = 1'b1;
       end
 
-      // PREPARE to RASTER
-      // The job must have reached tile fetch, which may still be closing
-      // a dropped job of the same slot.
-      if (in_prepare[s] && prepared_q[s] && feed_ok_i[s] && (!fed_q || fed_end) &&
-          !(fetch_valid_q && (fetch_slot_q == slot_t'(s))) &&
-          !(drop_now_i && (victim_i == slot_t'(s)))) begin
+      if (enter_raster[s]) begin
         state_d[s] = SLOT_RASTER;
         fed_d = 1'b1;
         fed_slot_d = slot_t'(s);
+        progress_d[s] = 1'b0;
       end
 
-      // RASTER to DRAIN
+      // A resumed tile is protected until its first block, because a stop
+      // before its first triangle would resume that triangle at block 0.
+      if (refeed[s]) begin
+        guard_d[s] = 1'b1;
+        fed_d = 1'b1;
+        fed_slot_d = slot_t'(s);
+        parked_d[s] = 1'b0;
+        woken_d[s] = 1'b0;
+        progress_d[s] = 1'b0;
+      end
+
+      // RASTER to DRAIN, or suspended in RASTER
       if (raster_done_i && (raster_done_slot_i == slot_t'(s)) && (state_q[s] == SLOT_RASTER)) begin
-        state_d[s] = SLOT_DRAIN;
-        cut_d[s] = raster_done_cut_i;
-        resume_d[s] = raster_done_resume_i;
-        keep_d[s] = 1'b0;
+        if (suspend_q[s] && raster_done_cut_i) begin
+          parked_d[s] = 1'b1;
+          resume_d[s] = raster_done_resume_i;
+        end else begin
+          state_d[s] = SLOT_DRAIN;
+          cut_d[s] = raster_done_cut_i;
+          resume_d[s] = raster_done_resume_i;
+          keep_d[s] = 1'b0;
+        end
+        suspend_d[s] = 1'b0;
       end
 
       // DRAIN to STORE
@@ -321,6 +384,9 @@ module chr_ctx_sched_slot
     if (stop_now_i) begin
       stopped_d[victim_i] = 1'b1;
       restart_d[victim_i] = stop_restart_i;
+    end
+    if (suspend_now_i) begin
+      suspend_d[victim_i] = 1'b1;
     end
 
     // store request
@@ -399,6 +465,10 @@ module chr_ctx_sched_slot
   assign keep_o = keep_q;
   assign stopped_o = stopped_q;
   assign restart_o = restart_q;
+  assign hold_o = suspend_q | parked_q;
+  assign progress_o = progress_q;
+  assign fetch_resume_valid_o = resume_valid_q;
+  assign fetch_resume_slot_o = resume_slot_q;
   assign resume_o = resume_q;
   assign last_grant_o = last_grant_q;
   assign fed_o = fed_q;
@@ -432,6 +502,12 @@ module chr_ctx_sched_slot
       stopped_q <= '0;
       cut_q <= '0;
       restart_q <= '0;
+      suspend_q <= '0;
+      parked_q <= '0;
+      woken_q <= '0;
+      progress_q <= '0;
+      resume_valid_q <= 1'b0;
+      resume_slot_q <= '0;
       last_grant_q <= '0;
       fed_q <= 1'b0;
       fed_slot_q <= '0;
@@ -460,6 +536,12 @@ module chr_ctx_sched_slot
       stopped_q <= stopped_d;
       cut_q <= cut_d;
       restart_q <= restart_d;
+      suspend_q <= suspend_d;
+      parked_q <= parked_d;
+      woken_q <= woken_d;
+      progress_q <= progress_d;
+      resume_valid_q <= resume_valid_d;
+      resume_slot_q <= resume_slot_d;
       last_grant_q <= last_grant_d;
       fed_q <= fed_d;
       fed_slot_q <= fed_slot_d;

@@ -134,6 +134,10 @@ module chr_rbe
   logic                              fetch_job_valid;
   logic                              fetch_job_ready;
   tile_job_t                         fetch_job;
+  logic                              fetch_resume_valid;
+  logic                              fetch_resume_ready;
+  slot_t                             fetch_resume_slot;
+  resume_t                           fetch_resume;
   logic                              raster_go;
   slot_t                             raster_slot;
   logic                              raster_done;
@@ -382,6 +386,10 @@ module chr_rbe
     .fetch_job_valid_o (fetch_job_valid),
     .fetch_job_ready_i (fetch_job_ready),
     .fetch_job_o       (fetch_job),
+    .fetch_resume_valid_o(fetch_resume_valid),
+    .fetch_resume_ready_i(fetch_resume_ready),
+    .fetch_resume_slot_o(fetch_resume_slot),
+    .fetch_resume_o    (fetch_resume),
     .raster_go_o       (raster_go),
     .raster_slot_o     (raster_slot),
     .raster_done_i     (raster_done),
@@ -434,6 +442,10 @@ module chr_rbe
     .job_valid_i   (fetch_job_valid),
     .job_ready_o   (fetch_job_ready),
     .job_i         (fetch_job),
+    .resume_valid_i(fetch_resume_valid),
+    .resume_ready_o(fetch_resume_ready),
+    .resume_slot_i (fetch_resume_slot),
+    .resume_i      (fetch_resume),
     .raster_go_i   (raster_go),
     .raster_slot_i (raster_slot),
     .preempt_valid_i(preempt_valid),

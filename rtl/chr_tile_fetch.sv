@@ -13,6 +13,12 @@ module chr_tile_fetch
     output logic      job_ready_o,
     input  tile_job_t job_i,
 
+    // Suspended job of a slot, fed again from its resume point
+    input  logic    resume_valid_i,
+    output logic    resume_ready_o,
+    input  slot_t   resume_slot_i,
+    input  resume_t resume_i,
+
     // Slot in RASTER
     input logic  raster_go_i,
     input slot_t raster_slot_i,
@@ -137,6 +143,14 @@ module chr_tile_fetch
   assign job_take = job_valid_i && job_ready_o;
   assign job_tile = job_i.index;
   assign job_entry_addr = job_i.pass.tile_table + {13'b0, job_tile, 3'b0};
+
+  // A suspended job keeps its table entry and pass, and reopens once its
+  // stream reads have returned.
+  logic resume_take;
+
+  assign resume_ready_o = !open_q[resume_slot_i] && (outstanding_q[resume_slot_i] == '0) &&
+      !(job_valid_i && (job_i.slot == resume_slot_i));
+  assign resume_take = resume_valid_i && resume_ready_o;
 
   // TABLE
   logic entry_valid;
@@ -348,6 +362,12 @@ module chr_tile_fetch
       hint_pass  = job_pass;
       hint_base  = job_i.pass.state_base[AddrWidth-1:6];
       hint_idx   = job_i.restore ? job_i.resume.state : 8'd0;
+    end else if (resume_take) begin
+      hint_valid = 1'b1;
+      hint_ctx   = ctx_q[resume_slot_i];
+      hint_pass  = pass_q[resume_slot_i];
+      hint_base  = state_base_q[resume_slot_i];
+      hint_idx   = resume_i.state;
     end else if (stream_write && (rsp_bank == '0) && (rsp_q.data[3:0] == RecState)) begin
       hint_valid = 1'b1;
     end
@@ -377,6 +397,9 @@ module chr_tile_fetch
       .job_valid_i     (job_take),
       .job_i           (job_i),
       .job_entry_addr_i(job_entry_addr),
+      .resume_valid_i  (resume_take),
+      .resume_slot_i   (resume_slot_i),
+      .resume_i        (resume_i),
       .act_i           (act),
       .act_on_i        (act_on),
       .act_end_i       (act_end),
@@ -577,6 +600,19 @@ module chr_tile_fetch
         state_idx_d[job_i.slot] = job_i.resume.state;
       end
     end
+
+    // Suspended job
+    if (resume_take) begin
+      open_d[resume_slot_i] = 1'b1;
+      killed_d[resume_slot_i] = 1'b0;
+      dropped_d[resume_slot_i] = 1'b0;
+      stop_d[resume_slot_i] = 1'b0;
+      chunks_d[resume_slot_i] = ChunkWidth'(resume_i.rec >> ChunkShift);
+      arrived_d[resume_slot_i] = step_t'({resume_i.rec[15:ChunkShift], {ChunkShift{1'b0}}});
+      committed_d[resume_slot_i] = arrived_d[resume_slot_i];
+      next_rec_d[resume_slot_i] = resume_i.rec;
+      state_idx_d[resume_slot_i] = resume_i.state;
+    end
   end
 
   always_comb begin
@@ -657,6 +693,7 @@ module chr_tile_fetch
   `CHR_ASSERT_KNOWN(job_valid_known, job_valid_i)
   `CHR_ASSERT_KNOWN(rsp_valid_known, rd_rsp_valid_i)
   `CHR_ASSERT(job_held, job_valid_i && !job_ready_o |=> job_valid_i && $stable(job_i))
+  `CHR_ASSERT(resume_known_entry, resume_take |-> known_q[resume_slot_i])
   `CHR_ASSERT(stream_rsp_expected, stream_rsp |-> (outstanding_q[rsp_slot] != '0))
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_checks

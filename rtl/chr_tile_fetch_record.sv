@@ -18,6 +18,9 @@ module chr_tile_fetch_record
     input tile_job_t job_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input addr_t     job_entry_addr_i, // TILE_TABLE + 8k
+    input logic      resume_valid_i,   // a suspended job reopens
+    input slot_t     resume_slot_i,
+    input resume_t   resume_i,
 
     // Job of the slot in RASTER
     input slot_t                 act_i,
@@ -132,6 +135,10 @@ module chr_tile_fetch_record
       restore_q[job_i.slot]     <= job_i.restore;
       resume_q[job_i.slot]      <= job_i.resume;
       start_state_q[job_i.slot] <= job_i.restore ? job_i.resume.state : 8'd0;
+    end else if (resume_valid_i) begin
+      restore_q[resume_slot_i]     <= 1'b1;
+      resume_q[resume_slot_i]      <= resume_i;
+      start_state_q[resume_slot_i] <= resume_i.state;
     end
   end
 

@@ -65,7 +65,9 @@ addr_t               preempt_save_base;
 int unsigned         preempt_pulses;
 int unsigned         preempt_drops;        // pulses that found a victim tile in PREPARE
 preempt_stop_t       preempt_stops[$];
-preempt_cut_t        preempt_cuts[$];
+preempt_cut_t        preempt_cuts[$];  // cuts that end in a save
+bit                  preempt_cut_seen;  // a cut, kept once its slot leaves RASTER
+preempt_cut_t        preempt_cut_next;
 preempt_save_burst_t preempt_saves[$];
 preempt_read_t       preempt_reads[$];
 preempt_record_t     preempt_records[$];
@@ -109,6 +111,7 @@ task automatic preempt_watch_start(input int unsigned victim, input addr_t save_
   preempt_drops = 0;
   preempt_stops.delete();
   preempt_cuts.delete();
+  preempt_cut_seen = 1'b0;
   preempt_saves.delete();
   preempt_reads.delete();
   preempt_records.delete();
@@ -172,18 +175,31 @@ always @(posedge clk) begin
         end
       end
     end
+    // A suspended tile stays in RASTER after its cut and saves nothing.
+    if (preempt_cut_seen) begin
+      preempt_cut_seen = 1'b0;
+      if (u_dut.u_ctx_sched.slot_state_o[preempt_cut_next.slot] != SLOT_RASTER) begin
+        preempt_cuts.push_back(preempt_cut_next);
+        note($sformatf("cut: slot %0d resume record %0d block %0d state %0d",
+                       preempt_cut_next.slot, preempt_cut_next.resume.rec,
+                       preempt_cut_next.resume.block, preempt_cut_next.resume.state));
+      end else begin
+        note($sformatf("suspended: slot %0d resume record %0d block %0d state %0d",
+                       preempt_cut_next.slot, preempt_cut_next.resume.rec,
+                       preempt_cut_next.resume.block, preempt_cut_next.resume.state));
+      end
+    end
     if (u_dut.u_ctx_sched.raster_done_i && u_dut.u_ctx_sched.raster_done_cut_i &&
         u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.raster_done_slot_i].pass.ctx ==
         ctx_t'(preempt_victim)) begin
-      preempt_cut_t cut;
-      cut.cycle = cycle;
-      cut.slot = u_dut.u_ctx_sched.raster_done_slot_i;
-      cut.tile = 0;
-      foreach (preempt_stops[i]) if (preempt_stops[i].slot == cut.slot) cut.tile = preempt_stops[i].tile;
-      cut.resume = u_dut.u_ctx_sched.raster_done_resume_i;
-      preempt_cuts.push_back(cut);
-      note($sformatf("cut: slot %0d resume record %0d block %0d state %0d", cut.slot,
-                     cut.resume.rec, cut.resume.block, cut.resume.state));
+      preempt_cut_next.cycle = cycle;
+      preempt_cut_next.slot = u_dut.u_ctx_sched.raster_done_slot_i;
+      preempt_cut_next.tile = 0;
+      foreach (preempt_stops[i]) begin
+        if (preempt_stops[i].slot == preempt_cut_next.slot) preempt_cut_next.tile = preempt_stops[i].tile;
+      end
+      preempt_cut_next.resume = u_dut.u_ctx_sched.raster_done_resume_i;
+      preempt_cut_seen = 1'b1;
     end
     if (u_dut.u_mem_port.wr_req_valid_i[WrTileBuf] && u_dut.u_mem_port.wr_req_ready_o[WrTileBuf] &&
         u_dut.u_mem_port.wr_req_i[WrTileBuf].ctx == ctx_t'(preempt_victim) &&
