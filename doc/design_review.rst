@@ -355,7 +355,8 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
      - Allow one protected slot at a time, and issue a protected tile's reads exempt and
        charged.
      - ``review4_regulated_protect`` and ``review4_regulated_store`` (xfail). Confirmed on both
-       builds.
+       builds. One protected tile per context is now applied (Preemption), and the worst
+       latency is still above the target because the restores load at the token rate.
    * - R4-5
      - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
        priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.

@@ -846,8 +846,9 @@ protected:
   quads in flight drain normally, texture misses included. The bank is then saved with its
   record (Save area), and the slot is freed when the save's last write beat is accepted.
 - A tile in RASTER whose PRIM_END has already been sent stops the same way in the
-  rasterizer. It is stopped only while it has no next tile and its context has no tile
-  waiting to be granted again.
+  rasterizer. It is stopped only while it has no protected or priority next tile. Its
+  triangles stand ahead of the fed tile's in the rasterizer, so of two tiles that can be
+  stopped it is stopped first.
 - A tile in DRAIN or STORE completes normally. So does a stopped tile whose rasterizer
   reports that nothing was left.
 
@@ -864,23 +865,52 @@ of that triangle not yet rasterized, and the state index in force at that record
 rasterizer visits the blocks of a triangle in increasing block index (``quad_block``), so
 every block below the resume block is complete and none above it has started.
 
-A context holds at most one saved tile. It is restored at the context's next grant, before
-any other tile of the context, and only after every write response of its save has
-returned. The restore reads the two planes and the record from the save area, sets the clear
-flags and HiZ bounds from the record, and tile fetch resumes the stream at the resume record
-with a PRIM_STATE of the saved state index. The triangle at the resume record is rasterized
-from the resume block on. A restore can itself be dropped in PREPARE, and stays a restore.
+A context holds at most one saved tile. It is restored at the context's next grant, before any
+other tile of the context, and only after every write response of its save has returned and no
+other tile of the context is in RASTER, DRAIN or STORE. The restore reads the two planes and
+the record from the save area, sets the clear flags and HiZ bounds from the record, and tile
+fetch resumes the stream at the resume record with a PRIM_STATE of the saved state index. The
+triangle at the resume record is rasterized from the resume block on. A restore can itself be
+dropped in PREPARE, and stays a restore.
 
 A tile that has been dropped or saved is protected at its next grant until it has
-rasterized one 8x8 block. The priority context takes the other slot meanwhile. Because one
-slot is fed at a time, a priority tile prepared in that slot still waits for the fed tile,
-which is then stopped as soon as it is no longer protected. Each
-preemption of a tile is therefore preceded by at least one block of its progress, and a
-victim pass whose triangles cover B blocks in all is preempted at most B times. With
-one-tile priority passes rung every 1,000 clocks or more, each preemption costs the victim
-at most C clocks of drain, save, restore and waiting at the usual memory latency (below 400
-clocks), so the victim pass ends within its time alone plus ``C * B`` clocks. A victim
-without a save area loses instead at most one attempt of each of its tiles.
+rasterized one 8x8 block. A context holds at most one protected tile of its oldest open
+pass: a dropped or saved tile of that pass is not granted again while another protected
+tile of the context holds a slot or waits as a next tile. A restarted tile counts as
+protected only until it enters RASTER.
+
+Suspension
+~~~~~~~~~~
+
+A non-priority tile in RASTER that stands ahead of a priority tile and cannot be stopped is
+suspended in place. It cannot be stopped while it is protected, or while its context has a
+save area and is stopping a tile or holds a saved tile. It stands ahead of a priority tile
+that waits in PREPARE, and of a priority tile that entered RASTER after it and has not yet
+rasterized a block. It is suspended only after it has rasterized a block since it was last
+fed, and not while it has a next tile or a job waiting for tile fetch.
+
+- The suspension is a preempt pulse for its slot. Tile fetch ends the fed job with a cut
+  PRIM_END, and the rasterizer drops the tile's triangles not yet started and reports the
+  resume point with ``raster_done`` as for a stop.
+- The tile keeps its slot, its bank and its state RASTER. Its quads in flight drain
+  normally. Nothing is saved, stored, restored or restarted, and it takes no next tile.
+- Tile fetch reopens the job at the resume record, with a PRIM_STATE of the resume point's
+  state index, and the triangle at the resume record is rasterized from the resume block on.
+  The tile is fed again once no priority tile waits in PREPARE in the other slot. A tile in
+  PREPARE of a context that is neither a priority context nor halted does not enter RASTER
+  ahead of it.
+- The resumed tile is protected until it has rasterized one block.
+- A suspended tile whose rasterizer reports that nothing was left completes normally.
+
+Each stop or suspension of a tile, and each drop of a tile dropped or saved before, is
+therefore preceded by at least one block of its progress, and a victim pass whose triangles
+cover B blocks in all is preempted at most B times. With one-tile priority passes rung every
+1,000 clocks or more, each preemption costs the victim at most C clocks of drain, save,
+restore and waiting at the usual memory latency (below 400 clocks), so the victim pass ends
+within its time alone plus ``C * B`` clocks. A suspension costs the victim only its dropped
+triangles, which tile fetch reads again, and the wait for the priority tile's feed. A victim
+without a save area loses at most one attempt of each of its tiles, because a restarted tile
+is suspended and never stopped again.
 
 C allows 1,936 clocks for the drain and the waiting, plus the save and the restore, each of
 which moves the 33,024 bytes of the save area at one bus beat per clock (32 bytes on the large

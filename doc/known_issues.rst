@@ -52,14 +52,15 @@ Missed targets
     so it is no real reduction. chr_tile_buf, at 312,354 cells, took 58 minutes, so neither
     build fitted the time.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
-  dispatch: in the isolation scene the priority context's first quad comes 7,773 and 14,973
-  clocks after its two doorbells on the large build and 21,162 and 21,391 on the small,
-  against 6,000 (``make test``, ``isolation``, which prints the figure and does not check it).
+  dispatch: in the isolation scene the priority context's first quad comes a worst of 15,061
+  and a mean of 11,421 clocks after its two doorbells on the large build, and 21,987 and
+  21,574 on the small, against 6,000 (``make test``, ``isolation``, which prints the figure
+  and does not check it).
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
   lane), and they and the drain pass chr_order at the victim's quota and texture pace.
-  ``preempt_wait_restarted`` and ``preempt_wait_restore`` miss the target on both builds
-  (Failing tests). ``preempt_latency`` and ``preempt_restart`` meet it on both builds.
-- Isolation passes by a small margin: 0.918 on the large build and 0.908 on the small against
+  ``preempt_latency``, ``preempt_restart``, ``preempt_wait_restarted`` and
+  ``preempt_wait_restore`` meet it on both builds (``make test``, figures in Results).
+- Isolation passes by a small margin: 0.917 on the large build and 0.912 on the small against
   0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
   time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
   of the 24,886 extra per pass, ``+iso_split``).
@@ -87,10 +88,11 @@ Missed targets
   ``--unroll-stmts 64`` the large bench failed at its first restore (a color word of the
   restored bank differed), so that option is not used. The cause was not found.
 - ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
-  slots for most of the run. Its one-tile victim took 236,641 clocks beside them against a
-  bound of 391,594, and the two-tile victim it had before took 663,631 against 781,625 (85%).
-  The large build keeps two victim tiles and took 31,128 clocks against 515,019. Victim tiles
-  without a save area are now restarted from their start.
+  slots for most of the run. Its one-tile victim took 356,729 clocks beside them against a
+  bound of 391,594 (91%), and 236,641 before victim tiles were suspended in place and a
+  context held one protected tile at a time. The large build keeps two victim tiles and took
+  47,134 clocks against 515,019. Which of the two rules costs the small build's victim the
+  difference was not traced.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
   directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
   runs took 989 s of CPU together, two at a time on the shared machine.
@@ -100,12 +102,11 @@ Missed targets
     slots, both protected, loading from a debt of about 25 KB. The second priority pass
     offered its first quad 31,307 clocks after its doorbell in ``review4_regulated_protect``
     and 31,295 in ``review4_regulated_store`` on the large build, and 33,613 and 32,152 on the
-    small, against 6,000. A trial scheduler that lets a context hold one protected tile at a
-    time, and lets a priority tile in PREPARE enter RASTER ahead of an older tile still in
-    PREPARE, passed ``review4_regulated_protect`` on both builds (412 and 536 clocks, then
-    counted to the priority tile's RASTER) and the preemption tests.
-    It was not merged, because the specification keeps tiles in grant order into RASTER and the
-    victim's cost bound was not rechecked with its grant held back.
+    small, against 6,000. The scheduler now holds one protected tile of a context's oldest
+    pass at a time, holds a restore back while another tile of its context is past PREPARE,
+    and suspends a victim tile in place that cannot be stopped (Preemption). The worst
+    latencies fell to 16,114 and 16,067 clocks on the large build and 14,771 and 14,246 on the
+    small, and the tests still fail. Their restores still load at the victim's token rate.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in
     PREPARE. The priority tile takes a slot but is still in PREPARE, with no quad offered,
@@ -113,16 +114,15 @@ Missed targets
     the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
     ``review4_regulated_protect`` the doorbell after a save found both victim slots
     protected, so R4-2 does not arise there.
-  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut
-    the tile in RASTER beside it, whose PRIM_END had been sent (2 of 2 on the large build, 3
-    of 3 on the small). The cut tiles were saved and restored, and the images match the
-    model. A scheduler that keeps such a tile, as Preemption requires, takes the next tile
-    back only once its slot is in DRAIN, as for a move (Cheonan-RBE interface, chr_ctx_sched).
-    With it the test sees no take-back pulse beside a tile in RASTER and fails its own check
-    that one came, and ``preempt_restart`` fails on both builds, because the one stop after a
-    PRIM_END that it requires was, on each build, of a tile that had a next tile or whose
-    context had a tile to grant again. The other preemption tests pass with it, so the
-    scheduler is left as it is until both tests follow the rule.
+  - R4-11: ``review4_takeback_cut`` fails. Every take-back of a waiting next tile also cut the
+    tile in RASTER beside it, whose PRIM_END had been sent (4 cuts on the large build and 3 on
+    the small). The images match the model. A scheduler that keeps such a tile, as Preemption
+    requires, takes the next tile back only once its slot is in DRAIN, as for a move
+    (Cheonan-RBE interface, chr_ctx_sched). With it the test sees no take-back pulse beside a
+    tile in RASTER and fails its own check that one came, and ``preempt_restart`` fails on both
+    builds, because the one stop after a PRIM_END that it requires was, on each build, of a tile
+    that had a next tile or whose context had a tile to grant again. The other preemption tests
+    pass with it, so the scheduler is left as it is until both tests follow the rule.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
     pixel with 16 probes on two levels, and the priority passes offered their first quads
     13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
@@ -177,18 +177,6 @@ does not fail on them.
 - ``review4_takeback_cut`` on both builds: design review finding R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
-- ``preempt_wait_restarted`` and ``preempt_wait_restore`` on both builds (``make test``) miss
-  the preemption latency of 6,000 clocks, counted to the first priority quad on quad
-  dispatch. In ``preempt_wait_restarted`` the victim has no save area and one tile of 14
-  layers, and the second doorbell, rung 1,000 clocks after the first priority pass's first
-  quad, waited 15,405 clocks on the large build and 16,356 on the small (the first waited
-  1,253 and 1,049, with a slot free). In ``preempt_wait_restore`` the victim has a save area
-  and a pass of 2x2 tiles (2x1 on the small build) of 9 layers. The doorbell 600 clocks after
-  its first quad waited 10,716 and 12,778 clocks, and the doorbell rung at its first restore
-  read 14,344 on the large build and 4,388 on the small. On both builds two stops of victim
-  tiles in RASTER ended in saves and no victim tile was dropped in PREPARE. Images, counters
-  and pass ends match the model.
-
 - ``regulator_reset`` on the small build: context 1 had no request waiting for tokens when it
   was halted, so the test's case was not reached and the test fails its own check that it was.
   It passed before this round of changes and fails on the merged RTL with the memory port's

@@ -37,8 +37,8 @@ Performance
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.918 (125,310 and 136,539 clocks)
-     - 0.908 (232,246 and 255,677 clocks)
+     - 0.917 (125,310 and 136,618 clocks)
+     - 0.912 (232,246 and 254,747 clocks)
      - 0.90
      - ``make test`` (``isolation``)
    * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
@@ -50,49 +50,49 @@ Performance
    * - preemption latency, from the doorbell's answer to the first priority quad on quad
        dispatch, worst and mean of 18 doorbells, upper half of the fill scene rendered twice
        as the victim, at 500 clocks of shader latency
-     - 2,806 and 1,735 clocks
-     - 4,051 and 2,174 clocks
+     - 2,348 and 1,602 clocks
+     - 3,278 and 1,818 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
    * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
        victim without a save area
-     - 4,164 and 2,177 clocks
-     - 3,833 and 2,001 clocks
+     - 4,235 and 2,222 clocks
+     - 3,608 and 1,888 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
    * - preemption latency of two doorbells, victim of one tile of 14 layers without a save
        area, the second doorbell 1,000 clocks after the first priority pass's first quad
-     - 1,253 and 15,405 clocks
-     - 1,049 and 16,356 clocks
+     - 1,253 and 878 clocks
+     - 1,049 and 2,013 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restarted``)
    * - preemption latency of two doorbells, victim of 2x2 tiles (2x1 on the small build) of 9
        layers with a save area, the first doorbell 600 clocks after its first quad and the
        second at its first restore read
-     - 10,716 and 14,344 clocks
-     - 12,778 and 4,388 clocks
+     - 3,018 and 3,421 clocks
+     - 4,272 and 4,382 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restore``)
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
-     - 14,973 and 11,373 clocks
-     - 21,391 and 21,276 clocks
+     - 15,061 and 11,421 clocks
+     - 21,987 and 21,574 clocks
      - 6,000 clocks
      - ``make test`` (``isolation``)
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
-     - 1,990 clocks
-     - 3,831 clocks
+     - 1,677 clocks
+     - 2,968 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
        two victim tiles on the large build and one on the small
-     - 3,019 and 31,128 clocks
-     - 3,498 and 236,641 clocks
+     - 3,019 and 47,134 clocks
+     - 3,498 and 356,729 clocks
      - the bound of Preemption, 515,019 and 391,594 clocks
      - ``make test`` (``preempt_frequent``)
    * - victim tiles stopped in RASTER before and after their PRIM_END in that run
-     - 3 and 3
-     - 6 and 3
+     - 9 and 3
+     - 14 and 3
      - at least one before
      - ``make test`` (``preempt_frequent``)
 
