@@ -119,6 +119,11 @@ Missed targets
     take-back, like a move, needs its slot in DRAIN or STORE or stopped already
     (Cheonan-RBE interface, chr_ctx_sched). ``preempt_late_stop`` also requires that its
     doorbells found both cases, a tile with its next tile waiting and a tile without one.
+    These figures and checks were made before suspension was added. Preemption now allows
+    the stop of a tile after its PRIM_END while it has no protected or priority next tile,
+    where both tests still check the earlier rule (no next tile and no tile of its context
+    owed). They have not yet been brought to the present rule, so a fail of either is not a
+    finding against the RTL until they are.
   - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its
     doorbells come at any victim tile whose PRIM_END has been sent, nearly always beside a
     next tile, so the rule does not call for a stop there. On the present RTL its stops after
