@@ -5,8 +5,12 @@
 # RTL_SOURCE names another RTL folder to copy instead of rtl/.
 # A row whose note begins with "equivalent" is not simulated. It counts as proved only with a
 # line "PROVED <id>" in the --proofs file of dv/mutants/equiv.sh, and fails otherwise.
+# A row's runs start in the state that make test gives the same run (TWO_STATE names the file
+# of two-state runs). MUTANTS_BASELINE names the folder of a sim_tests.sh run whose passed runs
+# stand for the baselines of the same runs, when its sources.sum equals that of the snapshot.
 set -u
 cd "$(dirname "$0")/.."
+. tools/sim_common.sh
 
 ci_only=0
 only=""
@@ -26,6 +30,8 @@ out=${args[1]:-build/mutants}
 jobs=${JOBS:-$(nproc)}
 limit=${MUTANT_TIMEOUT:-600}
 sim=${SIM:-poppy}
+two_state_file=${TWO_STATE:-dv/tests/tests.two_state}
+[ -r "$two_state_file" ] || { echo "no two-state file $two_state_file"; echo "0 passed, 1 failed"; exit 1; }
 mkdir -p "$out"
 [ -f "$table" ] || { echo "no table $table"; echo "0 passed, 1 failed"; exit 1; }
 
@@ -55,13 +61,23 @@ copy_list() {
   done <"$source"
 }
 
-# One simulation, then its class from the exit code and the log. A run ends at its 100th
-# error, so that a mutant that fails an assertion every clock does not run on to the
-# wall-clock limit with a log of many gigabytes.
+# Options of one run, one a line, in the form of sim_tests.sh's NAME.args. FILELIST names the
+# run, and LIST is the copy that the simulator reads.
+run_args() {
+  local flist=$1 list=$2 top=$3 test=$4 seed=$5 errors=$6
+  printf '%s\n' --stop-after-errors "$errors"
+  start_state_args "$(basename "$flist" .f)-$test-$seed" "$test" "$seed" "$two_state_file"
+  printf '%s\n' -f "$list" --top "$top" --seed "$seed" "+test=$test"
+}
+
+# One simulation, then its class from the exit code and the log. A baseline ends at its 100th
+# error, as in make test. A mutant ends at its first, because any error kills it.
 simulate() {
-  local flist=$1 top=$2 test=$3 seed=$4 log=$5 status
-  timeout --kill-after=10 "$limit" "$sim" sim --threads 1 --build-threads 1 \
-    --stop-after-errors 100 -f "$flist" --top "$top" --seed "$seed" "+test=$test" >"$log" 2>&1
+  local flist=$1 list=$2 top=$3 test=$4 seed=$5 errors=$6 log=$7 status
+  local -a args
+  mapfile -t args < <(run_args "$flist" "$list" "$top" "$test" "$seed" "$errors")
+  timeout --kill-after=10 "$limit" "$sim" sim --threads 1 --build-threads 1 "${args[@]}" \
+    >"$log" 2>&1
   status=$?
   if [ $status -eq 124 ] || [ $status -eq 137 ]; then
     echo timeout
@@ -89,7 +105,7 @@ run_mutant() {
     NEW_TEXT=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW_TEXT"]; next } { print }' \
       "$out/snapshot/$file" >"$dir/$file"
     copy_list "$flist" "$dir"
-    case $(simulate "$dir/lists/$flist" "$top" "$test" "$seed" "$dir/sim.log") in
+    case $(simulate "$flist" "$dir/lists/$flist" "$top" "$test" "$seed" 1 "$dir/sim.log") in
       fail) result=KILLED ;;
       pass) result=SURVIVED ;;
       timeout) result=TIMEOUT ;;
@@ -100,20 +116,37 @@ run_mutant() {
   printf '%s %s %s:%s %s %ss\n' "$result" "$id" "$file" "$line" "$test" $((SECONDS - start))
 }
 
+# A passed run of make test with the same options and sources stands for the baseline.
 baseline() {
   local flist=$1 top=$2 test=$3 seed=$4 name
   name="$(basename "$flist" .f)-$test-$seed"
-  printf '%s %s\n' "$(simulate "$out/snapshot/lists/$flist" "$top" "$test" "$seed" \
-    "$out/baseline/$name.log")" "$flist:$top:$test:$seed"
+  if [ -n "$reuse" ] && grep -q "^PASS $name " "$reuse/results.txt" 2>/dev/null &&
+     [ "$(cat "$reuse/$name.args" 2>/dev/null)" = \
+       "$(run_args "$flist" "$flist" "$top" "$test" "$seed" 100 | paste -sd' ')" ]; then
+    printf 'pass %s:%s:%s:%s %s\n' "$flist" "$top" "$test" "$seed" "$reuse/$name.log"
+    return 0
+  fi
+  printf '%s %s:%s:%s:%s\n' "$(simulate "$flist" "$out/snapshot/lists/$flist" "$top" "$test" \
+    "$seed" 100 "$out/baseline/$name.log")" "$flist" "$top" "$test" "$seed"
 }
-export -f copy_list simulate run_mutant baseline
-export out limit sim
+export -f copy_list run_args start_state_args simulate run_mutant baseline
 
 # SNAPSHOT
 # Baselines and mutants all start from one copy of the RTL, taken here.
 rm -rf "$out/snapshot"
 mkdir -p "$out/snapshot"
 cp -r "${RTL_SOURCE:-rtl}" "$out/snapshot/rtl"
+
+reuse=""
+if [ -n "${MUTANTS_BASELINE:-}" ]; then
+  if [ "$(cat "$MUTANTS_BASELINE/sources.sum" 2>/dev/null)" = \
+       "$(sources_sum "$out/snapshot" "$sim")" ]; then
+    reuse=$MUTANTS_BASELINE
+  else
+    echo "baselines run here: the sources of $MUTANTS_BASELINE differ or are not recorded"
+  fi
+fi
+export out limit sim two_state_file reuse
 
 # ROWS TO RUN
 rows="$out/rows.tsv"
@@ -137,6 +170,8 @@ for flist in $(awk -F'\t' '{ print $10 }' "$rows" | sort -u); do
 done
 awk -F'\t' '$9 !~ /^equivalent/ { print $10, $11, $12, $13 }' "$rows" | sort -u |
   xargs -P "$jobs" -L 1 bash -c 'baseline "$@"' _ >"$out/baseline.txt"
+echo "baselines: $(wc -l <"$out/baseline.txt"), of which $(awk 'NF > 2' "$out/baseline.txt" |
+  wc -l) taken from ${reuse:-no earlier run}"
 
 # MUTANTS
 : >"$out/results.txt"
@@ -147,7 +182,7 @@ while IFS=$'\t' read -r id unit file line kind op ci waiver note flist top test 
     else
       printf 'UNPROVED %s %s:%s proof\n' "$id" "$file" "$line" >>"$out/results.txt"
     fi
-  elif grep -qx "pass $flist:$top:$test:$seed" "$out/baseline.txt"; then
+  elif grep -q "^pass $flist:$top:$test:$seed\( \|$\)" "$out/baseline.txt"; then
     printf '%s\0' "$id" "$file" "$line" "$flist" "$top" "$test" "$seed" "$old" "$new"
   else
     printf 'BASELINE-FAILS %s %s:%s %s\n' "$id" "$file" "$line" "$test" >>"$out/results.txt"

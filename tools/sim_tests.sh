@@ -7,7 +7,10 @@
 # same folder take precedence. Runs named in the list's .two_state file, one a line, start the
 # block in two states from a random state drawn from the run's seed. The other runs and every
 # regs_* and reset_* test start from unknown values.
+# Each run's options go to NAME.args and a checksum of the sources to sources.sum, so that
+# mutants.sh can take a passed run as the baseline of the same run.
 set -u
+. "$(dirname "$0")/sim_common.sh"
 list=$1
 out=${2:-build/sim}
 jobs=${JOBS:-$(nproc)}
@@ -27,25 +30,19 @@ export two_state_file
 run_one() {
   local flist=$1 top=$2 test=$3 seed=$4 mark=$5 out=$6 threads=$7
   local name log status start
-  local -a state timer
+  local -a args timer
   name="$(basename "$flist" .f)-$test-$seed"
   log="$out/$name.log"
-  state=()
-  case $test in
-    regs_*|reset_*) ;;
-    *)
-      if grep -qx "$name" <(sed 's/#.*//; s/[[:space:]]*$//' "$two_state_file"); then
-        state=(--two-state="random:$seed" --two-state-module chr_rbe +two_state_start)
-      fi
-      ;;
-  esac
+  mapfile -t args < <(start_state_args "$name" "$test" "$seed" "$two_state_file")
+  args=(--stop-after-errors 100 "${args[@]}" -f "$flist" --top "$top" --seed "$seed"
+        "+test=$test")
+  printf '%s\n' "${args[*]}" >"$out/$name.args"
   # CPU seconds (user and system) of the run go to NAME.cpu beside its log
   timer=()
   [ -x /usr/bin/time ] && timer=(/usr/bin/time -f '%U %S' -o "$out/$name.cpu")
   start=$(date +%s)
-  "${timer[@]}" poppy sim --threads "$threads" --build-threads "$threads" \
-    --stop-after-errors 100 "${state[@]}" -f "$flist" --top "$top" --seed "$seed" \
-    "+test=$test" >"$log" 2>&1
+  "${timer[@]}" poppy sim --threads "$threads" --build-threads "$threads" "${args[@]}" \
+    >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -Eq '^[1-9][0-9]* passed, 0 failed' "$log"; then
     result=PASS
@@ -57,7 +54,10 @@ run_one() {
   fi
   printf '%s %s %s %ss\n' "$result" "$name" "$log" "$(($(date +%s) - start))"
 }
-export -f run_one
+export -f run_one start_state_args
+
+rm -f "$out/results.txt" "$out/summary.txt"
+sources_sum . >"$out/sources.sum"
 
 # Weight first, then list position
 order_runs() {
@@ -92,7 +92,10 @@ passed=$(grep -c '^PASS' "$out/results.txt")
 failed=$(grep -c '^FAIL' "$out/results.txt")
 known=$(grep -c '^XFAIL' "$out/results.txt")
 xpass=$(grep -c '^XPASS' "$out/results.txt")
-[ "$known" -gt 0 ] && echo "known failures (listed in doc/known_issues.rst): $known"
-[ "$xpass" -gt 0 ] && echo "listed as known failures but passed: $xpass"
-echo "$passed passed, $failed failed"
+# Summary, also kept in summary.txt
+{
+  [ "$known" -gt 0 ] && echo "known failures (listed in doc/known_issues.rst): $known"
+  [ "$xpass" -gt 0 ] && echo "listed as known failures but passed: $xpass"
+  echo "$passed passed, $failed failed"
+} | tee "$out/summary.txt"
 [ "$failed" -eq 0 ] && [ "$passed" -gt 0 ]
