@@ -176,26 +176,41 @@ module chr_shader_model
     return count;
   endfunction
 
-  function automatic void check(input bit condition, input string text);
-    if (!condition) begin
-      errors++;
-      $error("%m: %s", text);
-    end
+  // Callers format the text only once a check has failed, because a $sformatf on every
+  // dispatch and texel return costs simulation time. A check's condition is cast to bit, so
+  // that an unknown fails it.
+  function automatic void fail(input string text);
+    errors++;
+    $error("%m: %s", text);
   endfunction
 
-  // Index of the job to return next on a lane, or -1.
+  function automatic bit returnable(input int unsigned lane, input int index);
+    return jobs[lane][index].due <= cycle_q &&
+        (!jobs[lane][index].needs_texels || jobs[lane][index].has_texels);
+  endfunction
+
+  // Index of the job to return next on a lane, or -1. The jobs are counted and then walked
+  // again to the drawn one, which takes the same draw as a list of candidates without
+  // building one every clock.
   function automatic int pick_job(input int unsigned lane);
-    int candidates[$];
+    int count;
+    int chosen;
+    count = 0;
     for (int i = 0; i < jobs[lane].size(); i++) begin
-      if (jobs[lane][i].due <= cycle_q && (!jobs[lane][i].needs_texels || jobs[lane][i].has_texels))
-      begin
-        candidates.push_back(i);
-        if (!reorder) break;
+      if (returnable(lane, i)) begin
+        if (!reorder) return i;
+        count++;
       end
     end
-    if (candidates.size() == 0) return -1;
-    if (!reorder) return candidates[0];
-    return candidates[rng_range(rng_q, 0, candidates.size() - 1)];
+    if (count == 0) return -1;
+    chosen = int'(rng_range(rng_q, 0, count - 1));
+    for (int i = 0; i < jobs[lane].size(); i++) begin
+      if (returnable(lane, i)) begin
+        if (chosen == 0) return i;
+        chosen--;
+      end
+    end
+    return -1;
   endfunction
 
   function automatic int find_job(input int unsigned lane, input longint unsigned serial);
@@ -261,14 +276,19 @@ module chr_shader_model
           job_t job;
           shader_quad_t quad;
           quad = disp_i[lane];
-          check(!tag_busy[quad.tag], $sformatf("lane %0d: tag %0d dispatched while in flight",
-                                               lane, quad.tag));
-          check(quad.coverage != '0, $sformatf("lane %0d: tag %0d dispatched with no coverage",
-                                               lane, quad.tag));
-          check(quad.x[0] == 1'b0 && quad.y[0] == 1'b0,
-                $sformatf("lane %0d: quad at (%0d, %0d) is not 2x2-aligned", lane, quad.x, quad.y));
-          check((int'(quad.x) >> 1) % NumLanes == lane,
-                $sformatf("lane %0d: quad at x %0d belongs to another lane", lane, quad.x));
+          if (tag_busy[quad.tag]) begin
+            fail($sformatf("lane %0d: tag %0d dispatched while in flight", lane, quad.tag));
+          end
+          if (!bit'(quad.coverage != '0)) begin
+            fail($sformatf("lane %0d: tag %0d dispatched with no coverage", lane, quad.tag));
+          end
+          if (!bit'(quad.x[0] == 1'b0 && quad.y[0] == 1'b0)) begin
+            fail($sformatf("lane %0d: quad at (%0d, %0d) is not 2x2-aligned", lane, quad.x,
+                           quad.y));
+          end
+          if (!bit'((int'(quad.x) >> 1) % NumLanes == lane)) begin
+            fail($sformatf("lane %0d: quad at x %0d belongs to another lane", lane, quad.x));
+          end
           tag_busy[quad.tag] = 1'b1;
           job.quad = quad;
           job.dispatched = cycle_q;
@@ -334,7 +354,7 @@ module chr_shader_model
           tag = tex_rsp_i[unit].tag;
           tex_responses[unit]++;
           if (!tex_owner[unit].exists(tag)) begin
-            check(1'b0, $sformatf("texture unit %0d: response with unknown tag %0d", unit, tag));
+            fail($sformatf("texture unit %0d: response with unknown tag %0d", unit, tag));
           end else begin
             tex_owner_t owner;
             int index;
@@ -344,12 +364,13 @@ module chr_shader_model
               int unsigned ctx;
               ctx = int'(jobs[owner.lane][index].quad.ctx);
               if (tex_order_q[unit][ctx].size() == 0) begin
-                check(1'b0, $sformatf("texture unit %0d: response tag %0d before its request",
-                                      unit, tag));
+                fail($sformatf("texture unit %0d: response tag %0d before its request", unit,
+                               tag));
               end else begin
-                check(tex_order_q[unit][ctx][0] == tag,
-                      $sformatf("texture unit %0d ctx %0d: response tag %0d, expected %0d",
-                                unit, ctx, tag, tex_order_q[unit][ctx][0]));
+                if (!bit'(tex_order_q[unit][ctx][0] == tag)) begin
+                  fail($sformatf("texture unit %0d ctx %0d: response tag %0d, expected %0d", unit,
+                                 ctx, tag, tex_order_q[unit][ctx][0]));
+                end
                 for (int i = 0; i < tex_order_q[unit][ctx].size(); i++) begin
                   if (tex_order_q[unit][ctx][i] == tag) begin
                     tex_order_q[unit][ctx].delete(i);

@@ -684,12 +684,13 @@ always @(posedge clk) begin
   if (!rst_n) begin
     bell_axil_aw.delete();
   end else begin
-    // Offers first, so that a wait answered in this clock stays open
+    // Offers first, so that a wait answered in this clock stays open. A context without an
+    // open wait is passed over, because rebuilding its empty list for every offer costs time.
     for (int l = 0; l < NumLanes; l++) begin
-      if (disp_valid[l]) begin
-        int unsigned c;
+      int unsigned c;
+      c = int'(disp[l].ctx);
+      if (disp_valid[l] && bell_open[c].size() != 0) begin
         int unsigned still_open[$];
-        c = int'(disp[l].ctx);
         still_open.delete();
         for (int i = 0; i < bell_open[c].size(); i++) begin
           if (disp[l].prim_id >= bell_waits[bell_open[c][i]].prim_low &&
