@@ -82,7 +82,7 @@ order_runs() {
 }
 
 order_runs |
-  xargs -P "$jobs" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4" "${5:-}" "'"$out"'" "'"$threads"'"' _ |
+  xargs -r -P "$jobs" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4" "${5:-}" "'"$out"'" "'"$threads"'"' _ |
   sort -k2 | tee "$out/results.txt"
 
 # Seconds per run, heaviest first, in the form of the weights file
