@@ -198,42 +198,61 @@ does not fail on them.
 CI time
 =======
 
-- ``.ci/run`` took 9,793 s of CPU (user and system) and 25.5 minutes of wall time on 8 cores
-  of an otherwise idle machine, of which ``make test`` took 7,718 s over its 358 runs
-  (``.ci/run`` on a clean clone). On a 2-core machine that is at least 82 minutes, and 106 by
-  the 12,747 s of an earlier run beside a synthesis run, so the margin to CI's 120 depends on
-  the machine's load. A run pinned to two cores was started once and stopped before its tests,
-  when the shared machine ran out of memory, so the 2-core time is not measured. The fourth
-  review's 18 runs (989 s, nine of them known failures that wait out a regulated victim) and
-  the new ``mutants_*`` and cover runs added about 1,400 s. The shortened scenes and the
-  two-state start below brought the list down from 16,686 s, and the suite remains bound by the
-  design's simulation.
-- The target format, texture format, texture and texture isolation runs (86 on both builds)
-  were shortened, but not by the 60% that two cores need. The 26 of them that we timed before
-  and after fell from 1,814 s to 944 s of CPU, and all 86 took 2,277 s after (``make test``
-  runs, two at a time on a loaded machine). Their cost now lies in passes and state records
-  rather than pixels, because each pass waits on memory for its ring, tile table, loads and
-  stores, and each blend cell reads its own state record. About 5 s of every run is the
-  simulator's start.
-- The preemption, closure, regulator, reset, scheduling and hand-over runs were shortened with
-  their doorbell counts and checks kept. Over the 34 runs that changed, the simulated clocks
-  fell by 33% (3.81 to 2.54 million), but their CPU time on the loaded shared machine fell by
-  16% only (2,348 to 1,976 s), and a repeated run there varied by up to 40%. With the unchanged
-  runs of these groups (``fault_*``, ``axi_*``, ``drain_regulated`` and others) at their last
-  full-run times, 2,244 s, they need about 4,200 s together, against the 2,000 s we aimed at.
-  ``preempt_grant_order``, ``preempt_random``, ``preempt_latency`` and ``preempt_restart`` take
-  85 to 155 s a run, because each keeps its doorbells and its victim must outlast the last of
-  them. The short model latencies after the last doorbell left ``preempt_grant_order`` on the
-  small build in the same clock, for a reason not found.
-- The render, memory, review, register, memory-port isolation and shared client runs (119
-  runs, both builds) were shortened with smaller targets and passes, fewer triangles and
-  tighter waits. We measured each changed run of ``make test``'s list alone, with one job at a
-  load of 30 to 40 on 8 cores, where the same run varied by up to a quarter between
-  measurements. Together with the weights of the runs left as they were, the group now needs
-  about 3,400 s against about 5,200 s, and not the 2,000 s we aimed at. A run's compile takes
-  only about 3.5 s, so what remains is simulated clocks. The largest are ``shared_restore_regulated`` (175 and 90 s,
-  whose victim stores and restores at 1 byte per clock), ``fill_rate``, ``shared_slot_stream``,
-  ``shared_tex_steps``, ``shared_drop_generation`` and ``render_load_store``.
+We aim at about 6,500 s of CPU for ``.ci/run`` without coverage, so that CI with coverage fits
+two cores well inside its 120 minutes. That is not met. The steps were measured on the shared
+8-core machine with ``/usr/bin/time`` (user and system seconds), with the load that the other
+work on the machine gave at the time.
+
+================ ============== ==============================================
+step             CPU            measured
+================ ============== ==============================================
+``make lint``    143 s          at a load of about 10
+``make elab``    6.5 s          at a load of about 10
+``make formal``  99 s           at a load of about 10, 132 s of wall time
+``make mutants`` 857 s          ``JOBS=3`` at a load of 24, with the baselines
+                                of a ``make test`` folder
+``make test``    about 7,200 s  estimate from the whole list's 7,718 s on an
+                                idle machine (``.ci/run``), less the runs
+                                since shortened or moved to two states
+================ ============== ==============================================
+
+- ``make test`` was not run whole again, because the machine stayed at a load of 22 to 27 on
+  8 cores. The same 23 runs took 354 s of CPU at a load of about 10 and 505 s at 24, so a
+  figure taken at one load does not compare with one taken at another. For the same reason
+  ``.ci/run`` was not measured pinned to two cores. By the figures above, ``.ci/run`` needs
+  about 8,300 s of CPU without coverage and 10,300 to 11,100 s with it, that is 86 to 93
+  minutes on two cores kept busy. Before the mutant table took its baselines from ``make test``, it
+  took 1,764 s at a load of about 10.
+- ``make mutants`` takes the passed runs of ``make test`` as the baselines of its rows, and
+  ``.ci/run`` runs ``make test`` first for that. 23 of the 25 baselines come from there. The
+  rows of m29 (``closure_fault_pairs`` at seed 2) and m42 (``preempt_hiz_record`` at seed 4)
+  name runs that the list does not hold, so their baselines still run. A mutant's run ends at
+  its first error, which took m05 from 51 s to 4 s and m30 from 51 s to 7 s of wall time.
+- m08 and m37 are killed only by the testbench's cycle watchdog, so they run for their test's
+  whole budget (119,200 and 124,560 clocks) and are the longest rows. ``format_fp16_late``
+  also kills m37, but its budget is 390,480 clocks and its run was not shorter, so the row
+  keeps ``format_blend_fp16``.
+- What remains of ``make test`` is the design's simulation and the simulator's start of about
+  4.5 s of CPU a run over 323 top-level runs. Running several tests of one build and seed
+  in one simulation (``+test=NAME,NAME``, which the testbench supports) would save most of the
+  starts, but it changes the list's runs and the state in which each test begins, and it was
+  not tried. The testbench costs little. Formatting the shader model's messages only on a
+  failure took ``render_random_1`` from 20.2 to 19.6 s of CPU, within the scatter.
+- The runs named in ``dv/tests/tests.two_state`` (231 of them) start the block in two states
+  from a random state (``tools/README.rst``). In pairs run at the same time, two states took
+  ``shared_restore_regulated`` (large build) from 148 to 113 s of CPU,
+  ``review4_regulated_protect`` from 60 to 37 s (large) and from 44 to 24 s (small), and
+  ``shared_slot_stream`` (large) from 55 to 29 s. The known failures among them failed with
+  the same figures in both states. The regs, reset, unit and gate-level runs keep the
+  four-state start, so that reset values and unknowns at the ports are still checked. In two
+  states the block's own checks for unknown values cannot fire.
+- The small build's ``isolation`` passed in two states, but its ratio was 0.912 against 0.908
+  in four, so it keeps the four-state start. ``shared_port_loads``,
+  ``shared_drop_generation``, ``shared_restore_unaligned`` and ``shared_restore_regulated``
+  passed in two states with figures other than those of ``doc/results.rst`` (the dropped load
+  reads answered after 575 clocks against 507, 72 and 54 restore reads against 56), and keep
+  the four-state start until it is known whether the start state or a later change of the RTL
+  moved them.
 - ``fill_rate`` keeps the whole fill scene. A trial of the test on the scene's upper left
   128x128 pixels measured 6.21 pixels per clock on the large build and 3.32 on the small,
   because the cold texture lines of the first tiles weigh more in a shorter window.
@@ -243,28 +262,6 @@ CI time
   ``--unroll-stmts 64``, and not measured with the target's own options) and 901 s for the
   ten runs. That is over the 2,500 s we aimed at. The same chip model took 1,181 s on a
   quieter machine before.
-- The runs named in ``dv/tests/tests.two_state`` start the block in two states from a random
-  state (``tools/README.rst``). Of 17 heavy runs measured both ways with two jobs at a time, 16
-  took 1,170 s of CPU in four states and 744 s in two (36% less), each run saving 21 to 52%,
-  and all 17 passed both ways. The small build's ``isolation`` saved only 14% and keeps the
-  four-state start. Another 188 top-level runs of 30 s or more in ``tests.weights`` passed in
-  two states with the same runner and are listed too, without a four-state measurement of
-  each. Together the 204 runs hold 14,494 of the 16,686 s of ``tests.weights``. The shorter
-  runs, the known failures and the regs, reset, unit and gate-level tests keep the four-state
-  start. In two states the block's own checks for unknown values cannot fire, so only the runs
-  with the four-state start still make them.
-- The 28 preemption runs (``preempt_*`` on both builds) took 2,119 s of CPU together, two at a
-  time with ``tools/sim_tests.sh`` on the shared machine at a load of 12 to 18 on 8 cores.
-  ``preempt_restart`` and ``preempt_hiz_record`` now start in two states on both builds, where
-  they pass with the same counts as before, and their four runs fell from 429 to 303 s. With
-  the other 24 runs at their measured figures the group needs about 1,994 s, so it is not
-  halved, and ``make test`` needs about 7,590 s by the 7,718 s above (an estimate, since the
-  whole list was not run again). Their wall seconds in ``tests.weights`` were measured at that
-  load, and the other runs' weights come from the last full run. A halved victim in
-  ``preempt_victim_fault`` and ``preempt_victim_reset`` (8 layers instead of 16) saved no CPU
-  within the scatter of the shared machine and was not kept. The largest preemption runs are
-  ``preempt_restart``, ``preempt_random``, ``preempt_grant_order`` and ``preempt_latency`` at
-  81 to 116 s each, whose doorbell counts and victims were kept as they are.
 
 Weaknesses
 ==========

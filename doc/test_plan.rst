@@ -233,7 +233,10 @@ proves each pair, over five clocks and then by induction for m03, and over one c
 identical logic of the two copies is merged for m16. The target prints how many rows were
 killed, proved, waived and survived. It fails on a survivor without a waiver, a missing or
 failed proof, a timeout, a build error, a line that is gone and a test that fails on the
-unchanged RTL. At most two rows may be waived, each with its reason. The directed tests
+unchanged RTL. A row's runs start in the same state as the same run of ``make test``, in two
+or in four states, and the run with the fault ends at its first error. In CI the test's run on
+the unchanged RTL is the one that ``make test`` made, when its options and sources are the
+same (``tools/README.rst``). At most two rows may be waived, each with its reason. The directed tests
 written for faults that the other tests let through are the ``mutants_*`` tests of
 ``dv/tests/test_mutants.sv``. ``mutants_hiz_tie`` checks the HiZ bounds of the save records
 as the preemption tests do, with the victim's target cleared to the farthest depth and flat
