@@ -211,18 +211,18 @@ step             CPU            measured
 ``make formal``  99 s           at a load of about 10, 132 s of wall time
 ``make mutants`` 857 s          ``JOBS=3`` at a load of 24, with the baselines
                                 of a ``make test`` folder
-``make test``    about 7,200 s  estimate from the whole list's 7,718 s on an
-                                idle machine (``.ci/run``), less the runs
-                                since shortened or moved to two states
+``make test``    7,769 s        ``JOBS=3`` at a load of 8 to 27, 2,373 s of
+                                wall time, 340 passed and 24 known failures
 ================ ============== ==============================================
 
-- ``make test`` was not run whole again, because the machine stayed at a load of 22 to 27 on
-  8 cores. The same 23 runs took 354 s of CPU at a load of about 10 and 505 s at 24, so a
-  figure taken at one load does not compare with one taken at another. For the same reason
-  ``.ci/run`` was not measured pinned to two cores. By the figures above, ``.ci/run`` needs
-  about 8,300 s of CPU without coverage and 10,300 to 11,100 s with it, that is 86 to 93
-  minutes on two cores kept busy. Before the mutant table took its baselines from ``make test``, it
-  took 1,764 s at a load of about 10.
+- The same 23 runs took 354 s of CPU at a load of about 10 and 505 s at 24, so a figure taken
+  at one load does not compare with one taken at another. ``make test`` took 7,718 s on an
+  idle machine before (``.ci/run``), and the figure above at its load does not show what the
+  two-state runs saved. ``.ci/run`` was not measured pinned to two cores, because the machine
+  was never quiet. By the figures above, ``.ci/run`` needs about 8,870 s of CPU without
+  coverage and 10,900 to 11,700 s with it, that is 91 to 98 minutes on two cores kept busy.
+  Before the mutant table took its baselines from ``make test``, it took 1,764 s at a load of
+  about 10.
 - ``make mutants`` takes the passed runs of ``make test`` as the baselines of its rows, and
   ``.ci/run`` runs ``make test`` first for that. 23 of the 25 baselines come from there. The
   rows of m29 (``closure_fault_pairs`` at seed 2) and m42 (``preempt_hiz_record`` at seed 4)
