@@ -209,8 +209,9 @@ step             CPU            measured
 ``make lint``    143 s          at a load of about 10
 ``make elab``    6.5 s          at a load of about 10
 ``make formal``  99 s           at a load of about 10, 132 s of wall time
-``make mutants`` 857 s          ``JOBS=3`` at a load of 24, with the baselines
-                                of a ``make test`` folder
+``make mutants`` 754 s          ``JOBS=3`` at a load of about 10 after
+                                ``make test``, whose folder gave 23 of the 25
+                                baselines, 202 s of wall time
 ``make test``    7,769 s        ``JOBS=3`` at a load of 8 to 27, 2,373 s of
                                 wall time, 340 passed and 24 known failures
 ================ ============== ==============================================
@@ -219,8 +220,8 @@ step             CPU            measured
   at one load does not compare with one taken at another. ``make test`` took 7,718 s on an
   idle machine before (``.ci/run``), and the figure above at its load does not show what the
   two-state runs saved. ``.ci/run`` was not measured pinned to two cores, because the machine
-  was never quiet. By the figures above, ``.ci/run`` needs about 8,870 s of CPU without
-  coverage and 10,900 to 11,700 s with it, that is 91 to 98 minutes on two cores kept busy.
+  was never quiet. By the figures above, ``.ci/run`` needs about 8,770 s of CPU without
+  coverage and 10,800 to 11,600 s with it, that is 90 to 97 minutes on two cores kept busy.
   Before the mutant table took its baselines from ``make test``, it took 1,764 s at a load of
   about 10.
 - ``make mutants`` takes the passed runs of ``make test`` as the baselines of its rows, and
