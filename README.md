@@ -52,8 +52,11 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   with its resume point to the context's save area, restored before the context's other tiles
   once the save is answered, and protected until it has rasterized a block. A tile whose
   PRIM_END was already sent can be stopped too, and a context without a save area has its
-  stopped tile discarded and granted again from its start. A priority tile takes the slot that
-  frees first. A preempted context's requests go without tokens until its save is written and
+  stopped tile discarded and granted again from its start. A tile that may not be stopped
+  (protected, restarted, or of a context already stopping or holding a saved tile) is
+  suspended in place instead: its feed is cut after its block, it keeps its slot and bank,
+  and its stream resumes at the resume point once the priority tile has been fed. A priority
+  tile takes the slot that frees first. A preempted context's requests go without tokens until its save is written and
   are charged to its bucket, and so are its dropped load reads still queued at the port.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
