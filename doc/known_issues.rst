@@ -186,13 +186,12 @@ does not fail on them.
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
 - ``preempt_wait_sweep`` on the small build misses the same target in two of its 16
-  doorbells. Its victim passes are of 2x1 tiles of 3 layers. With a save area, the second
-  doorbell rung 300 clocks after the first one's answer waited 6,957 clocks, and the one rung
-  at the victim's first read of its save area 6,890. The first of these includes the rest of
-  the priority context's first pass, since a pass waits for the previous pass of its context
-  (Passes and tiles). The other 14 doorbells waited 1,182 to 4,921 clocks, and the large
-  build met the target in all 16 (worst 5,018). Images, counters and pass ends match the
-  model, and no victim tile was restarted twice.
+  doorbells (``make test``). Its victim passes are of 2x1 tiles of 3 layers. The second
+  doorbell rung 300 clocks after the first one's answer waited 6,740 clocks with a save area
+  and 8,569 without. Both include the rest of the priority context's first pass, since a pass
+  waits for the previous pass of its context (Passes and tiles). The other 14 doorbells waited
+  1,255 to 5,419 clocks, and the large build met the target in all 16 (worst 5,375). Images,
+  counters and pass ends match the model, and no victim tile was restarted twice.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency took
   1,602 clocks on the large build and 3,332 on the small (``make test``), against the save or
