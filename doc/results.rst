@@ -50,29 +50,35 @@ Performance
    * - preemption latency, from the doorbell's answer to the first priority quad on quad
        dispatch, worst and mean of 18 doorbells, upper half of the fill scene rendered twice
        as the victim, at 500 clocks of shader latency
-     - 2,348 and 1,602 clocks
-     - 3,278 and 1,818 clocks
+     - 2,456 and 1,662 clocks
+     - 3,368 and 1,876 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
    * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
        victim without a save area
-     - 4,235 and 2,222 clocks
-     - 3,608 and 1,888 clocks
+     - 4,229 and 1,994 clocks
+     - 3,979 and 2,167 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
    * - preemption latency of two doorbells, victim of one tile of 14 layers without a save
        area, the second doorbell 1,000 clocks after the first priority pass's first quad
-     - 1,253 and 878 clocks
-     - 1,049 and 2,013 clocks
+     - 1,034 and 987 clocks
+     - 1,049 and 2,010 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restarted``)
    * - preemption latency of two doorbells, victim of 2x2 tiles (2x1 on the small build) of 9
        layers with a save area, the first doorbell 600 clocks after its first quad and the
        second at its first restore read
-     - 3,018 and 3,421 clocks
-     - 4,272 and 4,382 clocks
+     - 2,396 and 1,512 clocks
+     - 4,243 and 2,677 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restore``)
+   * - preemption latency, worst of 16 doorbells rung at victim tiles loading, rasterizing,
+       draining, storing, restoring, restarted, and 300 clocks after another doorbell
+     - 5,375 clocks
+     - 8,569 clocks (two of 16 over the target, ``doc/known_issues.rst``)
+     - 6,000 clocks
+     - ``make test`` (``preempt_wait_sweep``)
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
      - 15,061 and 11,421 clocks
