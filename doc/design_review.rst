@@ -203,7 +203,12 @@ Second review
        until it has rasterized one block. The priority context takes the other slot meanwhile.
      - ``preempt_frequent`` (one-tile priority passes every 1,000 clocks, the victim pass
        against the bound of doc/interface.rst, Preemption) and the protection check of every
-       preemption test.
+       preemption test. A protected tile ahead of a priority tile is suspended in place rather
+       than kept running: ``preempt_wait_restarted`` (a restarted tile) and
+       ``preempt_wait_restore`` (a restore and a dropped tile of one victim) hold the priority
+       tile's first quad to the 6,000-clock target, and ``preempt_restart``,
+       ``preempt_late_stop`` and ``preempt_wait_sweep`` check that no victim tile is
+       restarted twice.
    * - S6
      - A context out of miss entries stops the single tag stage, and hits of the cluster
        context behind it wait. A request waiting for tokens likewise holds its client's
@@ -303,7 +308,9 @@ stands in doc/known_issues.rst.
        most three bursts against three places.
      - ``tb_chr_tile_buf`` (every load and restore read at most 4 KiB), the port's
        ``request_in_limit`` assertion, ``shared_restore_unaligned``,
-       ``shared_restore_regulated``.
+       ``shared_restore_regulated``. ``shared_restore_bus`` checks that a restore's reads
+       hold the bus at one beat per clock at 256 clocks of read latency, and
+       ``shared_restore_time`` (xfail) bounds them by the save figure of Preemption.
 
 
 Fourth review
