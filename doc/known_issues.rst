@@ -430,10 +430,12 @@ Weaknesses
   checked.
 - The cover points are checked over the runs of ``dv/cov/runs.list`` only, and that list was
   picked on the RTL of commit 3f24ac1. It drifts when the RTL or the tests change
-  (``dv/cov/pick_runs.py`` picks the list again). On this RTL ``format_blend_fp16`` on the
-  small build at seed 6 no longer hit ``chr_rop.wide_second_wait``, and ``format_fp16_late``,
-  which did, took its place in the list and the test plan. Whether ``format_blend_fp16``
-  hits it on the large build was not run.
+  (``dv/cov/pick_runs.py`` picks the list again). Both ROP points that need two accesses
+  to meet in the pipeline moved with the merged RTL: ``chr_rop.wide_second_wait`` is hit by
+  ``format_fp16_late`` on the small build at seed 1 but no longer at seed 6 (nor by
+  ``format_blend_fp16`` at seeds 1, 2, 3 and 6), and ``chr_rop.forward_into_merge`` by
+  ``preempt_random`` but no longer by ``preempt_drop_prepare``, so the list names those
+  runs. The seed 1 run of ``format_fp16_late`` is not in ``make test``'s list.
 - A coverage exclusion is placed by the text of its first line and a digest of its lines, so
   an edit inside an excluded span makes it stale and fails ``make coverage`` until its row
   is made again (``cov_report.py --anchor``). An edit that leaves the span's text as it was

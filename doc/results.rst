@@ -322,9 +322,9 @@ Verification
        synthesis run took 33 minutes and 12,747 s
      - ``.ci/run``, ``make test``
    * - line and branch coverage
-     - the eleven runs of ``dv/cov/runs.list`` (ten of the small build and the small build's
-       ``tb_chr_tile_buf``), fresh clone of commit bcd908c: lines 94.9%, branches 93.4% and
-       61 of 61 cover points, against 90% and every point, in 1,471 s of CPU. Only the small
+     - the twelve runs of ``dv/cov/runs.list`` (eleven of the small build and the small
+       build's ``tb_chr_tile_buf``): lines 94.9%, branches 93.8% and 62 of 62 cover points,
+       against 90% and every point, in 937 s of builds and 507 s of runs. Only the small
        build is run, and the large build elaborates no further line, branch or point
        (Coverage below)
      - ``make coverage``, ``make coverage-unmeasured``
@@ -345,12 +345,12 @@ Verification
 Coverage
 ========
 
-Line and branch coverage of ``rtl/`` in Verilator over the eleven runs of
-``dv/cov/runs.list``, ten chip runs of the small build and the small build's
-``tb_chr_tile_buf`` (``make coverage``, in a fresh clone of commit bcd908c with an empty
-HOME). Every run passed, and the target passed with lines at 94.9% (4,204 of 4,431) and
-branches at 93.4% (1,820 of 1,948) against 90%, and with all 61 cover points of the test plan
-hit. The three excluded constant functions hold 20 further points. Per unit:
+Line and branch coverage of ``rtl/`` in Verilator over the runs of ``dv/cov/runs.list``, chip
+runs of the small build and the small build's ``tb_chr_tile_buf`` (``make coverage``). On the
+merged RTL of this release the twelve runs gave lines at 94.9% and branches at 93.8% against
+90%, with all 62 cover points of the test plan hit, and every run passed. The table below is of
+the eleven runs on the RTL of commit bcd908c (a fresh clone with an empty HOME), which gave
+lines at 94.9% (4,204 of 4,431) and branches at 93.4% (1,820 of 1,948) and 61 cover points. The three excluded constant functions hold 20 further points. Per unit:
 
 .. list-table::
    :header-rows: 1

@@ -391,6 +391,9 @@ tests may hit it too. Points are named by the file's module and the property.
    * - ``chr_mem_port_rd.contention``
      - an internal answer and an AXI beat ready in one clock
      - ``cover_read_contention``
+   * - ``chr_mem_port_rd.load_flight_full``
+     - a tile buffer load held by the limit on its bursts in flight
+     - ``cover_read_contention``
    * - ``chr_mem_port_wr.write_dropped``
      - a faulted write's data consumed and dropped
      - ``mem_store_window_fault``
@@ -417,7 +420,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``fault_mid_tile``
    * - ``chr_rop.forward_into_merge``
      - a bank write forwarded into a merge
-     - ``preempt_drop_prepare``
+     - ``preempt_random``
    * - ``chr_setup.culled_triangle``
      - a culled triangle
      - ``render_cull``
