@@ -223,6 +223,15 @@ step             CPU            measured
                                 wall time, 340 passed and 24 known failures
 ================ ============== ==============================================
 
+- On a clean clone of the merged RTL with an empty HOME, ``.ci/run`` up to its coverage step
+  took 804 s of wall time and 1,432 s of CPU on 8 cores, and its coverage step failed on two
+  ROP cover points that the merged RTL no longer hit in the listed runs (the list now names
+  runs that hit them). ``make test`` then took 1,082 s of wall time and 7,949 s of CPU there
+  (352 passed, 24 known failures), beside coverage runs of about 1,300 s of CPU, and
+  ``make mutants`` with its baselines from it 128 s and 578 s (30 killed, 2 proved, 1
+  waived). Together that is about 34 minutes on 8 cores and 9,960 s of CPU, or about 83
+  minutes on two cores kept busy. The whole ``.ci/run`` was not repeated after the run list
+  was changed.
 - The same 23 runs took 354 s of CPU at a load of about 10 and 505 s at 24, so a figure taken
   at one load does not compare with one taken at another. ``make test`` took 7,718 s on an
   idle machine before (``.ci/run``), and the figure above at its load does not show what the
