@@ -741,6 +741,25 @@ function automatic void pre_cells(inout chr_scene_pkg::scene_pass_t pass, input 
   end
 endfunction
 
+// A 128x64 victim of three layers of squares (8, 4 and 8 pixels), the middle one blended
+function automatic chr_scene_pkg::scene_pass_t pre_layered_pass(input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  rstate_t state;
+  pass = chr_scene_pkg::pass_default(128, 64);
+  pass.seed = seed;
+  pass.clear_depth = 24'h80_0000;
+  state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
+  state.shader.program_id = ProgBary;
+  state.shader.constant = 32'hFF00_0000;
+  pass.states.push_back(state);
+  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
+  pre_cells(pass, 8, 24'h60_0000, 0);
+  pre_cells(pass, 4, 24'h50_0000, 1);
+  pre_cells(pass, 8, 24'h40_0000, 0);
+  return pass;
+endfunction
+
 // Whether setup culls the triangle under its state (Setup and culling).
 function automatic bit pre_culled(input chr_scene_pkg::scene_pass_t pass,
                                   input chr_scene_pkg::scene_tri_t prim);
@@ -1231,22 +1250,11 @@ task automatic preempt_restore_held(output bit passed);
   chr_scene_pkg::scene_pass_t pass;
   chr_scene_pkg::scene_pass_t priority_passes[$];
   addr_t save_base;
-  rstate_t state;
   int unsigned released_rounds;
   bit ok;
 
   set_budget(2_500_000);
-  pass = chr_scene_pkg::pass_default(128, 64);
-  pass.seed = test_seed;
-  pass.clear_depth = 24'h80_0000;
-  state = chr_scene_pkg::state_depth(32'h0, CMP_LESS, 1'b1);
-  state.shader.program_id = ProgBary;
-  state.shader.constant = 32'hFF00_0000;
-  pass.states.push_back(state);
-  pass.states.push_back(chr_scene_pkg::state_additive(AddOne));
-  pre_cells(pass, 8, 24'h60_0000, 0);
-  pre_cells(pass, 4, 24'h50_0000, 1);
-  pre_cells(pass, 8, 24'h40_0000, 0);
+  pass = pre_layered_pass(test_seed);
   passes.push_back(pass);
   for (int i = 0; i < 8; i++) priority_passes.push_back(pre_priority_pass(test_seed + 400 + i, 1, 1'b0));
   pre_scenes(setup, passes, 2, priority_passes, 4);
