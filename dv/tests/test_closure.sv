@@ -417,6 +417,26 @@ task automatic closure_halt_texels(output bit passed);
   passed = (test_failures == 0);
 endtask
 
+// A ring whose first read faults with the cause given: outside the context's window for
+// WIN_READ, or answered with SLVERR for AXI_READ. Each round takes its own 1 KiB.
+task automatic closure_fault_ring(input int unsigned c, input int unsigned round,
+                                  input fault_cause_e cause, output addr_t ring_base);
+  pass_t pass;
+  if (cause == FAULT_WIN_READ) begin
+    ring_base = OutsideBase + addr_t'(32'h1_0000 * c + 32'h400 * round);
+  end else begin
+    ring_base = region(c) + RingOffset + addr_t'(32'h400 * round);
+    u_mem.add_error_range(ring_base, ring_base + 64 * 4 - 1, 1'b1, 1'b0, 2'(RespSlvErr));
+  end
+  ctx_window(c, 0, region(c), region(c) + RegionSize - 1, 1'b1, 1'b1);
+  render_write_list('{ctx_reg(c, RING_BASE), ctx_reg(c, RING_SIZE), ctx_reg(c, IRQ_ENABLE),
+                      ctx_reg(c, CTRL)},
+                    '{ring_base, 32'd2, 32'h3, 32'h1});
+  pass = default_pass(c, 32, 32);
+  put_empty_tiles(pass, 1'b0);
+  if (cause == FAULT_AXI_READ) ring_put(c, 0, pass_words(pass));
+endtask
+
 // Every context's ring faults on its first read, WIN_READ for a ring outside its windows and
 // AXI_READ for one that gets SLVERR, with the doorbells back to back. The read latency moves
 // from round to round, so that error responses land in the clocks of the other contexts'
@@ -426,7 +446,6 @@ task automatic closure_fault_pairs(output bit passed);
   fault_cause_e cause[NumContexts];
   int unsigned order[NumContexts];
   int unsigned latency;
-  pass_t pass;
   bit ok;
 
   set_budget(1_500_000);
@@ -438,20 +457,7 @@ task automatic closure_fault_pairs(output bit passed);
     u_axil.set_fast();
     for (int c = 0; c < NumContexts; c++) begin
       cause[c] = ((c + round) % 2 == 0) ? FAULT_WIN_READ : FAULT_AXI_READ;
-      if (cause[c] == FAULT_WIN_READ) begin
-        ring_base[c] = OutsideBase + addr_t'(32'h1_0000 * c + 32'h400 * round);
-      end else begin
-        ring_base[c] = region(c) + RingOffset + addr_t'(32'h400 * round);
-        u_mem.add_error_range(ring_base[c], ring_base[c] + 64 * 4 - 1, 1'b1, 1'b0,
-                              2'(RespSlvErr));
-      end
-      ctx_window(c, 0, region(c), region(c) + RegionSize - 1, 1'b1, 1'b1);
-      render_write_list('{ctx_reg(c, RING_BASE), ctx_reg(c, RING_SIZE), ctx_reg(c, IRQ_ENABLE),
-                          ctx_reg(c, CTRL)},
-                        '{ring_base[c], 32'd2, 32'h3, 32'h1});
-      pass = default_pass(c, 32, 32);
-      put_empty_tiles(pass, 1'b0);
-      if (cause[c] == FAULT_AXI_READ) ring_put(c, 0, pass_words(pass));
+      closure_fault_ring(c, round, cause[c], ring_base[c]);
       order[c] = c;
     end
     for (int i = NumContexts - 1; i > 0; i--) begin

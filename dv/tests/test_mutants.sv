@@ -105,6 +105,25 @@ function automatic chr_scene_pkg::scene_pass_t mutants_hiz_tie_pass(input int un
   return pass;
 endfunction
 
+// One priority doorbell once the fed victim tile has rasterized base and lo to hi more blocks,
+// and the wait for its pass
+task automatic mutants_doorbell_after_blocks(input int unsigned base, input int unsigned lo,
+                                             input int unsigned hi);
+  longint unsigned start;
+  int unsigned slot;
+  int unsigned blocks;
+  bit ok;
+  preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
+  if (!ok) return;
+  slot = u_dut.u_ctx_sched.raster_slot_o;
+  blocks = base + tb_random(lo, hi);
+  start = cycle;
+  while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
+  note($sformatf("doorbell after %0d blocks of slot %0d", preempt_blocks[slot], slot));
+  preempt_ring_now(1, ok);
+  wait_ring_tail(PreemptPriority, 1, 200_000, ok);
+endtask
+
 task automatic test_mutants_hiz_tie(output bit passed);
   preempt_setup_t setup;
   chr_scene_pkg::scene_pass_t victim_passes[$];
@@ -113,7 +132,6 @@ task automatic test_mutants_hiz_tie(output bit passed);
   pass_t pass;
   int unsigned widened;
   int unsigned total;
-  bit ok;
 
   preempt_timing(800_000, 10, 200, 10, 50, 500);
   victim_passes.push_back(mutants_hiz_tie_pass(561 + test_seed % 1000, 12));
@@ -121,21 +139,7 @@ task automatic test_mutants_hiz_tie(output bit passed);
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   // One doorbell once the fed victim tile has rasterized some of its blocks
-  begin
-    longint unsigned start;
-    int unsigned slot;
-    int unsigned blocks;
-    preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
-    if (ok) begin
-      slot = u_dut.u_ctx_sched.raster_slot_o;
-      blocks = tb_random(24, 150);
-      start = cycle;
-      while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
-      note($sformatf("doorbell after %0d blocks of slot %0d", preempt_blocks[slot], slot));
-      preempt_ring_now(1, ok);
-      wait_ring_tail(PreemptPriority, 1, 200_000, ok);
-    end
-  end
+  mutants_doorbell_after_blocks(0, 24, 150);
   ring_finish(PreemptVictim, setup.victim, 400_000);
   render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
   preempt_check_restored(setup, 1'b0, 1'b0);
@@ -305,7 +309,6 @@ task automatic test_mutants_hiz_fold(output bit passed);
   int unsigned total;
   int unsigned compared;
   bit checked;
-  bit ok;
 
   preempt_timing(800_000, 10, 200, 10, 50, 500);
   victim_passes.push_back(mutants_hiz_fold_pass(563 + test_seed % 1000, 20));
@@ -317,21 +320,7 @@ task automatic test_mutants_hiz_fold(output bit passed);
 
   // One doorbell once the fed victim tile has rasterized the slopes and some rectangles. The
   // count allows for a rasterizer that visits all 16 blocks of each scissored slope.
-  begin
-    longint unsigned start;
-    int unsigned slot;
-    int unsigned blocks;
-    preempt_wait_fed(PreemptVictim, 50, 200_000, ok);
-    if (ok) begin
-      slot = u_dut.u_ctx_sched.raster_slot_o;
-      blocks = 16 * 16 + tb_random(8, 40);
-      start = cycle;
-      while (preempt_blocks[slot] < blocks && cycle - start < 50_000) @(posedge clk);
-      note($sformatf("doorbell after %0d blocks of slot %0d", preempt_blocks[slot], slot));
-      preempt_ring_now(1, ok);
-      wait_ring_tail(PreemptPriority, 1, 200_000, ok);
-    end
-  end
+  mutants_doorbell_after_blocks(16 * 16, 8, 40);
   ring_finish(PreemptVictim, setup.victim, 400_000);
   render_check_context(PreemptPriority, setup.preemptor.ring, setup.preemptor.result, 1'b0);
   preempt_check_restored(setup, 1'b0, 1'b0);
@@ -370,7 +359,6 @@ localparam int unsigned FaultPairRounds = 24;
 task automatic test_mutants_fault_pairs(output bit passed);
   addr_t ring_base[NumContexts];
   fault_cause_e cause[NumContexts];
-  pass_t pass;
   bit ok;
 
   set_budget(2_000_000);
@@ -383,20 +371,7 @@ task automatic test_mutants_fault_pairs(output bit passed);
     u_axil.set_fast();
     for (int c = 0; c < NumContexts; c++) begin
       cause[c] = ((c + round / FaultPairRounds) % 2 == 0) ? FAULT_WIN_READ : FAULT_AXI_READ;
-      if (cause[c] == FAULT_WIN_READ) begin
-        ring_base[c] = OutsideBase + addr_t'(32'h1_0000 * c + 32'h400 * round);
-      end else begin
-        ring_base[c] = region(c) + RingOffset + addr_t'(32'h400 * round);
-        u_mem.add_error_range(ring_base[c], ring_base[c] + 64 * 4 - 1, 1'b1, 1'b0,
-                              2'(RespSlvErr));
-      end
-      ctx_window(c, 0, region(c), region(c) + RegionSize - 1, 1'b1, 1'b1);
-      render_write_list('{ctx_reg(c, RING_BASE), ctx_reg(c, RING_SIZE), ctx_reg(c, IRQ_ENABLE),
-                          ctx_reg(c, CTRL)},
-                        '{ring_base[c], 32'd2, 32'h3, 32'h1});
-      pass = default_pass(c, 32, 32);
-      put_empty_tiles(pass, 1'b0);
-      if (cause[c] == FAULT_AXI_READ) ring_put(c, 0, pass_words(pass));
+      closure_fault_ring(c, round, cause[c], ring_base[c]);
     end
     for (int c = 0; c < NumContexts; c++) ring_doorbell(c, 1);
 
