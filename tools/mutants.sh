@@ -61,15 +61,6 @@ copy_list() {
   done <"$source"
 }
 
-# Options of one run, one a line, in the form of sim_tests.sh's NAME.args. FILELIST names the
-# run, and LIST is the copy that the simulator reads.
-run_args() {
-  local flist=$1 list=$2 top=$3 test=$4 seed=$5 errors=$6
-  printf '%s\n' --stop-after-errors "$errors"
-  start_state_args "$(basename "$flist" .f)-$test-$seed" "$test" "$seed" "$two_state_file"
-  printf '%s\n' -f "$list" --top "$top" --seed "$seed" "+test=$test"
-}
-
 # One simulation, then its class from the exit code and the log. A baseline ends at its 100th
 # error, as in make test. A mutant ends at its first, because any error kills it.
 simulate() {

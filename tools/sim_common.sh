@@ -13,6 +13,16 @@ start_state_args() {
   fi
 }
 
+# Options of one run, one a line, as sim_tests.sh writes them to NAME.args. FILELIST names the
+# run, and LIST is the file list that the simulator reads. two_state_file names the two-state
+# runs.
+run_args() {
+  local flist=$1 list=$2 top=$3 test=$4 seed=$5 errors=$6
+  printf '%s\n' --stop-after-errors "$errors"
+  start_state_args "$(basename "$flist" .f)-$test-$seed" "$test" "$seed" "$two_state_file"
+  printf '%s\n' -f "$list" --top "$top" --seed "$seed" "+test=$test"
+}
+
 # Checksum of what decides a run's result besides its options: the simulator's version, the
 # RTL under the given folder, and the testbench, models, scenes and headers of the working tree
 sources_sum() {

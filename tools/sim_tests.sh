@@ -33,9 +33,7 @@ run_one() {
   local -a args timer
   name="$(basename "$flist" .f)-$test-$seed"
   log="$out/$name.log"
-  mapfile -t args < <(start_state_args "$name" "$test" "$seed" "$two_state_file")
-  args=(--stop-after-errors 100 "${args[@]}" -f "$flist" --top "$top" --seed "$seed"
-        "+test=$test")
+  mapfile -t args < <(run_args "$flist" "$flist" "$top" "$test" "$seed" 100)
   printf '%s\n' "${args[*]}" >"$out/$name.args"
   # CPU seconds (user and system) of the run go to NAME.cpu beside its log
   timer=()
@@ -54,7 +52,7 @@ run_one() {
   fi
   printf '%s %s %s %ss\n' "$result" "$name" "$log" "$(($(date +%s) - start))"
 }
-export -f run_one start_state_args
+export -f run_one run_args start_state_args
 
 rm -f "$out/results.txt" "$out/summary.txt"
 sources_sum . >"$out/sources.sum"
