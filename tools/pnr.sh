@@ -28,6 +28,10 @@ case $from in
     rm -rf "$out"
     mkdir -p "$out/synth" "$out/flow" "$out/eq/in"
     echo "$(basename "$file_list" .f | sed 's/^chr_//') ${parameters[*]}" > "$out/build.txt"
+    # The commit whose RTL is laid out, marked where rtl/ or syn/ differ from it
+    rtl=$(git rev-parse --short=7 HEAD)
+    git diff --quiet HEAD -- rtl syn || rtl="$rtl+changes"
+    echo "$rtl" > "$out/rtl.txt"
     ;;
   eqcheck)
     if [[ ! -f $results/6_final.v ]]; then

@@ -12,7 +12,7 @@ TIME = re.compile(r"^(?P<step>\w+) (?P<seconds>\d+)$")
 DRC_RECORD = re.compile(r"^\s*(srcs:|bbox\b|congestion information:|comment:)")
 STEPS = ("synth", "ref", "flow", "eqcheck", "check")
 SLACKS = [f"{check} {corner} ps" for corner in CORNERS for check in ("setup", "hold")]
-COLUMNS = ["unit", "build", "cells", "macros", "area um2", "util %"]
+COLUMNS = ["unit", "build", "rtl", "cells", "macros", "area um2", "util %"]
 COLUMNS += SLACKS
 COLUMNS += ["DRC", "unrouted", "eqcheck", "minutes"]
 LAYOUT_COLUMNS = ["cells", "macros", "area um2", "util %", *SLACKS, "DRC", "unrouted"]
@@ -113,6 +113,9 @@ def unit_row(unit_dir):
     faults = []
     try:
         row["build"] = read_lines(unit_dir / "build.txt")[0]
+        row["rtl"] = read_lines(unit_dir / "rtl.txt")[0]
+        if row["rtl"].endswith("+changes"):
+            faults.append(f"RTL differs from commit {row['rtl'][:-8]}")
 
         # Step times, and how the run ended
         seconds = {}
