@@ -8,17 +8,17 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build missed 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative
-  slack 74.3 ps over 2 endpoints) in its last whole-block run, ``make synth`` on the RTL of
-  commit 70b77cd, in the tile buffer, from the store data into the resolve's partial sum
-  (``doc/results.rst``). That path met by 50.1 ps and missed by 85.0 ps in other runs with no
-  change to it, so it lay within the run-to-run spread of the synthesis tool. The resolve's
-  stages have since been rebalanced at the same latency. In unit synthesis (``make synth-unit
-  UNIT=chr_tile_buf``) the stage from the store data now has +645.0 ps where the partial sum
-  had +358.9 ps, and no resolve stage has less than +599.1 ps. The whole large build has not
-  been synthesized on the present RTL, because a run needs about 11 GB, so its clock is not
-  measured there. The small build meets the clock by 61.8 ps on the RTL of commit fb0a324
-  (``make synth``, small build).
+- Clock: the large build was last synthesized whole on the RTL of commit 70b77cd (``make
+  synth``), where it missed 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative slack
+  74.3 ps over 2 endpoints) in the tile buffer, from the store data into the resolve's partial
+  sum (``doc/results.rst``). Other whole-block runs gave that path between +50.1 and -85.0 ps
+  with no change to it, which is within the run-to-run spread of the synthesis tool. The
+  resolve's stages have been rebalanced at the same latency since that run, and in unit
+  synthesis (``make synth-unit UNIT=chr_tile_buf``) the stage from the store data has
+  +645.0 ps and no resolve stage has less than +599.1 ps. The whole large build has not been
+  synthesized on the present RTL, because a run needs about 11 GB, so its clock is not
+  measured there. The small build met the clock by 61.8 ps on the RTL of commit fb0a324
+  (``make synth``, small build) and has not been synthesized whole since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
   parts (``doc/results.rst``). All 14 units meet setup and hold at both corners with no router
   DRC fault, no unrouted net and a proof of equivalence in their last layout (``make
@@ -49,56 +49,54 @@ Missed targets
   ``preempt_wait_restore`` meet it on both builds (``make test``, figures in Results), and
   ``preempt_wait_sweep`` on the large build but not on the small (Failing tests).
 - Isolation passes by a small margin: 0.917 on the large build and 0.912 on the small against
-  0.90 (``make test``, ``isolation``). At 0.902 on the small build the rest of the loss was the
-  time before context 0's first tile enters RASTER, with context 1 in both slots (14,052 clocks
-  of the 24,886 extra per pass, ``+iso_split``).
-- Design review finding T3 is not fixed. Each slot now has its own preparation engine, but
-  ``shared_prepare_loads`` passed only together with the feed rule below and fails again
-  without it. A regulated context's tile still enters RASTER before its
-  stream is in and holds the feed. A feed of a slot only once tile fetch held its stream was
-  built and taken out again, because it left a gap between tiles of different contexts longer
-  than the texture latency, and ``texture_fmt_two_contexts`` no longer saw both contexts'
-  requests in flight together on the large build. It also left a regulated context's 4 KiB
-  store holding the slot at its token rate, which DRAIN and STORE do not let a priority tile
-  preempt, and ``shared_slot_stream`` then took 51,013 clocks a pass beside context 1 against
-  3,039 alone on the large build.
-- ``make coverage`` runs the small build only: ten chip runs and ``tb_chr_tile_buf``. The
-  large build's further instances (a second lane, a second texture unit, contexts 2 and 3) and
-  its parameter values (256-bit AXI, 16x anisotropy) are not measured, although ``make
-  coverage-unmeasured`` found no line, branch or cover point of ``rtl/`` that only the large
-  build elaborates. A large chip model took at least 1,550 s of CPU and 6.3 GB to build in an
-  earlier measurement on older RTL (``make coverage`` over 93 runs of both builds), which the
-  CPU budget of CI does not hold.
-- The target's 90% holds for the whole RTL, and five units are below it in lines or branches
-  (``make coverage``): ``chr_regs`` (lines 74.2%), ``chr_rop`` (lines 86.3%, branches 85.0%),
-  ``chr_zs`` (lines 83.8%), ``chr_tex_unit`` (branches 85.5%) and ``chr_order`` (branches
-  89.0%). ``chr_dispatch`` is at exactly 90.0% of its 10 branches.
-- The 22 small build runs of ``make coverage-points`` gave lines 95.1% and branches 93.5%, and
-  every one passed. ``tb_chr_tile_buf`` now prepares both slots together and hit
-  ``both_done``, ``both_bounds``, ``both_clears``, ``drop_pulse_waits`` and ``bound_held`` on
-  the small build. It passes on the large build too. Built with Verilator's
-  ``--unroll-stmts 64`` the large bench failed at its first restore (a color word of the
-  restored bank differed), so that option is not used. The cause was not found.
-- ``preempt_frequent`` holds its bound, but on the small build the priority passes hold both
-  slots for most of the run. Its one-tile victim took 356,729 clocks beside them against a
-  bound of 391,594 (91%), and 236,641 before victim tiles were suspended in place and a
-  context held one protected tile at a time. The large build keeps two victim tiles and took
-  47,134 clocks against 515,019. Which of the two rules costs the small build's victim the
-  difference was not traced.
+  0.90 (``make test``, ``isolation``). Most of the small build's loss is the time before
+  context 0's first tile enters RASTER while context 1 holds both slots, by the split of the
+  loss in Results (Performance), which was measured on older RTL.
+- Design review finding T3 is not fixed. Each slot has its own preparation engine, but a
+  regulated context's tile enters RASTER before its stream is in and holds the feed, and
+  ``shared_prepare_loads`` and ``shared_slot_stream`` fail (Failing tests). Feeding a slot
+  only once tile fetch holds its stream, as the RTL before commit 1f79ecb did, lets
+  ``shared_prepare_loads`` pass but is not used, for two reasons. It leaves a gap between
+  tiles of different contexts longer than the texture latency, so that
+  ``texture_fmt_two_contexts`` does not see both contexts' requests in flight together on the
+  large build. It also lets a regulated context's 4 KiB store hold the slot at its token
+  rate, which DRAIN and STORE do not let a priority tile preempt. With that feed
+  ``shared_slot_stream`` took 51,013 clocks a pass beside context 1 against 3,039 alone on
+  the large build, which was not measured again.
+- ``make coverage`` runs the small build only: the eleven chip runs of ``dv/cov/runs.list``
+  and ``tb_chr_tile_buf``. The large build's further instances (a second lane, a second
+  texture unit, contexts 2 and 3) and its parameter values (256-bit AXI, 16x anisotropy) are
+  not measured, although ``make coverage-unmeasured`` found no line, branch or cover point of
+  ``rtl/`` that only the large build elaborates. A large chip model took at least 1,550 s of
+  CPU and 6.3 GB to build (``make coverage`` over 93 runs of both builds, on RTL no later
+  than commit d10a027, not measured again), which the CPU budget of CI does not hold.
+- The target's 90% holds for the whole RTL, but on the RTL of commit bcd908c, the last one
+  measured per unit, five units were below it in lines or branches (``make coverage``):
+  ``chr_regs``, ``chr_rop`` and ``chr_zs`` in lines, and ``chr_order``, ``chr_rop`` and
+  ``chr_tex_unit`` in branches. ``chr_dispatch`` was at exactly 90.0% of its 10 branches. The
+  figures are in Results (Coverage).
+- ``tb_chr_tile_buf`` prepares both slots together and hits ``both_done``, ``both_bounds``,
+  ``both_clears``, ``drop_pulse_waits`` and ``bound_held`` on the small build, and it passes
+  on the large build too. Built with Verilator's ``--unroll-stmts 64`` the large bench
+  failed at its first restore (a color word of the restored bank differed), so that option is
+  not used. The cause was not found.
+- ``preempt_frequent`` passes with little margin on the small build, where the priority
+  passes hold both slots for most of the run: its one-tile victim takes 91% of the bound of
+  Preemption (Results, Performance). How much of that comes from suspension in place and how
+  much from a context holding one protected tile at a time was not traced.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
   directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
   runs took 989 s of CPU together, two at a time on the shared machine.
 
   - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
     loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
-    slots, both protected, loading from a debt of about 25 KB. The second priority pass
-    offered its first quad 31,307 clocks after its doorbell in ``review4_regulated_protect``
-    and 31,295 in ``review4_regulated_store`` on the large build, and 33,613 and 32,152 on the
-    small, against 6,000. The scheduler now holds one protected tile of a context's oldest
-    pass at a time, holds a restore back while another tile of its context is past PREPARE,
-    and suspends a victim tile in place that cannot be stopped (Preemption). The worst
-    latencies fell to 16,114 and 16,067 clocks on the large build and 14,771 and 14,246 on the
-    small, and the tests still fail. Their restores still load at the victim's token rate.
+    slots, both protected, loading from a debt of about 25 KB. The scheduler holds one
+    protected tile of a context's oldest pass at a time, holds a restore back while another
+    tile of its context is past PREPARE, and suspends a victim tile in place that cannot be
+    stopped (Preemption), but the restores load at the victim's token rate. The second
+    priority pass offers its first quad up to 16,114 clocks after its doorbell in ``review4_regulated_protect`` and 16,067 in
+    ``review4_regulated_store`` on the large build, and 14,771 and 14,246 on the small,
+    against 6,000.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in
     PREPARE. The priority tile takes a slot but is still in PREPARE, with no quad offered,
@@ -119,17 +117,18 @@ Missed targets
     take-back, like a move, needs its slot in DRAIN or STORE or stopped already
     (Cheonan-RBE interface, chr_ctx_sched). ``preempt_late_stop`` also requires that its
     doorbells found both cases, a tile with its next tile waiting and a tile without one.
-    These figures and checks were made before suspension was added. Preemption now allows
-    the stop of a tile after its PRIM_END while it has no protected or priority next tile,
-    where both tests still check the earlier rule (no next tile and no tile of its context
-    owed). They have not yet been brought to the present rule, so a fail of either is not a
-    finding against the RTL until they are.
+    The stop counts above were measured on the RTL before suspension in place (commit
+    0793d95) and not measured again. Both tests check a stricter rule than Preemption
+    states: they take a stop after PRIM_END as wrong when the tile has any next tile or its
+    context owes a tile, where Preemption allows the stop while the tile has no protected or
+    priority next tile. A fail of either is therefore not a finding against the RTL until the
+    tests check the rule of Preemption.
   - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its
     doorbells come at any victim tile whose PRIM_END has been sent, nearly always beside a
     next tile, so the rule does not call for a stop there. On the present RTL its stops after
     PRIM_END (1 on the large build, 5 on the small) were all of tiles with a next tile or
-    with a tile of their context owed, which breaks the rule. The test passes, and only
-    ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a stop.
+    with a tile of their context owed, which breaks the stricter rule above. The test passes,
+    and only ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a stop.
   - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
     pixel with 16 probes on two levels, and the priority passes offered their first quads
     13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
@@ -138,7 +137,7 @@ Missed targets
   - R4-5, R4-6 and R4-8 pass their tests (``review4_restore_starve``, ``review4_halt_loads``,
     ``review4_halt_fetch``, ``review4_restore_rate``), and R4-6 does not occur in the RTL, which
     holds a halted slot's release until its reads are back (``doc/design_review.rst``).
-  - R4-1 and R4-3 no longer apply. R4-9 and R4-10 have no test, because the specification
+  - R4-1 and R4-3 do not apply to the RTL (``doc/design_review.rst``). R4-9 and R4-10 have no test, because the specification
     gives no expected value: its token rule and its window bound disagree for a window that
     starts in debt (R4-9), and the preemption target is not stated for a priority context
     whose bucket is empty (R4-10).
@@ -150,13 +149,12 @@ These stay in ``dv/tests/tests.list`` marked ``xfail``, so that the suite report
 does not fail on them.
 
 - ``texture_fmt_two_contexts`` on both builds: the two contexts' texture requests did not
-  overlap. The test passed until the fourth review's tests were added to the testbench, which
-  changed the random draws of the models without changing the scene. With the RTL and
-  testbench before that change it passes at seeds 1, 2 and 3 and fails at 4, 5 and 6 on the
-  large build, and after it passes at seed 5 only of seeds 1 to 6, so its overlap depends on
-  the draw. Whether the two contexts overlap depends on which context's pass is ready first
-  and on how long the other's first tile waits in PREPARE. The specification does not require
-  the contexts' texture work to overlap, and the test's scene does not force it.
+  overlap. Whether they overlap depends on which context's pass is ready first and on how long
+  the other's first tile waits in PREPARE, and so on the random draws of the models as well
+  as on the scene. On the large build the test passed at seeds 1, 2 and 3 of seeds 1 to 6 on
+  the testbench before commit 76ade8f, which changed only those draws, and at seed 5 alone on
+  the testbench of commit b222162. Neither was measured again. The specification does not
+  require the contexts' texture work to overlap, and the test's scene does not force it.
 
 - ``shared_tex_lines`` on both builds. Context 0's texture misses take a mean of 324.6 clocks
   (worst 520) beside a context regulated to 1 byte per clock, against 110.0 alone (330.6 and
@@ -166,8 +164,8 @@ does not fail on them.
   isolation of the miss entries is owed without partitioned miss shares is not stated.
 - ``shared_prepare_loads`` on both builds: context 1 prepared no tile beside context 0 and
   its pass 2 did not end within the test's limit (43,660 clocks on the large build), with
-  both slots in PREPARE. It passed on both builds with the stream-ready feed, which was taken
-  out (T3, above).
+  both slots in PREPARE. It passed on both builds with a feed of a slot only once tile fetch
+  held its stream, which the RTL does not have (T3, above).
 - ``shared_slot_stream`` on both builds: design review finding T3 (above). Besides its
   throughput, the test requires that context 1 never issues a burst without tokens and that
   its QUAD_COUNT matches the model exactly, so neither a stop of context 1's tile nor an
@@ -175,7 +173,7 @@ does not fail on them.
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
   stopped and restarted, and their table and stream are read again. Context 0 waits longer
   at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of
-  208.8 against 144.3 (worst 346 against 257) on the small. The test now takes context 1's
+  208.8 against 144.3 (worst 346 against 257) on the small. The test takes context 1's
   QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
   tiles, and those checks pass.
 
@@ -301,12 +299,12 @@ Weaknesses
 - The tile buffer's load client holds at most 32 bursts in flight at the memory port. A color
   row of 32 RGBA8 pixels is a burst of 4 beats on the large build, so color loads keep at most
   128 beats in flight there and read below the bus rate once the read latency passes about 128
-  clocks. Without the limit, short color reads stand in the memory's queue, and
-  ``shared_port_loads`` failed its mean-wait check on the small build (406.2 clocks beside the
-  flood against 397.2 alone, with 8 allowed). It passes the check with little margin in any
-  case (370.6 against 367.9 now, 347.4 against 340.3 with the 4 KiB load buffer), because
-  context 1's dropped reads, issued just before context 0's pass starts, add 34 clocks to each
-  of context 0's first 32 reads.
+  clocks. The limit is needed because short color reads otherwise stand in the memory's
+  queue, and ``shared_port_loads`` failed its mean-wait check on the small build in a trial
+  without it (406.2 clocks beside the flood against 397.2 alone, with 8 allowed). With the
+  limit it passes that check with little margin (370.6 against 367.9), because context 1's
+  dropped reads, issued just before context 0's pass starts, add 34 clocks to each of context
+  0's first 32 reads.
 - The load buffer covers 256 clocks of read latency at one beat per clock. Between 256 and the
   400 clocks of Preemption a restore reads more slowly than the bus rate, which was not
   measured.
@@ -322,10 +320,6 @@ Weaknesses
   not to be sent again for the other slot, and a stopped tile only once its save or
   discarding store is issued. A stop after PRIM_END in those few clocks is not counted as
   breaking the rule.
-- ``preempt_frequent`` on the small build (seed 2, two-state start) took 381,271 clocks beside
-  the priority passes against its bound of 391,594 (97%), in 381 doorbells, where 236,641
-  clocks were measured before. It passes with little margin (its list entry run with
-  ``tools/sim_tests.sh``).
 - ``drain_regulated`` bounds the time from the stop to the save's last beat by the texture
   lines and quads that the drain carried, and that bound is loose. With the memory port's
   exempt input forced low the run still met it, and only its check of each exempt read's
@@ -347,11 +341,11 @@ Weaknesses
 - Tile fetch keeps one dropped job's stream reads apart per slot. A second drop of the slot
   while they are in flight makes its next job wait for them, at their context's token rate.
 - Tile fetch reads table entries in grant order, so a job whose table line waits for its
-  context's tokens delays the entry of the next job of another context. Passing such a job was
-  tried and raised ``isolation`` on the large build from 0.918 to 0.963, but the job choice in
-  front of the line compares and the request grant missed the unit's synthesis by 132 ps, so
-  it was left out. Keeping the chosen job in registers, as the single head job is now, should
-  remove that path.
+  context's tokens delays the entry of the next job of another context. Letting a later job
+  pass such a job gave ``isolation`` 0.963 on the large build against 0.918 without it, on
+  the RTL of commit 8a02d65 and not measured again, but the job choice in front of the line
+  compares and the request grant missed the unit's synthesis by 132 ps, so it is not used.
+  Keeping the chosen job in registers, as the single head job is, should remove that path.
 - A tile of another context waits behind an older tile held for its previous pass, unless the
   older tile waits on it or it has priority. This costs some time between passes.
 - ``sched_fairness`` and ``sched_weights_small`` start their 64-grant windows one round after
@@ -369,15 +363,16 @@ Weaknesses
   has one store engine per bank. Both are a large share of the block's area. By the RAM table
   of ``chr_ram_pkg`` the larger load buffer takes 10 more RAMs on the large build and 6 on the
   small. The synthesis and layout figures of chr_mem_port in ``doc/results.rst`` were taken
-  with the 4 KiB load buffer and have not been measured again. The write path still handles
-  requests longer than its buffer, which no client may now make. The 4 KiB request limit is
+  with the 4 KiB load buffer and have not been measured again. The write path handles
+  requests longer than its buffer, which no client may make. The 4 KiB request limit is
   checked by assertions only.
 - The tile buffer's wait for old load reads, once a slot's generation has gone round, is bounded
   in words only ("memory latency and the port's queues"), and no test measures it.
   ``shared_drop_generation`` passes when dropped reads are answered promptly, so on the present
   RTL it does not reach the wrap. The unit test ``tb_chr_tile_buf`` does.
 - The texture cache lets at most four steps of other contexts pass a ready head step. This
-  raised ``isolation_tex_age``'s mean on the large build by about 15 clocks in both phases.
+  added about 15 clocks to ``isolation_tex_age``'s mean on the large build in both phases, on
+  the RTL of commit ca0b35e, and was not measured again.
   ``isolation_tex_age`` reaches the cache's age pause on the large build only, because the
   small build's two contexts leave no third to flood the unit.
 - With MISS_SHARE at its reset value of 64, the contexts share every miss entry, so one
@@ -388,12 +383,11 @@ Weaknesses
   clock on both sides of a boundary is seen only in whole-block synthesis. The scheduler's
   ``prep_drop_o`` comes from about 1.2 ns of logic (+1,033.8 ps at the port in ``make
   synth-unit UNIT=chr_ctx_sched BUILD=small``), and the tile buffer's preparation engines
-  still use it in the clock it arrives, to stop their reads, writes and done.
+  use it in the clock it arrives, to stop their reads, writes and done.
 - Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
   because the synthesis tool spends spare time on area, so small margins are not a guarantee.
   The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build
-  when only the tag stage had changed. A regrouping of its operands gave +50.9 ps on the large
-  build and -152.3 ps on the small, against +270.1 ps and +368.4 ps without it.
+  in two runs where only the tag stage differed (Results, Synthesis).
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
@@ -413,8 +407,9 @@ Weaknesses
   not the retirement of the reused quad, and an induction proof did not converge in 30
   minutes. Its cover task took 478 s of its 600 s limit at a load of about 30.
 - ``preempt_grant_order`` takes its scene from the shared random preemption set-up, at the
-  seed that once deadlocked the scheduler with both slots in PREPARE. It was not run on the
-  earlier RTL that hung, and a change to the shared set-up now moves its scene too.
+  seed that deadlocked an earlier scheduler with both slots in PREPARE. It was never run on
+  the RTL that deadlocked, so it is not shown to catch that fault, and a change to the shared
+  set-up moves its scene.
 - ``preempt_hiz_record`` compares the saved HiZ bounds with the model's after sorting both,
   because the specification does not say how ``quad_block`` numbers the blocks of a tile, and
   so does ``mutants_hiz_fold``. A fault that exchanged the bounds of two blocks of one tile
@@ -439,12 +434,13 @@ Weaknesses
   checked.
 - The cover points are checked over the runs of ``dv/cov/runs.list`` only, and that list was
   picked on the RTL of commit 3f24ac1. It drifts when the RTL or the tests change
-  (``dv/cov/pick_runs.py`` picks the list again). Both ROP points that need two accesses
-  to meet in the pipeline moved with the merged RTL: ``chr_rop.wide_second_wait`` is hit by
-  ``format_fp16_late`` on the small build at seed 1 but no longer at seed 6 (nor by
-  ``format_blend_fp16`` at seeds 1, 2, 3 and 6), and ``chr_rop.forward_into_merge`` by
-  ``preempt_random`` but no longer by ``preempt_drop_prepare``, so the list names those
-  runs. The seed 1 run of ``format_fp16_late`` is not in ``make test``'s list.
+  (``dv/cov/pick_runs.py`` picks the list again). The two ROP points that need two accesses
+  to meet in the pipeline are the most sensitive, so their runs were chosen on the RTL of
+  commit 1f35c52. There ``chr_rop.wide_second_wait`` is hit by ``format_fp16_late`` on the
+  small build at seed 1 but not at seed 6, nor by ``format_blend_fp16`` at seeds 1, 2, 3 and
+  6, and ``chr_rop.forward_into_merge`` is hit by ``preempt_random`` but not by
+  ``preempt_drop_prepare``. The seed 1 run of ``format_fp16_late`` is not in ``make test``'s
+  list.
 - A coverage exclusion is placed by the text of its first line and a digest of its lines, so
   an edit inside an excluded span makes it stale and fails ``make coverage`` until its row
   is made again (``cov_report.py --anchor``). An edit that leaves the span's text as it was
@@ -455,8 +451,8 @@ Weaknesses
 - Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
   in which a clock edge resumed the process, where the language keeps the last. A bench that
   clears a valid after a clock and sets it again for the next transfer loses that transfer in
-  Verilator only. ``tb_chr_tile_buf`` and ``tb_chr_rop`` failed in Verilator for this reason
-  and now write each valid once a clock. The other unit benches were not searched for the
+  Verilator only. ``tb_chr_tile_buf`` and ``tb_chr_rop`` write each valid once a clock to
+  avoid it. The other unit benches were not searched for the
   pattern.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
