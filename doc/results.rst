@@ -109,38 +109,38 @@ Performance
      - at least one before
      - ``make test`` (``preempt_frequent``)
 
-The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass,
-alone against the mean of two passes beside context 1), before and after the scheduler's stop
-of a tile whose PRIM_END was sent and its grant of a priority tile to the slot that frees
-first. The figures after the change were measured on the scheduler's change alone, before the
-texture unit's and the memory port's changes were merged:
+The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass
+alone against the mean of two passes beside context 1), in clocks. It was measured on the RTL
+of commit e5b6b10, before the texture unit's and the memory port's isolation changes were
+merged, and was not measured again:
 
 .. list-table::
    :header-rows: 1
 
    * - build
      - alone
-     - beside, before and after
-     - extra per pass, before and after
+     - beside
+     - extra per pass
      - of it, a prepared context 0 tile waiting with nothing fed
      - of it, context 0 needing a slot while context 1 holds both
    * - large
      - 125,205
-     - 133,888 and 129,744
-     - 8,683 and 4,545
-     - 4,367 and 0
-     - 4,547 and 3,985
+     - 129,744
+     - 4,545
+     - 0
+     - 3,985
    * - small
      - 229,039
-     - 258,558 and 253,919
-     - 29,519 and 24,886
-     - 17,792 and 0
-     - 9,293 and 14,052
+     - 253,919
+     - 24,886
+     - 0
+     - 14,052
 
-Context 0's waits per request at every memory-port client are within one clock alone and
-beside, the descriptors within 25. Its texture path adds about 360 clocks a pass on the large
-build and 3,000 on the small. On the small build after the change, context 0's fed time rose
-by 8,818 clocks a pass, which was not traced.
+In the same run context 0's waits per request at every memory-port client were within one
+clock alone and beside, and the descriptors' within 25. Its texture path added about 360
+clocks a pass on the large build and 3,000 on the small. Context 0's fed time on the small
+build was 8,818 clocks a pass longer beside context 1 than on the RTL before the scheduler's
+stop after PRIM_END, which was not traced.
 
 Regulators
 ==========
@@ -176,8 +176,7 @@ store held by its regulator on the large build (4,473, 6,527 and 6,526 on the sm
 ``make test``, ``isolation_mem_port``).
 
 The texture isolation tests measure context 1's texture latency, mean and worst, without and
-beside a context that floods unit 0 (``make test``). Each failed on the RTL before the request
-port's per-context ready, the per-context descriptor fills and the cache's minor age count:
+beside a context that floods unit 0 (``make test``):
 
 .. list-table::
    :header-rows: 1
@@ -185,30 +184,23 @@ port's per-context ready, the per-context descriptor fills and the cache's minor
    * - test
      - large build, without and beside
      - small build, without and beside
-     - before the change (large)
    * - ``isolation_tex_port`` (16 waiting requests of another context, whose reads take 1,500
-       clocks, and 3,000 before the change)
+       clocks)
      - 56.0/56 and 56.0/56
      - 56.0/56 and 56.0/56
-     - 55.0/55 and 2,696.7/2,787
-   * - ``isolation_tex_fills`` (slow descriptor fills of another context, 1,500 clocks each,
-       and 3,000 before the change)
+   * - ``isolation_tex_fills`` (slow descriptor fills of another context, 1,500 clocks each)
      - 176.7/179 and 176.7/179
      - 183.3/188 and 183.3/188
-     - 174.7/177 and 14,896.6/17,615
    * - ``isolation_tex_age`` (another context's line reads stalled for 8,000 clocks, past the
-       age window and the measured requests, and for 30,000 before the change)
+       age window and the measured requests)
      - 301.3/552 and 299.9/553
      - 272.1/552 and 272.1/552 (the pause is not reached)
-     - 284.9/551 and 360.8/551
    * - ``isolation_tex_lines`` (32 misses of a context regulated to 1 byte per clock)
      - 110.0/110 and 110.0/111
      - 112.0/112 and 112.1/115
-     - 110.0/110 and 602.0/839
    * - ``isolation_tex_aniso`` (16x anisotropic trilinear misses of another context)
      - 56.0/56 and 56.1/60
      - 56.0/56 and 56.1/60
-     - 56.0/56 and 56.8/107
 
 Beside a context whose lookups allocate nothing, because its miss share of one entry waits on
 a line read of 4,000 clocks, a context that offers a trilinear request on warm lines of its own
@@ -234,11 +226,11 @@ and worst clocks, or the throughput ratio):
    * - ``shared_tex_desc``
      - 174.2/179 and 175.3/180
      - 180.7/188 and 181.6/190
-     - pass (32,280 mean beside before the texture clients' room)
+     - pass
    * - ``shared_tex_steps``
      - 56.2/60 beside
      - 56.1/61 beside
-     - pass (108 worst beside before the pass bound)
+     - pass
    * - ``shared_port_fetch``
      - 93.0 and 130.2 mean
      - 144.3 and 208.8 mean
@@ -305,21 +297,13 @@ Verification
        CPU), and m43 survived and is waived with its reason (``doc/known_issues.rst``). The m16
        proof fails when the reset value of ``s2_valid_q`` or the mux of m15 is changed instead,
        and the m03 proof fails with m04's fault. m33 is killed by the unit bench
-       ``tb_chr_hiz``. m43, m44 and m45 put back the faults of m22, m23 and m14, which left the
-       table when their lines went (``doc/test_plan.rst``). m44 is killed by
-       ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept, against 2,000 on the RTL)
-       and m45 by ``mutants_hiz_tie``. m42 runs ``mutants_hiz_fold`` (killed at
-       seeds 1, 2, 3, 5 and 7 in ``tools/mutants.sh`` runs of that row alone) and m29
-       ``mutants_fault_pairs`` (killed at seeds 1, 2, 3 and 8 in the same way).
-       ``.ci/run`` runs the whole table with its proofs.
+       ``tb_chr_hiz``, m44 by ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept,
+       against 2,000 on the RTL) and m45 by ``mutants_hiz_tie``. m42 and m29 are killed at
+       some seeds only (``doc/known_issues.rst``). ``.ci/run`` runs the whole table with its
+       proofs.
      - ``make mutants``
-   * - CI time, 8 cores
-     - ``.ci/run`` on a clean clone with an empty HOME, on an otherwise idle machine: 1,529 s
-       (25.5 minutes) of wall time on 8 cores, 9,793 s of CPU (user and system) for lint,
-       elab, the proofs, the whole mutant table of 33 rows with its two proofs and the 358
-       runs of the test list, of which ``make test`` took 7,718 s. On two cores this is at
-       least 82 minutes. It was not measured there. An earlier run of the same suite beside a
-       synthesis run took 33 minutes and 12,747 s
+   * - CI time
+     - missed, in ``doc/known_issues.rst`` (CI time)
      - ``.ci/run``, ``make test``
    * - line and branch coverage
      - the twelve runs of ``dv/cov/runs.list`` (eleven of the small build and the small
@@ -331,7 +315,7 @@ Verification
    * - gate level, large build
      - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
        (3,056,573 cells) of the RTL of commit ff3f450, twice, in 165 s and 219 s with 206 s
-       and 235 s of CPU. The simulator's first process peaked at 6.6 GB, and with its compile
+       and 235 s of CPU, and were not run on later RTL. The simulator's first process peaked at 6.6 GB, and with its compile
        process beside it the run held at least 11.7 GB. With the netlists of all 14 units from
        unit synthesis inside the RTL of the top, the same tests pass in 140 s and 147 s of CPU
      - ``make synth``, ``make gate``; ``make gate GATE_UNITS="<the 14 units>"`` after
@@ -339,18 +323,19 @@ Verification
    * - gate level, small build
      - ``gate_reset_known`` and ``render_texture_random`` pass on the whole-block netlist
        (1,661,437 cells) of the RTL of commit ff3f450, twice, in 287 s and 181 s with 206 s
-       and 175 s of CPU. The first process peaked at 3.6 GB, and the run held at least 6.4 GB
+       and 175 s of CPU, and were not run on later RTL. The first process peaked at 3.6 GB, and the run held at least 6.4 GB
      - ``make synth BUILDS=small``, ``make gate GATE_BUILD=small``
 
 Coverage
 ========
 
 Line and branch coverage of ``rtl/`` in Verilator over the runs of ``dv/cov/runs.list``, chip
-runs of the small build and the small build's ``tb_chr_tile_buf`` (``make coverage``). On the
-merged RTL of this release the twelve runs gave lines at 94.9% and branches at 93.8% against
-90%, with all 62 cover points of the test plan hit, and every run passed. The table below is of
-the eleven runs on the RTL of commit bcd908c (a fresh clone with an empty HOME), which gave
-lines at 94.9% (4,204 of 4,431) and branches at 93.4% (1,820 of 1,948) and 61 cover points. The three excluded constant functions hold 20 further points. Per unit:
+runs of the small build and the small build's ``tb_chr_tile_buf`` (``make coverage``). The
+result on the present RTL is given under Verification. Coverage per unit was last taken on
+the RTL of commit bcd908c (a fresh clone with an empty HOME), over the eleven runs that the
+list held then, and was not taken again. Those runs gave lines at 94.9% (4,204 of 4,431),
+branches at 93.4% (1,820 of 1,948) and 61 cover points. The three excluded constant functions
+hold 20 further points. Per unit on that RTL:
 
 .. list-table::
    :header-rows: 1
@@ -407,9 +392,12 @@ lines at 94.9% (4,204 of 4,431) and branches at 93.4% (1,820 of 1,948) and 61 co
      - 100.0% (87 of 87)
      - 100.0% (62 of 62)
 
-The target is set on the whole RTL. ``chr_regs``, ``chr_rop`` and ``chr_zs`` are below 90% in
-lines, and ``chr_order``, ``chr_rop`` and ``chr_tex_unit`` in branches. The runs that first
-hit each cover point are listed in ``build/cov/covers_by_run.txt``.
+The target is set on the whole RTL, and the units below 90% are listed in
+``doc/known_issues.rst``. The runs that first hit each cover point are listed in
+``build/cov/covers_by_run.txt``.
+
+``make coverage-points`` gave lines at 95.1% and branches at 93.5% over its 22 small build
+runs on the RTL of commit 69d5ce2, and every run passed. It was not run again.
 
 Only the small build is run. ``make coverage-unmeasured`` runs Verilator on both builds and
 found no line, branch or cover point of ``rtl/`` that the large build elaborates and the small
@@ -420,177 +408,96 @@ source line over instances, so those instances, and the large build's parameter 
 (256-bit AXI, 16x anisotropy), are not measured. The target took 205 s of CPU and peaked at
 3.8 GB.
 
-The cost of ``make coverage`` in CPU seconds (user and system) and peak memory, from the
-``build-<model>.time`` and run ``.time`` files of its logs and from the whole make under
-``/usr/bin/time``. All three were measured on the shared 8-core machine, whose load is given:
+The cost of ``make coverage`` in CPU seconds (user and system) and peak memory was taken per
+step on the RTL of commit bcd908c, from the ``build-<model>.time`` and run ``.time`` files of
+its logs and from the whole make under ``/usr/bin/time``, in a fresh clone at a load of about
+25 on the shared 8-core machine. It was not taken per step again:
 
 .. list-table::
    :header-rows: 1
 
    * - step
-     - commit 7c05ab6, load 1 to 10
-     - with the register tasks kept apart, load about 26
-     - commit bcd908c, fresh clone, load about 25
+     - CPU and peak memory
    * - Verilator, chip model
-     - 75 s, 2.4 GB
-     - 83 s, 2.4 GB
      - 83 s, 2.4 GB
    * - C++ compile, chip model
-     - 940 s, 6.8 GB
-     - 727 s, 6.3 GB
      - 926 s, 6.3 GB
    * - Verilator and compile, ``tb_chr_tile_buf``
-     - 150 s, 0.6 GB
-     - 114 s, 0.6 GB
      - 107 s, 0.6 GB
    * - runs
-     - 383 s (ten runs)
-     - 448 s (eleven, with ``format_blend_fp16``)
-     - 354 s (eleven, with ``format_fp16_late``)
+     - 354 s (eleven)
    * - whole target
-     - 1,549 s, 15 minutes, failed (60 of 61 cover points)
-     - 1,374 s, 20 minutes, failed (60 of 61 cover points)
      - 1,471 s, 20 minutes, passed
 
-The testbench's test dispatcher is compiled without optimization as one file, of 60.3 MB of
-C++ at commit 7c05ab6 and of 53.2 MB since the register access tasks are no longer inlined.
-Compiled alone one after the other, at a load of 15 to 25, the two files took 390 s of CPU
-(6.7 GB) and 297 s (6.3 GB). The two compiles of the whole model with the smaller file above
-differ by 27% at the same load, so the machine's scatter is as large as that saving.
+The testbench's test dispatcher is compiled without optimization as one file of 53.2 MB of
+C++, which took 297 s of CPU and 6.3 GB compiled alone at a load of 15 to 25. The compile of
+the chip model scatters by about a quarter between runs at the same load on the shared
+machine (``doc/known_issues.rst``, CI time).
 
 Synthesis
 =========
 
-Both builds of the whole block at the ASAP7 slow corner (RVT, SS) with RAM macros against a
-2.6 ns clock (``make synth``), on the RTL of this release. Worst slack per unit, as read from
-the endpoint report, with the earlier run (on the RTL before the memory port's six-burst
-queues, the tile buffer's registered load addresses, the scheduler's stop after PRIM_END and
-the restructured paths below) beside it:
+The whole block is synthesized at the ASAP7 slow corner (RVT, SS) with RAM macros against a
+2.6 ns clock (``make synth``). Neither build has been synthesized whole on the present RTL,
+because a run of the large build needs about 11 GB. The last runs of each build, and the runs
+whose netlists the gate-level tests take, are these:
 
 .. list-table::
    :header-rows: 1
 
-   * - unit
-     - large build (ps)
-     - small build (ps)
-     - worst path, large build
-     - earlier run, large and small build (ps)
-   * - chr_tex_unit
-     - -246.6
-     - -89.7 (texel address stage probe product)
-     - cache tag stage's head register into the line valid flags
-     - -81.7 and +43.0
-   * - chr_tile_buf
-     - +50.1
-     - -39.5 (scheduler slot job into the tile buffer's clear flags)
-     - store data into the resolve's partial sum
-     - -2.1 and +5.4
-   * - chr_zs
-     - +45.2
-     - +31.6
-     - evaluation base sum into the stage 4 fragment
-     - -21.4 and +82.3
-   * - chr_mem_port
-     - +91.8
-     - +12.6
-     - read credit into a client queue's head
-     - -146.6 and +117.8
-   * - chr_ctx_sched
-     - +73.4
-     - +201.1
-     - slot job into the waiting-tile store
-     - +166.1 and +44.3
-   * - chr_dispatch
-     - +148.3
-     - +177.6
-     - reciprocal into the piece stage
-     - +79.3 and +193.8
-   * - chr_tile_fetch
-     - +167.4
-     - +154.4
-     - record step into the table's stale flags
-     - +28.0 and +312.5
-   * - chr_setup
-     - +173.1
-     - +156.8
-     - second product into the facing numerator
-     - -136.1 and +44.3
-   * - chr_raster
-     - +199.5
-     - +176.8
-     - preparation stage 2 into stage 3
-     - +7.2 and -107.1
-   * - chr_rop
-     - +220.4
-     - +148.1
-     - FP16 equation sum, stage 8 to 9
-     - -159.0 and -228.3
-   * - chr_order
-     - +236.0
-     - +259.2
-     - intake read pointer into a lane's pending-late flags
-     - -127.5 and +259.2
-   * - chr_hiz
-     - met
-     - +360.3
-     - not among the 20,000 worst endpoints on the large build
-     - met
-   * - chr_cmd, chr_regs
-     - met
-     - met
-     - not among the 20,000 worst endpoints
-     - met
+   * - RTL
+     - build
+     - worst slack (ps)
+     - total negative slack
+     - cells
+     - area (um2)
+     - CPU and memory
+   * - fb0a324
+     - small
+     - +61.8 (tile fetch)
+     - 0
+     - 1,660,765
+     - 305,296
+     - 343 s, 4.5 GB
+   * - 70b77cd
+     - large
+     - -42.6 (tile buffer)
+     - 74.3 ps over 2 endpoints
+     - 3,067,248
+     - 557,576
+     - not recorded
+   * - ff3f450
+     - large
+     - -131.0 (texture unit)
+     - 2,829 ps over 57 endpoints
+     - 3,056,573
+     - 557,495
+     - 1,321 s, 11.0 GB
+   * - ff3f450
+     - small
+     - -42.2 (texture unit)
+     - 100 ps over 5 endpoints
+     - 1,661,437
+     - 305,887
+     - 418 s, 5.5 GB
 
-On the large build every one of the 1,389 endpoints that miss lies in the texture cache's tag
-stage (1,387 of them in the second texture unit), on the lookup through the allocation into
-the line flags and pin counts. The small build misses on the texture unit's texel address
-stage (a probe offset product, +13.1 ps in unit synthesis) and on a path from the scheduler's
-slot job into the tile buffer's clear flags, which unit synthesis does not see. The large
-build has 3,061,222 cells in 557,768 um2 with a total negative slack of 93,022 ps, and took
-1,180 s of CPU in 11.4 GB. The small build has 1,660,284 cells in 306,167 um2 with a total
-negative slack of 560 ps, and took 473 s of CPU in 5.0 GB. The earlier run had
-2,985,238 cells (548,580 um2) on the large build and 1,627,602 cells (300,970 um2) on the small.
-
-The large build was synthesized once more on the RTL of commit 70b77cd, after the texture
-tag stage's lines were written a clock after their lookup (``make synth``, large build only).
-It has 3,067,248 cells in 557,576 um2, a worst slack of -42.6 ps and a total negative slack of
-74.3 ps over 2 endpoints, both in the tile buffer, from the store data into the resolve's
-partial sum. Every other unit meets the clock: chr_mem_port by 10.1 ps, chr_tex_unit by 102.1
-ps (its FP16 filter's weight into a partial product), chr_dispatch by 120.2 ps, chr_zs by 143.4
-ps and the rest by more than 150 ps. The small build on the same RTL has 1,650,184 cells in
-304,275 um2, a worst slack of -143.5 ps and a total negative slack of 23,005 ps over 394
-endpoints, and took 433 s of CPU in 4.4 GB. 388 of them lie on the path from the scheduler's
-slot job into the tile buffer's clear flags, which runs between the two units (-143.5 ps),
-and 6 in the first texture unit, from the tag stage's registered allocation through the
-presence mask of the lines into a step queue's read pointer (-66.8 ps), the path that unit
-synthesis named as the worst with +93.6 ps.
-
-The small build was synthesized twice more with 2 threads (``make synth`` for the small build,
-its synthesis script run with 2 threads instead of the core count). On the RTL of commit
-7c05ab6 it missed by 140.7 ps with a total negative slack of 17,392 ps over 399 endpoints:
-398 on the tile buffer's clear flags from the scheduler's slot jobs, and one in the memory
-port (-23.5 ps). The texture unit met by 79.0 ps there. The path runs through the scheduler's
-drop, which the preparation engines used to gate their flag updates in the same clock. On the
-RTL of commit fb0a324, where the tile buffer applies the load engines' flag updates a clock
-late, the texture cache's data stage compares each head's lines with the pending allocation,
-and the resolve's stages are rebalanced, the small build meets the clock. It has 1,660,765
-cells in 305,296 um2 and a worst slack of +61.8 ps (tile fetch), and took 343 s of CPU and 13
-minutes on the shared machine in 4.5 GB. The tile buffer meets by 144.8 ps (its pitch
+The small build's run on the RTL of commit fb0a324 used 2 threads instead of the core count
+and took 13 minutes on the shared machine. There the tile buffer meets by 144.8 ps (its pitch
 multiply), its flags are not among the 20,000 worst endpoints (above +666.6 ps), its paths
 from the scheduler meet by 558.8 ps or more, and the resolve by 409.0 ps. The texture unit
-meets by 119.2 ps. The large build was not synthesized whole on that RTL, because a run
-needs about 11 GB.
+meets by 119.2 ps.
 
-Both builds were synthesized again on the RTL of commit ff3f450, whose netlists the
-gate-level runs took (``make synth``). The large build has 3,056,573 cells in 557,495 um2,
-a worst slack of -131.0 ps and a total negative slack of 2,829 ps over 57 endpoints, and took
-1,321 s of CPU in 11.0 GB. Of those endpoints, 43 lie in the memory port, from the read credit
-into the queue heads of read client 4, 12 in the texture cache's tag stage, from the head
-register into the pin counts, and 2 in the tile buffer, from the store data into the resolve's
-partial sum. The small build has 1,661,437 cells in 305,887 um2, a worst slack of -42.2 ps and
-a total negative slack of 100 ps over 5 endpoints, and took 418 s of CPU in 5.5 GB. Two of
-those lie in the first texture unit's tag stage on the same path, and three in the first depth
-lane's evaluation, from the stage 1 plane into the x multiples. Worst slack per unit:
+Both endpoints that miss in the large build's run on the RTL of commit 70b77cd lie in the tile
+buffer, from the store data into the resolve's partial sum. Every other unit meets the clock:
+chr_mem_port by 10.1 ps, chr_tex_unit by 102.1 ps (its FP16 filter's weight into a partial
+product), chr_dispatch by 120.2 ps, chr_zs by 143.4 ps and the rest by more than 150 ps.
+
+In the runs on the RTL of commit ff3f450, 43 of the large build's endpoints that miss lie in
+the memory port, from the read credit into the queue heads of read client 4, 12 in the texture
+cache's tag stage, from the head register into the pin counts, and 2 in the tile buffer, from
+the store data into the resolve's partial sum. Of the small build's, two lie in the first
+texture unit's tag stage on the same path, and three in the first depth lane's evaluation,
+from the stage 1 plane into the x multiples. Worst slack per unit:
 
 .. list-table::
    :header-rows: 1
@@ -668,8 +575,7 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - early write pointer into a head flag
      - 229,815
    * - chr_zs
-     - +288.8 (+144.0 before the corner term was kept in carry-save form, which has +710.4
-       now)
+     - +288.8 (corner term +710.4)
      - +293.5
      - stage 4 hit flag into the changed flag
      - 55,546
@@ -679,17 +585,15 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - reciprocal into the piece stage
      - 62,283
    * - chr_rop
-     - +317.8 (-20.8 before the FP16 sums and products were restructured, with the source
-       inverse at +134.2; it has +1,024.7 now)
-     - +336.8 (-97.2 before, with the source inverse at +100.7; it has +987.7 now)
+     - +317.8 (source inverse +1,024.7)
+     - +336.8 (source inverse +987.7)
      - FP16 equation sum, stage 8 to 9
      - 308,829
    * - chr_tile_fetch
-     - +90.2 (+121.7 before its stream buffer kept only the decoded words of a record, +13.7
-       before the read queue presented its request from a register)
-     - +129.7 (+170.6 before the stream buffer change)
+     - +90.2
+     - +129.7
      - fed slot number into the chunk count
-     - 38,865 (38,840 before), with 14 RAMs either way
+     - 38,865, with 14 RAMs
    * - chr_cmd
      - +429.9
      - +682.5
@@ -701,19 +605,18 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - port to the texel count
      - 10,058
    * - chr_tile_buf
-     - +196.3 (resolve +599.1, which had +286.6 before its stages were rebalanced)
+     - +196.3 (resolve +599.1)
      - +266.6 (resolve +555.8)
      - pitch multiply
      - 319,514
    * - chr_mem_port
-     - +15.4 (+66.9 before the six-burst queues)
+     - +15.4
      - not run
      - 
      - 126,282
    * - chr_tex_unit
-     - +42.4 (+33.5 before the data stage compared its heads' lines with the pending
-       allocation, on that path)
-     - +125.3 (+93.6 before)
+     - +42.4
+     - +125.3
      - unorm filter's row sum
      - 571,542
    * - chr_ctx_sched
@@ -725,124 +628,49 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
 The synthesis tool spends spare time on area, so every path lands near zero, and the same
 logic was seen to move by up to about 200 ps between runs.
 
-The texture unit's tag stage now writes the allocation and the steps of a lookup into the
-cache lines a clock later, and patches them into the next lookup. The descriptor fill address
-is summed before the request arbiter picks a context, and the texel address stage multiplies
-the probe differences in three parts. Unit synthesis of chr_tex_unit before and after these
-changes (``make synth-unit UNIT=chr_tex_unit``, ``BUILD=small`` for the small build), slack in
-ps at the worst endpoint of each path:
+Each row is the unit's last unit synthesis. chr_ctx_sched, chr_mem_port and chr_tile_fetch
+have changed since their rows were taken and have not been synthesized again. chr_setup,
+chr_zs and chr_rop have changed since only by the carry-save step that commit b31b5a1 moved
+into ``chr_prefix_pkg``, and chr_regs by the refused TEX_WAYS value of commit 1af890f.
+chr_dispatch's row was taken before its reciprocal table was written as a constant array,
+which gave the same result in the runs below. The area of chr_rop on the large build is
+40,139 um2, on the RTL of commit 579c8e1.
 
-.. list-table::
-   :header-rows: 1
-
-   * - path or figure
-     - large, before
-     - large, after
-     - small, before
-     - small, after
-   * - tag stage lookup into the line flags and pin counts
-     - -187.4
-     - not among the 20,000 worst (above +844.1)
-     - +93.9
-     - not among the 20,000 worst (above +1,076.4)
-   * - tag stage into the step queues, also through the data stage
-     - +39.9
-     - +33.5
-     - +363.4
-     - +140.6
-   * - tag stage read of the set
-     - +237.6
-     - +347.9
-     - +437.7
-     - +535.6
-   * - FP16 filter texel weight product
-     - -51.3
-     - +270.1
-     - +270.2
-     - +368.4
-   * - texel address probe offset product
-     - -11.4
-     - +391.3
-     - +213.0
-     - +376.6
-   * - descriptor fill address
-     - +12.6
-     - not among the 20,000 worst (above +844.1)
-     - +395.6
-     - +1,011.1
-   * - worst slack
-     - -187.4
-     - +33.5
-     - +93.9
-     - +93.6
-   * - total negative slack
-     - -8,624.3
-     - 0
-     - 0
-     - 0
-   * - cells
-     - 568,183
-     - 573,634
-     - 475,496
-     - 473,747
-   * - area (um2)
-     - 108,466.6
-     - 108,591.8
-     - 86,931.7
-     - 86,746.3
-
-The worst path of the large build runs from the tag stage's registered allocation through the
-presence of the lines that the data stage reads into a step queue's read pointer. The worst of
-the small build is the FP16 filter's partial products (+93.6 ps). A version that multiplied the
-FP16 filter's column and level weights a stage ahead of the row weight had +50.9 ps on the
-large build but -152.3 ps on the small, where the synthesis tool merged the row weight of every
-second texel with the unorm filter's row fraction, and was not kept.
-
-The paths of setup, the scoreboard, the rasterizer and tile fetch's request queue that missed
-in the whole-block run were restructured after it. On these paths a stage now holds at most
-a 24-bit add, and the request that tile fetch's queue presents to the memory port comes from a
-register. Slack at the worst endpoint of each path in unit synthesis (``make synth-unit
-UNIT=<module>``, ``BUILD=small``), before and after, large and small build:
+The paths of setup, the scoreboard, the rasterizer and tile fetch's request queue hold at most
+a 24-bit add in a stage, and the request that tile fetch's queue presents to the memory port
+comes from a register. Slack at the worst endpoint of each path in unit synthesis on the RTL
+of commit 5a07d01, not measured again (``make synth-unit UNIT=<module>``, ``BUILD=small``),
+large and small build:
 
 .. list-table::
    :header-rows: 1
 
    * - path
      - unit
-     - before (ps)
-     - after (ps)
+     - slack (ps)
    * - plane constant, slope products to the constant register
      - chr_setup
-     - +254.2 and +254.3
      - +879.9 and +880.0
    * - retired or no-op tag into the issue stage's ready queue
      - chr_order
-     - +71.4 and +351.2
      - no worst path starts at the tags. The ready queue's worst endpoints are at +351.5 and
        +324.0
    * - edge step into coverage stage 1
      - chr_raster
-     - +485.7 and +403.4
      - +378.8 and +469.7
    * - coverage stage 1 into stage 2
      - chr_raster
-     - +183.5 and +70.5
      - +1,015.5 and +985.2 (stage 2 into stage 3: +537.8 and +529.6)
    * - request queue to the memory port's read client, at tile fetch's outputs
      - chr_tile_fetch
-     - +1,110.0 (large only)
      - +1,865.1 and +1,895.3
 
-The FP16 blend datapath of chr_rop now sums through the prefix adder and forms its significand
-products from carry-save rows, and its factors that wait for 1 - d are picked in stage 5. This
-raised the unit's area from 38,229 to 40,139 um2 on the large build.
-
-With the lookup tables written as constant arrays instead of a case item per entry, unit
-synthesis gave the same result as the case tables, in runs made one after the other: chr_dispatch
-(reciprocal) 62,439 cells, 9,462.8 um2 and +246.2 ps in both forms, chr_tile_buf_resolve (sRGB
-decode and encode) 39,577 cells, 4,615.8 um2 and +403.0 ps in both, and chr_tex_addr_lod
-(log2) 10,210 cells, 1,531.1 um2 and +355.0 ps against 10,288 cells, 1,536.8 um2 and
-+376.7 ps (``make synth-unit UNIT=<module>``).
+The lookup tables are written as constant arrays. Unit synthesis gave the same result with a
+case item per entry, in runs of both forms made one after the other on the RTL of commit
+6498d3c (``make synth-unit UNIT=<module>``): chr_dispatch (reciprocal) 62,439 cells,
+9,462.8 um2 and +246.2 ps in both forms, chr_tile_buf_resolve (sRGB decode and encode) 39,577
+cells, 4,615.8 um2 and +403.0 ps in both, and chr_tex_addr_lod (log2) 10,210 cells,
+1,531.1 um2 and +355.0 ps against 10,288 cells, 1,536.8 um2 and +376.7 ps.
 
 Layout
 ======
