@@ -11,8 +11,9 @@ Missed targets
 - Clock: the large build was last synthesized whole on the RTL of commit 70b77cd (``make
   synth``), where it missed 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative slack
   74.3 ps over 2 endpoints) in the tile buffer, from the store data into the resolve's partial
-  sum (``doc/results.rst``). Other whole-block runs gave that path between +50.1 and -85.0 ps
-  with no change to it, which is within the run-to-run spread of the synthesis tool. The
+  sum (``doc/results.rst``). The same path had -85.0 ps on the RTL of commit ff3f450 and
+  +50.1 ps in an earlier run, with no change to it, which is within the run-to-run spread of
+  the synthesis tool. The
   resolve's stages have been rebalanced at the same latency since that run, and in unit
   synthesis (``make synth-unit UNIT=chr_tile_buf``) the stage from the store data has
   +645.0 ps and no resolve stage has less than +599.1 ps. The whole large build has not been
@@ -387,7 +388,7 @@ Weaknesses
 - Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
   because the synthesis tool spends spare time on area, so small margins are not a guarantee.
   The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build
-  in two runs where only the tag stage differed (Results, Synthesis).
+  in two runs where only the tag stage differed (recorded in commit 6c3f103).
 - One context's descriptor fill can wait a few clocks per level for another context's level
   walk, which the fills share.
 - The clear of a slot's HiZ bounds for an RGBA16F half job clears all 16 blocks. The blocks of
