@@ -166,7 +166,7 @@ Test groups
        victim tile may be restarted twice, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
-       random doorbells of one seed at which both slots once stopped in PREPARE, the older
+       random doorbells of one seed at which an earlier scheduler stopped both slots in PREPARE, the older
        holding a guarded victim tile of a later pass and the younger a priority tile, and a
        victim without a save area whose tiles are stopped and restarted, none twice, checked by
        its discarding stores, TILE_COUNT and images. A victim tile after its PRIM_END may be
@@ -266,26 +266,12 @@ rectangles, so that tied minima reach the HiZ fold. ``mutants_tex_blocked`` and
 served alone, at one request every clock and every other clock, beside a context whose
 lookups allocate nothing because its miss share of one entry waits on a slow line read.
 
-``dv/mutants/draw.py`` drew the first 30 rows. Rows left the table when their lines went, and
-new rows were drawn in their place:
-
-- m12 never ran, because its old text matched no committed version of its line. m31 was
-  drawn in its place.
-- m13, m14, m22 and m23 left when the rasterizer's corner test, the HiZ fold and the texture
-  tag stage were rebuilt, and m32 to m35 were drawn. m13 was recorded as killed, m14 had
-  been proved equivalent on its old line, m22 survived and m23 was waived.
-- m24 to m27, m31 and m35 left when the texture filter, the ROP and the tile buffer took every
-  format, and m36 to m41 were drawn. The table recorded each of them as killed.
-- m07 left with the rewrite of the scheduler's grant while it survived, and m42 was drawn.
-- m38 was rewritten when its line went. Its fault turned the add of the corner sum into a
-  subtract, and now drops a term of the carry of the same sum. m06, m37 and m40 kept their
-  faults while their lines moved to other files or had signals renamed.
-
-m43, m44 and m45 put the faults of m22, m23 and m14 back, on the lines that now do the same
-jobs. m07 and m12 stay out. m07's fault set the found flag of a search for the highest
-credit, and the grant now compares every pair of contexts at once, with no such flag. m12's
-fault set the top bit of a widened block row, and the block row is now a two-bit select of
-the coefficient multiples, with no bit to set.
+``dv/mutants/draw.py`` drew the first 30 rows. A row whose line left the RTL was replaced by
+a new draw, so the numbers have gaps. m43, m44 and m45 put the faults of m22, m23 and m14 on
+the lines that do those jobs in the RTL. m07 and m12 have no line to go on. m07 set the found
+flag of a search for the highest credit, where the grant compares every pair of contexts at
+once with no such flag. m12 set the top bit of a widened block row, where the block row is a
+two-bit select of the coefficient multiples.
 
 Gate level
 ==========
