@@ -270,24 +270,21 @@ stands in doc/known_issues.rst.
      - isolation breach
      - The address stage starts a request only when its context's step queue has room for all
        of its steps, and otherwise takes another context's request. The step queue depth is
-       stated. The address stage was found not to stall (it places steps one at a time against
-       each context's room, and a 16x trilinear request has 32 steps against 16 places). The
-       stall was in the cache's data stage, which served ready steps oldest first, so a ready
-       head step now lets at most four steps of other contexts pass.
+       stated. The stall is in the cache's data stage, which serves ready steps oldest first,
+       and not in the address stage, which places steps one at a time against each context's
+       room (a 16x trilinear request has 32 steps against 16 places). A ready head step lets
+       at most four steps of other contexts pass.
      - ``isolation_tex_aniso``, ``shared_tex_steps``, ``tb_chr_tex_cache``.
    * - T3
      - A regulated context's tile enters RASTER as soon as it is prepared and no slot is fed,
        and its stream then arrives at its token rate. Context 0's next tile, already prepared,
        waits for it. Loads of a regulated context hold a slot in PREPARE the same way.
      - target missed
-     - Each slot has its own preparation engine. Not fixed: a feed only once tile fetch held
-       the stream was built and taken out, because it opened a gap between tiles of different
-       contexts, and without it a regulated context's tile still holds the feed while its
-       stream arrives and ``shared_prepare_loads`` still fails.
-     - ``tb_chr_tile_buf``. ``shared_prepare_loads`` and ``shared_slot_stream`` stay known
-       failures.
-       ``shared_slot_stream`` stays a known failure. The loss split of ``isolation``
-       (``+iso_split``) measures the slot waits.
+     - Each slot has its own preparation engine. Not fixed: a regulated context's tile holds
+       the feed while its stream arrives (doc/known_issues.rst gives why a feed only once the
+       stream is in is not used).
+     - ``tb_chr_tile_buf``. ``shared_prepare_loads`` and ``shared_slot_stream`` are known
+       failures. The loss split of ``isolation`` (``+iso_split``) measures the slot waits.
    * - T4
      - Load reads of a dropped tile wait for tokens at the port. After enough later drops of the
        same slot its generation wraps, and the late beats are written into the bank of the tile
@@ -304,8 +301,7 @@ stands in doc/known_issues.rst.
        splits into five bursts while the port has room for one.
      - hang or isolation breach
      - Reads are limited to 4 KiB, and the queue depth and the clock at which room rises are
-       stated. Fixed. The earlier RTL did not hang either, since its 8 KiB reads split into at
-       most three bursts against three places.
+       stated. Fixed.
      - ``tb_chr_tile_buf`` (every load and restore read at most 4 KiB), the port's
        ``request_in_limit`` assertion, ``shared_restore_unaligned``,
        ``shared_restore_regulated``. ``shared_restore_bus`` checks that a restore's reads
@@ -319,9 +315,9 @@ Fourth review
 The per-slot preparation engines, the feed of a slot only once its stream is in, the
 generation bit of tile fetch's stream reads and the store acknowledgement by the job's context
 were reviewed from the requirements and the specification alone. The feed rule and the
-generation bit were taken out of the design afterwards (T3 above), so R4-1 and R4-3 no longer
-apply, and in R4-2 a dropped job at tile fetch now waits for its stream reads as well. Each case below was worked
-by hand from the specification's text, and a case counts as confirmed only once a directed
+generation bit are not in the RTL (T3 above), so R4-1 and R4-3 do not apply to it, and in R4-2
+a dropped job at tile fetch also waits for its stream reads. Each case below was worked by
+hand from the specification's text, and a case counts as confirmed only once a directed
 top-level test shows it (last column). They stand in doc/known_issues.rst.
 
 .. list-table::
@@ -340,7 +336,7 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
      - isolation breach
      - End a starved feed with a resumable PRIM_END and feed it again later, or fetch the rest
        of a fed stream exempt and charged.
-     - no test, since the feed rule was taken out
+     - no test, because the RTL has no such feed rule
    * - R4-2
      - A dropped tile's table-entry read waits at tile fetch's read client for the dropped
        context's tokens (about 7,200 clocks after a save's debt), because that client never
@@ -355,7 +351,7 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
        clear-only tile can be fed with nothing fetched.
      - isolation breach
      - Lower it from the clock a job for the slot is offered.
-     - no test, since the feed rule was taken out
+     - no test, because the RTL has no such feed rule
    * - R4-4
      - After one preemption the dropped tile and the restore can hold both slots, both
        protected, and the next priority doorbell waits for the victims' token rates (over
@@ -364,8 +360,8 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
      - Allow one protected slot at a time, and issue a protected tile's reads exempt and
        charged.
      - ``review4_regulated_protect`` and ``review4_regulated_store`` (xfail). Confirmed on both
-       builds. One protected tile per context is now applied (Preemption), and the worst
-       latency is still above the target because the restores load at the token rate.
+       builds. One protected tile per context is applied (Preemption), and the worst latency is
+       above the target because the restores load at the token rate.
    * - R4-5
      - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
        priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.
