@@ -221,30 +221,34 @@ Each case is written for the top-level testbench with one lane (small build). A 
 stall is a hold of the return of one tag, and late-stage back-pressure is a hold of the chr_rop
 input, for example by a burst of retirements at other positions.
 
-- ``render_last_late`` (run 1). One tile with three quads: quad (0,0) LESS at z 0.5, then quad
-  (0,0) with WRITES_DEPTH at z 0.25, then quad (1,0) with DISCARDS that keeps every sample at
-  z 0.1. Return the first quad last, so that all three retire in a burst, and stall chr_rop for
-  20 clocks from the first retirement. Expected: DRAIN ends only after the last commit, and the
-  stored depth is 0.25 at quad (0,0) and 0.1 at quad (1,0). Assert that ``slot_idle_o`` is low
-  while any plane write of the slot is pending.
-- ``render_discard_then_early`` (run 2). One tile: quad (1,0) LESS at z 0.5, then quad (0,0)
-  with DISCARDS that keeps every sample, LESS at z 0.25, then, after a gap that places its
-  allocation one clock after the discarding quad retires, quad (0,0) opaque with Z_FUNC ALWAYS at
-  z 0.5. Hold chr_rop so that the discarding quad's late access waits at least 4 clocks after
-  its retirement. Expected: the opaque quad is allocated late, and the stored depth at (0,0) is
-  0.5. Repeat with gaps of 0 to 4 clocks.
-- ``render_same_word_back_to_back`` (run 3). Two LESS quads at z 0.25 on the same quad position
-  in consecutive clocks, both early, then a third at z 0.1 one clock later. Expected: the second
-  quad fails, the third passes, and the stored depth is 0.1. Repeat with the same pattern on the
-  late path (all three with DISCARDS, keeping every sample).
-- ``render_append_at_retire`` (run 4). Quad (0,0) LESS, returned at once, and a second quad
-  (0,0) with WRITES_DEPTH whose allocation is delayed by raster gaps of 0 to 6 clocks so that it
-  meets the retirement of the first. Then a third quad (0,0) with ALWAYS. Expected: the three
-  retire in submission order and the stored depth is the third quad's.
-- ``render_drop_then_reuse`` (run 6). A tile whose last quad at (0,0) has DISCARDS and discards
-  every sample, followed on the same slot by a tile with one quad at (0,0) with WRITES_DEPTH and
-  one opaque LESS quad at (0,0) behind it. Expected: the first tile's pending-late count is zero
-  when its slot goes idle, and the second tile's result equals the in-order result.
+- Run 1. One tile with three quads: quad (0,0) LESS at z 0.5, then quad (0,0) with WRITES_DEPTH
+  at z 0.25, then quad (1,0) with DISCARDS that keeps every sample at z 0.1. Return the first
+  quad last, so that all three retire in a burst, and stall chr_rop for 20 clocks from the first
+  retirement. Expected: DRAIN ends only after the last commit, and the stored depth is 0.25 at
+  quad (0,0) and 0.1 at quad (1,0). Assert that ``slot_idle_o`` is low while any plane write of
+  the slot is pending.
+- Run 2. One tile: quad (1,0) LESS at z 0.5, then quad (0,0) with DISCARDS that keeps every
+  sample, LESS at z 0.25, then, after a gap that places its allocation one clock after the
+  discarding quad retires, quad (0,0) opaque with Z_FUNC ALWAYS at z 0.5. Hold chr_rop so that
+  the discarding quad's late access waits at least 4 clocks after its retirement. Expected: the
+  opaque quad is allocated late, and the stored depth at (0,0) is 0.5. Repeat with gaps of 0 to
+  4 clocks.
+- Run 3. Two LESS quads at z 0.25 on the same quad position in consecutive clocks, both early,
+  then a third at z 0.1 one clock later. Expected: the second quad fails, the third passes, and
+  the stored depth is 0.1. Repeat with the same pattern on the late path (all three with
+  DISCARDS, keeping every sample).
+- Run 4. Quad (0,0) LESS, returned at once, and a second quad (0,0) with WRITES_DEPTH whose
+  allocation is delayed by raster gaps of 0 to 6 clocks so that it meets the retirement of the
+  first. Then a third quad (0,0) with ALWAYS. Expected: the three retire in submission order and
+  the stored depth is the third quad's.
+- Run 6. A tile whose last quad at (0,0) has DISCARDS and discards every sample, followed on the
+  same slot by a tile with one quad at (0,0) with WRITES_DEPTH and one opaque LESS quad at (0,0)
+  behind it. Expected: the first tile's pending-late count is zero when its slot goes idle, and
+  the second tile's result equals the in-order result.
+
+The cases of runs 1 and 2 are written, with scenes of their own, as ``review_last_late`` and
+``review_discard_then_early`` (``doc/design_review.rst``, R1 and R2). The cases of runs 3, 4
+and 6 have no directed test (``doc/known_issues.rst``).
 
 Running
 =======
