@@ -427,6 +427,8 @@ Weaknesses
   1, 2, 3 and 8 of the large build (``tools/mutants.sh`` on tables of those rows). Whether
   every offset between the faults is reached depends on the doorbells' spacing on the
   register bus, which the test does not measure.
+- The directed cases of runs 3, 4 and 6 of the ordering model (``doc/ordering_model.rst``,
+  Directed cases) are not written as tests.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
   it, so that branch of its check is not exercised.
 - The shared client tests use a worst-wait bound of 64 clocks over the solo run at the memory
