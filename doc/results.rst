@@ -2,8 +2,10 @@
 Results
 =======
 
-Each figure names the make target that measured it. Targets are those of the requirements and
-are not changed by these results. Misses stand in ``doc/known_issues.rst``.
+Each figure names the make target that measured it and the commit whose RTL it was measured
+on. The RTL is the same from commit f743100 on, and "present" marks a figure measured there. A
+figure of an older commit was not measured again on later RTL. Targets are those of the
+requirements and are not changed by these results. Misses stand in ``doc/known_issues.rst``.
 
 Performance
 ===========
@@ -16,6 +18,7 @@ Performance
      - small build
      - target
      - measured by
+     - RTL
    * - fill, pixels per clock (four times quads retired). A 256x256 RGBA8 target, color
        stored and depth not, is covered three times, back to front, by 64-pixel triangles with
        depth LESS, textured bilinear from a 64x64 RGBA8 texture at one texel per pixel that the
@@ -26,27 +29,32 @@ Performance
      - 3.82
      - 7.2 and 3.6
      - ``make test`` (``fill_rate``)
+     - 3d0571c (large), 3e6dc0d (small)
    * - fill, covered pixels per clock, same scene and span
      - 5.82
      - 2.99
      - reported only
      - ``make test`` (``fill_rate``)
+     - 3d0571c (large), 3e6dc0d (small)
    * - tiles per context in every 64-grant window, weights 4:2:1:1 (3:1 small)
      - 32, 16, 8 and 8 in each of 53 windows
      - 48 and 16 in each of 60 windows
      - weight share within 5%
      - ``make test`` (``sched_fairness``)
+     - c844f62
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
      - 0.917 (125,310 and 136,618 clocks)
      - 0.912 (232,246 and 254,747 clocks)
      - 0.90
      - ``make test`` (``isolation``)
+     - 8f04ae7
    * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
        upper half of the fill scene
      - 0
      - 0
      - 0
      - ``make test`` (``handover_no_bubble``)
+     - 3e6dc0d
    * - preemption latency, from the doorbell's answer to the first priority quad on quad
        dispatch, worst and mean of 18 doorbells, upper half of the fill scene rendered twice
        as the victim, at 500 clocks of shader latency
@@ -54,18 +62,21 @@ Performance
      - 3,368 and 1,876 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
+     - present
    * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
        victim without a save area
      - 4,229 and 1,994 clocks
      - 3,979 and 2,167 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
+     - present
    * - preemption latency of two doorbells, victim of one tile of 14 layers without a save
        area, the second doorbell 1,000 clocks after the first priority pass's first quad
      - 1,034 and 987 clocks
      - 1,049 and 2,010 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restarted``)
+     - present
    * - preemption latency of two doorbells, victim of 2x2 tiles (2x1 on the small build) of 9
        layers with a save area, the first doorbell 600 clocks after its first quad and the
        second at its first restore read
@@ -73,23 +84,27 @@ Performance
      - 4,243 and 2,677 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restore``)
+     - present
    * - preemption latency, worst of 16 doorbells rung at victim tiles loading, rasterizing,
        draining, storing, restoring, restarted, and 300 clocks after another doorbell
      - 5,375 clocks
      - 8,569 clocks (two of 16 over the target, ``doc/known_issues.rst``)
      - 6,000 clocks
      - ``make test`` (``preempt_wait_sweep``)
+     - present
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
      - 15,061 and 11,421 clocks
      - 21,987 and 21,574 clocks
      - 6,000 clocks
      - ``make test`` (``isolation``)
+     - 8f04ae7
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
      - 1,677 clocks
      - 2,968 clocks
      - the preemption cost C of Preemption, 4,000 and 6,064 clocks
      - ``make test`` (``save_regulated``)
+     - 8f04ae7
    * - a restore's reads at 256 clocks of read latency, from its first read's address to its
        record's last beat, with the victim's own stream reads that returned meanwhile
      - 1,602 clocks, 320 beats of stream reads
@@ -97,17 +112,20 @@ Performance
      - the save or restore figure of Preemption plus 400 clocks of latency, 1,432 and 2,464
        clocks (missed), and that bound plus the stream's beats (met)
      - ``make test`` (``shared_restore_time``, ``shared_restore_bus``)
+     - a6804d9
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
        two victim tiles on the large build and one on the small
      - 3,019 and 47,134 clocks
      - 3,498 and 356,729 clocks
      - the bound of Preemption, 515,019 and 391,594 clocks
      - ``make test`` (``preempt_frequent``)
+     - 8f04ae7
    * - victim tiles stopped in RASTER before and after their PRIM_END in that run
      - 9 and 3
      - 14 and 3
      - at least one before
      - ``make test`` (``preempt_frequent``)
+     - 8f04ae7
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass
 alone against the mean of two passes beside context 1), in clocks. It was measured on the RTL
@@ -146,7 +164,8 @@ Regulators
 ==========
 
 Bytes per clock that a context received at its regulator rate with requests always waiting,
-over windows of 32,000, 16,000, 8,000 and 4,000 clocks (``make test``, ``regulator_rates``).
+over windows of 32,000, 16,000, 8,000 and 4,000 clocks (``make test``, ``regulator_rates``, on
+the RTL of commit 2d5dd12).
 The first row includes the initial 1,024-byte bucket.
 
 .. list-table::
@@ -170,13 +189,16 @@ The first row includes the initial 1,024-byte bucket.
 
 With the descriptors of context 0 cold at a 400-clock read latency, the worst texture return
 of context 1 in a 64x64 pass of four layers was 135 clocks against 135 alone on the large build
-and 127 against 125 on the small build (``make test``, ``isolation_tex_desc``). A 64x64 pass of context 1 took 2,793
+and 127 against 125 on the small build (``make test``, ``isolation_tex_desc``, commit
+ecc6695). A 64x64 pass of context 1 took 2,793
 clocks alone, 4,369 beside a slot of context 0 held in DRAIN and 4,355 beside context 0's
 store held by its regulator on the large build (4,473, 6,527 and 6,526 on the small build;
-``make test``, ``isolation_mem_port``).
+``make test``, ``isolation_mem_port``, commit 13aaa0f).
 
 The texture isolation tests measure context 1's texture latency, mean and worst, without and
-beside a context that floods unit 0 (``make test``):
+beside a context that floods unit 0 (``make test``). The figures of ``isolation_tex_port``,
+``isolation_tex_fills`` and ``isolation_tex_age`` are of the RTL of commit e2d7221, and those
+of ``isolation_tex_lines`` and ``isolation_tex_aniso`` of commit ca0b35e:
 
 .. list-table::
    :header-rows: 1
@@ -206,11 +228,12 @@ Beside a context whose lookups allocate nothing, because its miss share of one e
 a line read of 4,000 clocks, a context that offers a trilinear request on warm lines of its own
 ways every clock kept all 4,000 requests it was served alone in 4,000 clocks, and at one
 request every other clock all 2,000, on both builds (``make test``, ``mutants_tex_blocked``
-and ``mutants_tex_blocked_half``).
+and ``mutants_tex_blocked_half``, commit 9b6e47c).
 
 The shared client tests (``make test``, ``shared_*``) flood one client of the texture units or
 the memory port from a regulated context and time context 0 there, alone and beside it (mean
-and worst clocks, or the throughput ratio):
+and worst clocks, or the throughput ratio). The figures of ``shared_slot_stream`` and
+``shared_prepare_loads`` are of the RTL of commit cc61fb0, and the others of commit ca0b35e:
 
 .. list-table::
    :header-rows: 1
@@ -260,7 +283,7 @@ A victim regulated to 4 bytes per clock and stopped with 64 texture requests ope
 reads at the memory port during its drain and save on the large build, the longest waiting
 142 clocks, and 691 on the small build, the longest waiting 7 clocks. Its first request after
 the save waited 15,632 clocks for 61,772 bytes of debt (12,566 clocks for 49,736 bytes on the
-small build; ``make test``, ``drain_regulated``).
+small build; ``make test``, ``drain_regulated``, commit 3d0571c).
 
 Verification
 ============
@@ -286,15 +309,17 @@ Verification
        retirement after it at step 12; every proved property also runs as a concurrent
        assertion in the simulations, and each fired on a copy of the RTL with its fault planted
      - ``make formal`` (about 3 minutes in ``.ci/run`` on 8 cores: 29 s and 107 s for the
-       ordering proof's two tasks, 21 s and 4 s for the miss tracker's)
+       ordering proof's two tasks, 21 s and 4 s for the miss tracker's, on the RTL of commit
+       66c9ce9)
    * - hardware reset in mid-traffic
      - both rounds of quads in flight, texture misses outstanding and a write burst half sent
        reached that state on both builds (reset in clocks 1,917 and 10,573 on the large build,
-       1,870 and 10,241 on the small), and the third round reset during a save
+       1,870 and 10,241 on the small, commit 94bd894), and the third round reset during a
+       save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 33 rows: 30 killed, m03 and m16 proved equivalent by yosys proofs (77 s and 14 s of
-       CPU), and m43 survived and is waived with its reason (``doc/known_issues.rst``). The m16
+     - 33 rows on the present RTL: 30 killed, m03 and m16 proved equivalent by yosys proofs
+       (77 s and 14 s of CPU on the RTL of commit fa2ff89), and m43 survived and is waived with its reason (``doc/known_issues.rst``). The m16
        proof fails when the reset value of ``s2_valid_q`` or the mux of m15 is changed instead,
        and the m03 proof fails with m04's fault. m33 is killed by the unit bench
        ``tb_chr_hiz``, m44 by ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept,
@@ -307,7 +332,8 @@ Verification
      - ``.ci/run``, ``make test``
    * - line and branch coverage
      - the twelve runs of ``dv/cov/runs.list`` (eleven of the small build and the small
-       build's ``tb_chr_tile_buf``): lines 94.9%, branches 93.8% and 62 of 62 cover points,
+       build's ``tb_chr_tile_buf``) on the present RTL: lines 94.9%, branches 93.8% and 62 of
+       62 cover points,
        against 90% and every point, in 937 s of builds and 507 s of runs. Only the small
        build is run, and the large build elaborates no further line, branch or point
        (Coverage below)
@@ -401,12 +427,12 @@ runs on the RTL of commit 69d5ce2, and every run passed. It was not run again.
 
 Only the small build is run. ``make coverage-unmeasured`` runs Verilator on both builds and
 found no line, branch or cover point of ``rtl/`` that the large build elaborates and the small
-build does not. Both declare the same 4,448 lines and 1,949 branches (exclusions taken out).
-The large build declares 17,822 points against 17,076, because it holds more instances of the
-same code (a second lane, a second texture unit, contexts 2 and 3). Counts are merged per
-source line over instances, so those instances, and the large build's parameter values
-(256-bit AXI, 16x anisotropy), are not measured. The target took 205 s of CPU and peaked at
-3.8 GB.
+build does not (commit 0aab060). Both declare the same 4,448 lines and 1,949 branches
+(exclusions taken out). The large build declares 17,822 points against 17,076, because it holds
+more instances of the same code (a second lane, a second texture unit, contexts 2 and 3).
+Counts are merged per source line over instances, so those instances, and the large build's
+parameter values (256-bit AXI, 16x anisotropy), are not measured. On the RTL of commit 0aab060
+the target took 205 s of CPU and peaked at 3.8 GB.
 
 The cost of ``make coverage`` in CPU seconds (user and system) and peak memory was taken per
 step on the RTL of commit bcd908c, from the ``build-<model>.time`` and run ``.time`` files of
