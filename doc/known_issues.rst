@@ -49,10 +49,10 @@ Missed targets
   ``preempt_latency``, ``preempt_restart``, ``preempt_wait_restarted`` and
   ``preempt_wait_restore`` meet it on both builds (``make test``, figures in Results), and
   ``preempt_wait_sweep`` on the large build but not on the small (Failing tests).
-- Isolation passes by a small margin: 0.917 on the large build and 0.912 on the small against
-  0.90 (``make test``, ``isolation``). Most of the small build's loss is the time before
-  context 0's first tile enters RASTER while context 1 holds both slots, by the split of the
-  loss in Results (Performance), which was measured on older RTL.
+- Isolation passes its 0.90 by a small margin on both builds (``make test``, ``isolation``,
+  figures in Results, Performance). Most of the small build's loss is the time before context
+  0's first tile enters RASTER while context 1 holds both slots, by the split of the loss in
+  the same section.
 - Design review finding T3 is not fixed. Each slot has its own preparation engine, but a
   regulated context's tile enters RASTER before its stream is in and holds the feed, and
   ``shared_prepare_loads`` and ``shared_slot_stream`` fail (Failing tests). Feeding a slot
@@ -87,61 +87,64 @@ Missed targets
   much from a context holding one protected tile at a time was not traced.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
   directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
-  runs took 989 s of CPU together, two at a time on the shared machine.
+  runs took 989 s of CPU together, two at a time on the shared machine, on the RTL of commit
+  ae64bc4.
 
-  - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim
-    loads at 4 bytes per clock, and after one save its restore and its dropped tile hold both
-    slots, both protected, loading from a debt of about 25 KB. The scheduler holds one
-    protected tile of a context's oldest pass at a time, holds a restore back while another
-    tile of its context is past PREPARE, and suspends a victim tile in place that cannot be
-    stopped (Preemption), but the restores load at the victim's token rate. The second
-    priority pass offers its first quad up to 16,114 clocks after its doorbell in ``review4_regulated_protect`` and 16,067 in
-    ``review4_regulated_store`` on the large build, and 14,771 and 14,246 on the small,
-    against 6,000.
+  - R4-4: ``review4_regulated_protect`` and ``review4_regulated_store`` fail. The victim loads
+    at 4 bytes per clock, and after one save its restore and its dropped tile hold both slots,
+    both protected, loading from a debt of about 25 KB. The scheduler holds one protected tile
+    of a context's oldest pass at a time, holds a restore back while another tile of its
+    context is past PREPARE, and suspends a victim tile in place that cannot be stopped
+    (Preemption), but the restores load at the victim's token rate. On the RTL of commit
+    8f04ae7, not measured again, the second priority pass offered its first quad up to 16,114
+    clocks after its doorbell in ``review4_regulated_protect`` and 16,067 in
+    ``review4_regulated_store`` on the large build, and 14,771 and 14,246 on the small, against
+    6,000.
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
-    per clock from its first load read on, and a doorbell drops its first two tiles in
-    PREPARE. The priority tile takes a slot but is still in PREPARE, with no quad offered,
-    24,000 clocks after the doorbell, when the test lifts the victim's regulator. Whether it waits at tile fetch for
-    the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
-    ``review4_regulated_protect`` the doorbell after a save found both victim slots
-    protected, so R4-2 does not arise there.
-  - R4-11: ``review4_takeback_cut`` and ``preempt_late_stop`` fail on both builds. The
-    pulse that takes back a waiting next tile reaches the rasterizer too, so it stops the
-    tile in RASTER of that slot, whose PRIM_END has been sent and which has that next tile.
-    In ``review4_takeback_cut`` 4 such stops came on each build, and 4 of them on the large
-    build and 3 on the small ended in a cut (the fourth tile had nothing left). In
+    per clock from its first load read on, and a doorbell drops its first two tiles in PREPARE.
+    The priority tile takes a slot but is still in PREPARE, with no quad offered, 24,000 clocks
+    after the doorbell, when the test lifts the victim's regulator. Whether it waits at tile
+    fetch for the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
+    ``review4_regulated_protect`` the doorbell after a save found both victim slots protected,
+    so R4-2 does not arise there.
+  - R4-11: ``review4_takeback_cut`` and ``preempt_late_stop`` fail on both builds. The pulse
+    that takes back a waiting next tile reaches the rasterizer too, so it stops the tile in
+    RASTER of that slot, whose PRIM_END has been sent and which has that next tile. In
+    ``review4_takeback_cut`` 4 such stops came on each build, and 4 of them on the large build
+    and 3 on the small ended in a cut (the fourth tile had nothing left). In
     ``preempt_late_stop`` one came on each build. The cut tiles were saved or restarted, and
-    the images match the model. Both tests check the rule of Preemption at every stop of a
-    victim tile after its PRIM_END (no next tile, no tile of its context waiting to be
-    granted again), and that a priority tile is never sent to a slot whose tile the rule
-    leaves stoppable. Neither requires a take-back beside a tile in RASTER, since a
-    take-back, like a move, needs its slot in DRAIN or STORE or stopped already
-    (Cheonan-RBE interface, chr_ctx_sched). ``preempt_late_stop`` also requires that its
-    doorbells found both cases, a tile with its next tile waiting and a tile without one.
-    The stop counts above were measured on the RTL before suspension in place (commit
-    0793d95) and not measured again. Both tests check a stricter rule than Preemption
-    states: they take a stop after PRIM_END as wrong when the tile has any next tile or its
-    context owes a tile, where Preemption allows the stop while the tile has no protected or
-    priority next tile. A fail of either is therefore not a finding against the RTL until the
-    tests check the rule of Preemption.
-  - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its
-    doorbells come at any victim tile whose PRIM_END has been sent, nearly always beside a
-    next tile, so the rule does not call for a stop there. On the present RTL its stops after
-    PRIM_END (1 on the large build, 5 on the small) were all of tiles with a next tile or
-    with a tile of their context owed, which breaks the stricter rule above. The test passes,
-    and only ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a stop.
-  - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every
-    pixel with 16 probes on two levels, and the priority passes offered their first quads
-    13,666 and 12,672 clocks after their doorbells, against 6,000. The stopped tiles had no
-    triangle left, so nothing was saved, and the wait was their drain of textured quads and
-    their stores. The small build, with 4 probes, met the target (5,260 and 4,370 clocks).
+    the images match the model. Both tests check a rule at every stop of a victim tile after
+    its PRIM_END (no next tile, no tile of its context waiting to be granted again), and that a
+    priority tile is never sent to a slot whose tile the rule leaves stoppable. Neither
+    requires a take-back beside a tile in RASTER, since a take-back, like a move, needs its
+    slot in DRAIN or STORE or stopped already (Cheonan-RBE interface, chr_ctx_sched).
+    ``preempt_late_stop`` also requires that its doorbells found both cases, a tile with its
+    next tile waiting and a tile without one. The stop counts above were measured on the RTL of
+    commit 09c28f9, before suspension in place, and not measured again. The rule the tests
+    check is stricter than Preemption: they take a stop after PRIM_END as wrong when the tile
+    has any next tile or its context owes a tile, where Preemption allows the stop while the
+    tile has no protected or priority next tile. A fail of either is therefore not a finding
+    against the RTL until the tests check the rule of Preemption.
+  - ``preempt_restart`` counts its stops after PRIM_END and does not require one. Its doorbells
+    come at any victim tile whose PRIM_END has been sent, nearly always beside a next tile, so
+    the rule does not call for a stop there. On the RTL of commit 09c28f9, not measured again,
+    its stops after PRIM_END (1 on the large build, 5 on the small) were all of tiles with a
+    next tile or with a tile of their context owed, which breaks the stricter rule above. The
+    test passes, and only ``preempt_late_stop`` and ``review4_takeback_cut`` fail on such a
+    stop.
+  - R4-7: ``review4_texture_drain`` fails on the large build. The victim textures every pixel
+    with 16 probes on two levels, and the priority passes offered their first quads 13,666 and
+    12,672 clocks after their doorbells, against 6,000. The stopped tiles had no triangle left,
+    so nothing was saved, and the wait was their drain of textured quads and their stores. The
+    small build, with 4 probes, met the target (5,260 and 4,370 clocks). These figures are of
+    the RTL of commit 5dee0dd and were not measured again.
   - R4-5, R4-6 and R4-8 pass their tests (``review4_restore_starve``, ``review4_halt_loads``,
     ``review4_halt_fetch``, ``review4_restore_rate``), and R4-6 does not occur in the RTL, which
     holds a halted slot's release until its reads are back (``doc/design_review.rst``).
-  - R4-1 and R4-3 do not apply to the RTL (``doc/design_review.rst``). R4-9 and R4-10 have no test, because the specification
-    gives no expected value: its token rule and its window bound disagree for a window that
-    starts in debt (R4-9), and the preemption target is not stated for a priority context
-    whose bucket is empty (R4-10).
+  - R4-1 and R4-3 do not apply to the RTL (``doc/design_review.rst``). R4-9 and R4-10 have no
+    test, because the specification gives no expected value: its token rule and its window
+    bound disagree for a window that starts in debt (R4-9), and the preemption target is not
+    stated for a priority context whose bucket is empty (R4-10).
 
 Failing tests
 =============
@@ -151,30 +154,30 @@ does not fail on them.
 
 - ``texture_fmt_two_contexts`` on both builds: the two contexts' texture requests did not
   overlap. Whether they overlap depends on which context's pass is ready first and on how long
-  the other's first tile waits in PREPARE, and so on the random draws of the models as well
-  as on the scene. On the large build the test passed at seeds 1, 2 and 3 of seeds 1 to 6 on
-  the testbench before commit 76ade8f, which changed only those draws, and at seed 5 alone on
-  the testbench of commit b222162. Neither was measured again. The specification does not
-  require the contexts' texture work to overlap, and the test's scene does not force it.
+  the other's first tile waits in PREPARE, and so on the random draws of the models as well as
+  on the scene. On the large build the test passed at seeds 1, 2 and 3 of seeds 1 to 6 on the
+  testbench before commit 76ade8f, which changed only those draws, and at seed 5 alone on the
+  testbench of commit b222162. Neither was measured again. The specification does not require
+  the contexts' texture work to overlap, and the test's scene does not force it.
 
-- ``shared_tex_lines`` on both builds. Context 0's texture misses take a mean of 324.6 clocks
-  (worst 520) beside a context regulated to 1 byte per clock, against 110.0 alone (330.6 and
-  526 against 112.0 on the small build). Both contexts keep MISS_SHARE at its reset value of
-  64 and all their misses fall in one cache bank, so the regulated context can hold that
-  bank's 16 entries. With MISS_SHARE 32 each the test met its bounds in a trial run. Whether
-  isolation of the miss entries is owed without partitioned miss shares is not stated.
-- ``shared_prepare_loads`` on both builds: context 1 prepared no tile beside context 0 and
-  its pass 2 did not end within the test's limit (43,660 clocks on the large build), with
-  both slots in PREPARE. It passed on both builds with a feed of a slot only once tile fetch
-  held its stream, which the RTL does not have (T3, above).
+- ``shared_tex_lines`` on both builds. Context 0's texture misses beside a context regulated to
+  1 byte per clock take about three times as long as alone (Results, Regulators). Both contexts
+  keep MISS_SHARE at its reset value of 64 and all their misses fall in one cache bank, so the
+  regulated context can hold that bank's 16 entries. With MISS_SHARE 32 each the test met its
+  bounds in a trial run. Whether isolation of the miss entries is owed without partitioned miss
+  shares is not stated.
+- ``shared_prepare_loads`` on both builds: context 1 prepared no tile beside context 0 and its
+  pass 2 did not end within the test's limit (43,660 clocks on the large build, on the RTL of
+  commit cc61fb0), with both slots in PREPARE. It passed on both builds with a feed of a slot
+  only once tile fetch held its stream, which the RTL does not have (T3, above).
 - ``shared_slot_stream`` on both builds: design review finding T3 (above). Besides its
   throughput, the test requires that context 1 never issues a burst without tokens and that
   its QUAD_COUNT matches the model exactly, so neither a stop of context 1's tile nor an
   exempt store can make it pass.
 - ``shared_port_fetch`` on both builds. Context 1 has no save area, so its fed tiles are
   stopped and restarted, and their table and stream are read again. Context 0 waits longer
-  at tile fetch beside it, with a mean of 130.2 against 93.0 clocks on the large build and of
-  208.8 against 144.3 (worst 346 against 257) on the small. The test takes context 1's
+  at tile fetch beside it (Results, Regulators), and on the small build its worst wait was
+  346 clocks against 257 alone (RTL of commit ca0b35e). The test takes context 1's
   QUAD_COUNT and TEXEL_COUNT up to twice the model's, as Preemption allows for restarted
   tiles, and those checks pass.
 
@@ -192,14 +195,13 @@ does not fail on them.
   1,255 to 5,419 clocks, and the large build met the target in all 16 (worst 5,375). Images,
   counters and pass ends match the model, and no victim tile was restarted twice.
 
-- ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency took
-  1,602 clocks on the large build and 3,332 on the small (``make test``), against the save or
-  restore figure of Preemption plus 400 clocks of latency (1,432 and 2,464). Tile fetch reads
-  the restored tile's stream at the same time, and reads of one context return in order on its
-  AXI ID, so 320 beats of those reads (1,024 on the small build) came back among the restore's.
-  Counting them, the bus returned a beat every clock after the first read's latency, and
-  ``shared_restore_bus``, which adds them to the bound, passes. The figure of Preemption does
-  not allow for the stream.
+- ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency take
+  longer than the save or restore figure of Preemption plus 400 clocks of latency (``make
+  test``, figures in Results, Performance). Tile fetch reads the restored tile's stream at the
+  same time, and reads of one context return in order on its AXI ID, so the stream's beats
+  come back among the restore's. Counting them, the bus returned a beat every clock after the
+  first read's latency, and ``shared_restore_bus``, which adds them to the bound, passes. The
+  figure of Preemption does not allow for the stream.
 
 CI time
 =======
@@ -326,21 +328,18 @@ Weaknesses
   exempt input forced low the run still met it, and only its check of each exempt read's
   wait at the port failed. That check is the one that catches a held drain.
 - ``save_regulated`` bounds only the drain and the save against the preemption cost. On the
-  small build they took 3,831 clocks, and a restore at the full rate adds 2,064 clocks. The
-  restore and the waiting are not measured.
+  small build they took 3,831 clocks on the RTL of commit ca0b35e, not measured again, and a
+  restore at the full rate adds 2,064 clocks. The restore and the waiting are not measured.
 - A restart throws away the first attempt's work and repeats its reads. The restarted tile is
   protected until its ``raster_done``, which prevents a livelock under frequent doorbells but
   can hold a priority tile back for a whole tile of a slow context. Any test that checks
   QUAD_COUNT or TEXEL_COUNT exactly for a context without a save area beside a priority
   context will disagree, as Preemption allows.
 - A next tile that moves to the other slot reads its table entry and stream again. A next
-  tile granted to a non-priority context before a priority doorbell is still taken back.
-- A tile without priority waits in PREPARE until tile fetch holds its stream, 120 records of
-  a longer one, and holds its slot meanwhile. A tile that is protected after a drop, a save or
-  a restart cannot be dropped while it waits. A stream longer than 120 records can still hold
-  the feed at its context's token rate once it is fed.
-- Tile fetch keeps one dropped job's stream reads apart per slot. A second drop of the slot
-  while they are in flight makes its next job wait for them, at their context's token rate.
+  tile granted to a non-priority context before a priority doorbell is taken back.
+- Tile fetch signals no drop to the memory port. A dropped job closes only once its stream
+  reads are back, and the slot takes no next job before that, so those reads can hold the
+  slot's next job (R4-2).
 - Tile fetch reads table entries in grant order, so a job whose table line waits for its
   context's tokens delays the entry of the next job of another context. Letting a later job
   pass such a job gave ``isolation`` 0.963 on the large build against 0.918 without it, on
@@ -355,10 +354,10 @@ Weaknesses
   the test cannot tell such a legal shift from a wrong grant.
 - The scheduler holds each open pass once, in a record of three passes per context, because a
   context's waiting tiles and its tile iterator can belong to three different open passes. It
-  has 8,998 registers, and its waiting-tile store holds three tiles per context. Pass sequence
-  numbers count modulo 3, and a tile in STORE can carry the number of an ended pass that a
-  younger pass reuses. That tile is never compared again, which a comment states and no
-  assertion checks.
+  had 8,998 registers in unit synthesis on the RTL of commit ca0b35e, and its waiting-tile
+  store holds three tiles per context. Pass sequence numbers count modulo 3, and a tile in
+  STORE can carry the number of an ended pass that a younger pass reuses. That tile is never
+  compared again, which a comment states and no assertion checks.
 - The memory port reserves a 4 KiB response buffer per read client (the tile buffer's loads
   256 beats more) and a 4 KiB write buffer per write client and context, and the tile buffer
   has one store engine per bank. Both are a large share of the block's area. By the RAM table
@@ -380,11 +379,12 @@ Weaknesses
   context's misses can fill a bank. Isolation of the miss entries needs shares in multiples of
   4 that add up to 64 or less. The descriptor client's room check is never exercised at the
   top, because each context has at most one descriptor read outstanding.
-- Unit synthesis gives every pin between units 300 ps, so a path that spends most of the
-  clock on both sides of a boundary is seen only in whole-block synthesis. The scheduler's
+- Unit synthesis gives every pin between units 300 ps, so a path that spends most of the clock
+  on both sides of a boundary is seen only in whole-block synthesis. The scheduler's
   ``prep_drop_o`` comes from about 1.2 ns of logic (+1,033.8 ps at the port in ``make
-  synth-unit UNIT=chr_ctx_sched BUILD=small``), and the tile buffer's preparation engines
-  use it in the clock it arrives, to stop their reads, writes and done.
+  synth-unit UNIT=chr_ctx_sched BUILD=small`` on the RTL of commit 7617cb7, not measured
+  again), and the tile buffer's preparation engines use it in the clock it arrives, to stop
+  their reads, writes and done.
 - Unit synthesis results move by a few hundred ps between runs of nearly the same RTL,
   because the synthesis tool spends spare time on area, so small margins are not a guarantee.
   The FP16 filter's texel weight product moved from -51.3 ps to +340.9 ps on the large build
@@ -417,16 +417,17 @@ Weaknesses
   would pass both.
 - ``mutants_hiz_fold`` pairs the quads of the two lanes in one block only while the lanes run
   in step, so it sets the shader model's dispatch ready to 100%. It killed m42 at seeds 1, 2,
-  3, 5 and 7 of the large build (``tools/mutants.sh`` on a table of those rows). The small
-  build has one lane, so there it checks the bounds without that pairing, and m42 was not run
-  against it.
+  3, 5 and 7 of the large build on the RTL of commit 7a3dde7 (``tools/mutants.sh`` on a table
+  of those rows). The small build has one lane, so there it checks the bounds without that
+  pairing, and m42 was not run against it.
 - ``closure_fault_pairs`` kills m29 only at some seeds (2 to 7, not 1 and 8), because that
   fault loses a context's fault record only where another context's fault is held in the same
-  clocks, and the test draws its doorbell order at random. ``mutants_fault_pairs`` rings the doorbells in context order and steps the read
-  latency over 24 values for each of the two ways to share the causes, and killed m29 at seeds
-  1, 2, 3 and 8 of the large build (``tools/mutants.sh`` on tables of those rows). Whether
-  every offset between the faults is reached depends on the doorbells' spacing on the
-  register bus, which the test does not measure.
+  clocks, and the test draws its doorbell order at random. ``mutants_fault_pairs`` rings the
+  doorbells in context order and steps the read latency over 24 values for each of the two ways
+  to share the causes, and killed m29 at seeds 1, 2, 3 and 8 of the large build on the RTL of
+  commit e4c69e1 (``tools/mutants.sh`` on tables of those rows). Whether every offset between
+  the faults is reached depends on the doorbells' spacing on the register bus, which the test
+  does not measure.
 - The directed cases of runs 3, 4 and 6 of the ordering model (``doc/ordering_model.rst``,
   Directed cases) are not written as tests.
 - ``preempt_drop_prepare`` never saw a load request offered before a drop and accepted after
@@ -451,17 +452,16 @@ Weaknesses
 - In ``dv/tb/chr_test_list.svh`` the review4 test names are read into the list of all test
   names and then overwritten, so ``+test=all`` and ``+test=review4*`` select none of the
   review4 tests. A run by exact name is not affected.
-- Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step
-  in which a clock edge resumed the process, where the language keeps the last. A bench that
+- Verilator 5.052 keeps the first of two nonblocking writes to one variable in the time step in
+  which a clock edge resumed the process, where the language keeps the last. A bench that
   clears a valid after a clock and sets it again for the next transfer loses that transfer in
-  Verilator only. ``tb_chr_tile_buf`` and ``tb_chr_rop`` write each valid once a clock to
-  avoid it. The other unit benches were not searched for the
-  pattern.
+  Verilator only. ``tb_chr_tile_buf`` and ``tb_chr_rop`` write each valid once a clock to avoid
+  it. The other unit benches were not searched for the pattern.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
-  half as late as that. Hold repair pads them, and 42,361 of chr_zs's 109,251 cells and 88,341
-  of chr_order's 346,516 are hold buffers (``make pnr-unit``). A timing mode per corner would
-  give each corner its own latency.
+  half as late as that. Hold repair pads them: 42,361 of chr_zs's 109,251 cells are hold
+  buffers, and hold repair added 102,639 of chr_order's 363,499 (``make pnr-unit``, Layout of
+  ``doc/results.rst``). A timing mode per corner would give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
 - A unit's pins that are block ports are laid out with the whole 1,510 ps that the block's
   constraints leave inside the block (``doc/results.rst``). The top's wire from the block's pin
@@ -473,7 +473,6 @@ Weaknesses
 - RAMs of type fakeregfile_128x64 are routed against a copy of the platform's abstract whose M4
   supply straps keep 0.072 um from the signal pins (``doc/results.rst``). The platform's own
   abstract breaks that rule at its pins, so a RAM built to it would need the same change.
-  The fast corner's hold margins are thin (9.6 ps on chr_mem_port, 10.5 ps on chr_hiz).
 - ``tools/mutants.sh`` copies ``rtl/`` for each row but compiles the testbench as it stands,
   so editing the testbench during ``make mutants`` changes what runs.
 - Mutant m43, which puts m22's subtract on the count of a lookup's allocations in the split
