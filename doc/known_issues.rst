@@ -8,18 +8,17 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build was last synthesized whole on the RTL of commit 70b77cd (``make
-  synth``), where it missed 2.6 ns at the ASAP7 slow corner by 42.6 ps (total negative slack
-  74.3 ps over 2 endpoints) in the tile buffer, from the store data into the resolve's partial
-  sum (``doc/results.rst``). The same path had -85.0 ps on the RTL of commit ff3f450 and
-  +50.1 ps in an earlier run, with no change to it, which is within the run-to-run spread of
-  the synthesis tool. The
-  resolve's stages have been rebalanced at the same latency since that run, and in unit
-  synthesis (``make synth-unit UNIT=chr_tile_buf``) the stage from the store data has
-  +645.0 ps and no resolve stage has less than +599.1 ps. The whole large build has not been
-  synthesized on the present RTL, because a run needs about 11 GB, so its clock is not
-  measured there. The small build met the clock by 61.8 ps on the RTL of commit fb0a324
-  (``make synth``, small build) and has not been synthesized whole since.
+- Clock: the large build missed 2.6 ns at the ASAP7 slow corner by 42.6 ps in its last
+  whole-block run, on the RTL of commit 70b77cd (``make synth``, Synthesis in
+  ``doc/results.rst``), in the tile buffer, from the store data into the resolve's partial sum.
+  The same path had -85.0 ps on the RTL of commit ff3f450 and +50.1 ps in an earlier run, with
+  no change to it, which is within the run-to-run spread of the synthesis tool. The resolve's
+  stages have been rebalanced at the same latency since that run, and in unit synthesis
+  (``make synth-unit UNIT=chr_tile_buf``) the stage from the store data has +645.0 ps and no
+  resolve stage has less than +599.1 ps. The whole large build has not been synthesized on
+  the present RTL, because a run needs about 11 GB, so its clock is not measured there. The
+  small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
+  since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
   parts (``doc/results.rst``). All 14 units meet setup and hold at both corners with no router
   DRC fault, no unrouted net and a proof of equivalence in their last layout (``make
