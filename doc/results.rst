@@ -651,8 +651,7 @@ ports (``make synth-unit UNIT=<module>``, ``BUILD=small`` for the small build,
      - 
      - 38,070 cells, 8,998 registers
 
-The synthesis tool spends spare time on area, so every path lands near zero, and the same
-logic was seen to move by up to about 200 ps between runs.
+The spread of unit synthesis between runs is given in ``doc/known_issues.rst``.
 
 Each row is the unit's last unit synthesis. chr_ctx_sched, chr_mem_port and chr_tile_fetch
 have changed since their rows were taken and have not been synthesized again. chr_setup,
