@@ -425,14 +425,13 @@ The target is set on the whole RTL, and the units below 90% are listed in
 ``make coverage-points`` gave lines at 95.1% and branches at 93.5% over its 22 small build
 runs on the RTL of commit 69d5ce2, and every run passed. It was not run again.
 
-Only the small build is run. ``make coverage-unmeasured`` runs Verilator on both builds and
-found no line, branch or cover point of ``rtl/`` that the large build elaborates and the small
-build does not (commit 0aab060). Both declare the same 4,448 lines and 1,949 branches
-(exclusions taken out). The large build declares 17,822 points against 17,076, because it holds
-more instances of the same code (a second lane, a second texture unit, contexts 2 and 3).
-Counts are merged per source line over instances, so those instances, and the large build's
-parameter values (256-bit AXI, 16x anisotropy), are not measured. On the RTL of commit 0aab060
-the target took 205 s of CPU and peaked at 3.8 GB.
+``make coverage-unmeasured`` runs Verilator on both builds and found no line, branch or cover
+point of ``rtl/`` that the large build elaborates and the small build does not, on the RTL of
+commit 0aab060. Both declare the same 4,448 lines and 1,949 branches (exclusions taken out).
+The large build declares 17,822 points against 17,076, because it holds more instances of the
+same code (a second lane, a second texture unit, contexts 2 and 3). Counts are merged per
+source line over instances, and what this leaves unmeasured is given in
+``doc/known_issues.rst``. The target took 205 s of CPU and peaked at 3.8 GB.
 
 The cost of ``make coverage`` in CPU seconds (user and system) and peak memory was taken per
 step on the RTL of commit bcd908c, from the ``build-<model>.time`` and run ``.time`` files of
