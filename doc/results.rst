@@ -344,6 +344,7 @@ Verification
        and 235 s of CPU, and were not run on later RTL. The simulator's first process peaked at 6.6 GB, and with its compile
        process beside it the run held at least 11.7 GB. With the netlists of all 14 units from
        unit synthesis inside the RTL of the top, the same tests pass in 140 s and 147 s of CPU
+       on the RTL of commit 940ead3
      - ``make synth``, ``make gate``; ``make gate GATE_UNITS="<the 14 units>"`` after
        ``make synth-unit`` of each
    * - gate level, small build
