@@ -80,8 +80,8 @@ Missed targets
   on the large build too. Built with Verilator's ``--unroll-stmts 64`` the large bench
   failed at its first restore (a color word of the restored bank differed), so that option is
   not used. The cause was not found.
-- ``preempt_frequent`` passes with little margin on the small build, where the priority
-  passes hold both slots for most of the run: its one-tile victim takes 91% of the bound of
+- ``preempt_frequent`` passes with little margin on the small build, where the priority passes
+  hold both slots for most of the run, and its one-tile victim takes 91% of the bound of
   Preemption (Results, Performance). How much of that comes from suspension in place and how
   much from a context holding one protected tile at a time was not traced.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
@@ -120,7 +120,7 @@ Missed targets
     ``preempt_late_stop`` also requires that its doorbells found both cases, a tile with its
     next tile waiting and a tile without one. The stop counts above were measured on the RTL of
     commit 09c28f9, before suspension in place, and not measured again. The rule the tests
-    check is stricter than Preemption: they take a stop after PRIM_END as wrong when the tile
+    check is stricter than Preemption. They take a stop after PRIM_END as wrong when the tile
     has any next tile or its context owes a tile, where Preemption allows the stop while the
     tile has no protected or priority next tile. A fail of either is therefore not a finding
     against the RTL until the tests check the rule of Preemption.
@@ -458,9 +458,9 @@ Weaknesses
   it. The other unit benches were not searched for the pattern.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
-  half as late as that. Hold repair pads them: 42,361 of chr_zs's 109,251 cells are hold
-  buffers, and hold repair added 102,639 of chr_order's 363,499 (``make pnr-unit``, Layout of
-  ``doc/results.rst``). A timing mode per corner would give each corner its own latency.
+  half as late as that. Hold repair pads them, so that 42,361 of chr_zs's 109,251 cells are
+  hold buffers, and hold repair added 102,639 of chr_order's 363,499 (``make pnr-unit``, Layout
+  of ``doc/results.rst``). A timing mode per corner would give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
 - A unit's pins that are block ports are laid out with the whole 1,510 ps that the block's
   constraints leave inside the block (``doc/results.rst``). The top's wire from the block's pin
