@@ -49,9 +49,9 @@ Missed targets
   ``preempt_wait_restore`` meet it on both builds (``make test``, figures in Results), and
   ``preempt_wait_sweep`` on the large build but not on the small (Failing tests).
 - Isolation passes its 0.90 by a small margin on both builds (``make test``, ``isolation``,
-  figures in Results, Performance). Most of the small build's loss is the time before context
-  0's first tile enters RASTER while context 1 holds both slots, by the split of the loss in
-  the same section.
+  figures in Results, Performance). By the split of the loss in the same section, which was
+  measured on older RTL, most of the small build's loss was the time before context 0's first
+  tile enters RASTER while context 1 holds both slots.
 - Design review finding T3 is not fixed. Each slot has its own preparation engine, but a
   regulated context's tile enters RASTER before its stream is in and holds the feed, and
   ``shared_prepare_loads`` and ``shared_slot_stream`` fail (Failing tests). Feeding a slot
@@ -75,11 +75,9 @@ Missed targets
   ``chr_regs``, ``chr_rop`` and ``chr_zs`` in lines, and ``chr_order``, ``chr_rop`` and
   ``chr_tex_unit`` in branches. ``chr_dispatch`` was at exactly 90.0% of its 10 branches. The
   figures are in Results (Coverage).
-- ``tb_chr_tile_buf`` prepares both slots together and hits ``both_done``, ``both_bounds``,
-  ``both_clears``, ``drop_pulse_waits`` and ``bound_held`` on the small build, and it passes
-  on the large build too. Built with Verilator's ``--unroll-stmts 64`` the large bench
-  failed at its first restore (a color word of the restored bank differed), so that option is
-  not used. The cause was not found.
+- Built with Verilator's ``--unroll-stmts 64``, the large build's ``tb_chr_tile_buf`` failed
+  at its first restore (a color word of the restored bank differed), so that option is not
+  used. The cause was not found.
 - ``preempt_frequent`` passes with little margin on the small build, where the priority passes
   hold both slots for most of the run, and its one-tile victim takes 91% of the bound of
   Preemption (Results, Performance). How much of that comes from suspension in place and how
@@ -102,10 +100,10 @@ Missed targets
   - R4-2: ``review4_drop_crawl`` fails on both builds. The victim is regulated to 1/256 byte
     per clock from its first load read on, and a doorbell drops its first two tiles in PREPARE.
     The priority tile takes a slot but is still in PREPARE, with no quad offered, 24,000 clocks
-    after the doorbell, when the test lifts the victim's regulator. Whether it waits at tile
-    fetch for the dropped jobs' reads, as R4-2 has it, is not seen at the scheduler's ports. In
-    ``review4_regulated_protect`` the doorbell after a save found both victim slots protected,
-    so R4-2 does not arise there.
+    after the doorbell, when the test lifts the victim's regulator (RTL of commit 5dee0dd, not
+    measured again). Whether it waits at tile fetch for the dropped jobs' reads, as R4-2 has
+    it, is not seen at the scheduler's ports. In ``review4_regulated_protect`` the doorbell
+    after a save found both victim slots protected, so R4-2 does not arise there.
   - R4-11: ``review4_takeback_cut`` and ``preempt_late_stop`` fail on both builds. The pulse
     that takes back a waiting next tile reaches the rasterizer too, so it stops the tile in
     RASTER of that slot, whose PRIM_END has been sent and which has that next tile. In
@@ -186,13 +184,13 @@ does not fail on them.
   R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
-- ``preempt_wait_sweep`` on the small build misses the same target in two of its 16
-  doorbells (``make test``). Its victim passes are of 2x1 tiles of 3 layers. The second
-  doorbell rung 300 clocks after the first one's answer waited 6,740 clocks with a save area
-  and 8,569 without. Both include the rest of the priority context's first pass, since a pass
-  waits for the previous pass of its context (Passes and tiles). The other 14 doorbells waited
-  1,255 to 5,419 clocks, and the large build met the target in all 16 (worst 5,375). Images,
-  counters and pass ends match the model, and no victim tile was restarted twice.
+- ``preempt_wait_sweep`` on the small build misses the same target in two of its 16 doorbells
+  (``make test``). Its victim passes are of 2x1 tiles of 3 layers. The second doorbell rung 300
+  clocks after the first one's answer waited 6,740 clocks with a save area and 8,569 without.
+  Both include the rest of the priority context's first pass, since a pass waits for the
+  previous pass of its context (Passes and tiles). The other 14 doorbells waited 1,255 to 5,419
+  clocks, and the large build met the target in all 16 (Results, Performance). Images, counters
+  and pass ends match the model, and no victim tile was restarted twice.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency take
   longer than the save or restore figure of Preemption plus 400 clocks of latency (``make
