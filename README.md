@@ -120,7 +120,7 @@ make tables      # regenerates the lookup tables
 `.ci/run` runs lint, elab, the proofs, coverage, the whole mutant table, and the tests. `make test`
 starts the runs listed in `dv/tests/tests.weights` first, heaviest first. The runs named in
 `dv/tests/tests.two_state` start the block in two states from a random state drawn from the
-seed, for about a third less CPU, and the others start from unknown values. The isolation run
+seed (`tools/README.rst`), and the others start from unknown values. The isolation run
 splits its loss into causes with `+iso_split` (`dv/tests/chr_iso_split_mon.sv`), and the
 shared client tests (`dv/tests/test_shared_iso.sv`) check each context's waits at the texture
 and memory-port clients beside a regulated one. The layout settings are `syn/config.mk` and
