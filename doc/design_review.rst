@@ -206,10 +206,10 @@ Second review
        preemption test. A protected tile ahead of a priority tile is suspended in place rather
        than kept running: ``preempt_wait_restarted`` (a restarted tile) and
        ``preempt_wait_restore`` (a restore and a dropped tile of one victim) hold the priority
-       tile's first quad to the 6,000-clock target, ``preempt_protected_slots`` holds it with a
-       restarted tile in RASTER and its dropped tile in PREPARE, and ``preempt_restart``,
-       ``preempt_late_stop``, ``preempt_wait_sweep`` and ``preempt_protected_slots`` check
-       that no victim tile is restarted twice.
+       tile's first quad to the 6,000-clock target, ``preempt_protected_slots`` holds it at a
+       restarted tile whose context's dropped tile waits to be granted again, and
+       ``preempt_restart``, ``preempt_late_stop``, ``preempt_wait_sweep`` and
+       ``preempt_protected_slots`` check that no victim tile is restarted twice.
    * - S6
      - A context out of miss entries stops the single tag stage, and hits of the cluster
        context behind it wait. A request waiting for tokens likewise holds its client's

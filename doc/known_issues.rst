@@ -192,15 +192,6 @@ does not fail on them.
   waits for the previous pass of its context (Passes and tiles). The other 14 doorbells waited
   1,255 to 5,419 clocks, and the large build met the target in all 16 (worst 5,375). Images,
   counters and pass ends match the model, and no victim tile was restarted twice.
-- ``preempt_protected_slots`` on both builds misses the same target at its second doorbells
-  (``make test``). The victim has no save area. Its first doorbell stops tile 0, which is
-  restarted, and drops tile 1, which is granted again to the other slot and waits protected
-  in PREPARE. The second doorbell, rung 100 or 3,000 clocks after the restarted tile's first
-  quad, finds both slots protected, and nothing is stopped or suspended. The priority tile is
-  granted the restarted tile's slot after that tile's store and offered its first quad
-  16,080 and 14,813 clocks after the doorbell on the large build and 21,809 and 18,435 on the
-  small. The first doorbells waited 879 to 1,049 clocks. Images, counters and pass ends match
-  the model, and no victim tile was restarted twice.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency took
   1,602 clocks on the large build and 3,332 on the small (``make test``), against the save or

@@ -79,6 +79,13 @@ Performance
      - 8,569 clocks (two of 16 over the target, ``doc/known_issues.rst``)
      - 6,000 clocks
      - ``make test`` (``preempt_wait_sweep``)
+   * - preemption latency of the second doorbell in two rounds, rung 100 and 3,000 clocks
+       after a restarted tile's first quad, victim of 2x2 tiles (2x1 on the small build) of 16
+       layers without a save area
+     - 1,292 and 878 clocks
+     - 1,044 and 891 clocks
+     - 6,000 clocks
+     - ``make test`` (``preempt_protected_slots``)
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
      - 15,061 and 11,421 clocks

@@ -165,7 +165,7 @@ Test groups
        a second doorbell 300 clocks after the first), with and without a save area, where no
        victim tile may be restarted twice, a second doorbell 100 and 3,000 clocks after the
        first quad of a restarted tile, while that tile rasterizes and the tile dropped beside
-       it waits in PREPARE, both protected (``preempt_protected_slots``), the victim faulting or
+       it waits to be granted again (``preempt_protected_slots``), the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older

@@ -60,10 +60,10 @@ end
 // PROTECTED SLOTS
 // Each round is one victim pass without a save area of 2x2 tiles (2x1 on the small build) of
 // 16 layers, with color and depth loaded or cleared at random, and two one-tile priority
-// passes. The first doorbell comes 600 clocks after the victim's first quad and restarts the
-// tile it stops. The second comes a round's delay after the restarted tile's first quad, while
-// that tile is protected in RASTER and the dropped tile, granted again, is protected in
-// PREPARE, so that neither slot can be preempted.
+// passes. The first doorbell comes 600 clocks after the victim's first quad, stops one tile,
+// which is restarted, and drops the other. The second comes a round's delay after the
+// restarted tile's first quad. If the dropped tile has taken the other slot by then, both
+// slots hold protected tiles and the priority tile waits for the restarted tile's store.
 localparam int unsigned ProtLayers = 16;
 localparam longint unsigned ProtRoundTimeout = 400_000;
 
@@ -167,7 +167,7 @@ task automatic preempt_protected_slots(output bit passed);
              i % 2 + 1, latencies[i]);
   end
   wait_finish(setup, shr_restart_bounds(setup.victim.result), latencies, 2 * delays.size());
-  note($sformatf("%0d of %0d rounds reached both slots protected, %0d discarding stores",
+  note($sformatf("%0d of %0d second doorbells found a restarted tile in RASTER, %0d discarding stores",
                  reached, delays.size(), pre_discards));
   check(pre_double_restarts == 0 && prot_third == 0,
         $sformatf("victim tiles restarted a second time: %0d discarding stores of a restarted tile, %0d third attempts on quad dispatch",
