@@ -206,7 +206,9 @@ Second review
        preemption test. A protected tile ahead of a priority tile is suspended in place rather
        than kept running: ``preempt_wait_restarted`` (a restarted tile) and
        ``preempt_wait_restore`` (a restore and a dropped tile of one victim) hold the priority
-       tile's first quad to the 6,000-clock target, and ``preempt_restart``,
+       tile's first quad to the 6,000-clock target, as ``preempt_protected_train`` does for
+       five doorbells beside a victim pass without a save area and five beside one with it,
+       at least one of them rung while a restarted tile draws again, and ``preempt_restart``,
        ``preempt_late_stop`` and ``preempt_wait_sweep`` check that no victim tile is
        restarted twice.
    * - S6

@@ -163,7 +163,10 @@ Test groups
        during a victim tile's restart or restore and for doorbells rung at each victim state
        seen on the ports (a tile loading, fed, draining, storing, restoring or restarted, and
        a second doorbell 300 clocks after the first), with and without a save area, where no
-       victim tile may be restarted twice, the victim faulting or
+       victim tile may be restarted twice, a train of five doorbells each 100 to 2,500 clocks
+       after the previous priority pass ended, beside a victim pass without a save area and
+       then one with it, where at least one doorbell must find a restarted tile in RASTER
+       whose quads are dispatched again, the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which both slots once stopped in PREPARE, the older

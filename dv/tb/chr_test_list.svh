@@ -21,6 +21,7 @@
 `include "test_review4.sv"
 `include "test_cover.sv"
 `include "test_preempt_wait.sv"
+`include "test_preempt_train.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -101,6 +102,7 @@ initial begin
     if (!review_found) run_review4_test(review_request, review_found, review_passed);
     if (!review_found) run_cover_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_wait_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_train_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -182,6 +184,8 @@ task automatic all_test_names(output string names[$]);
   cover_test_names(group);
   add_test_names(names, group);
   preempt_wait_test_names(group);
+  add_test_names(names, group);
+  preempt_train_test_names(group);
   add_test_names(names, group);
 endtask
 

@@ -305,17 +305,18 @@ task automatic pass_done_reset();
   end
 endtask
 
-// Waits for the count of a context's ended passes to reach count, then clears DONE.
+// Waits for the count of a context's ended passes to reach count, then clears DONE unless
+// clear is 0.
 task automatic pass_done_wait(input int unsigned c, input longint unsigned count,
                               input longint unsigned timeout, output longint unsigned at,
-                              output bit ok);
+                              output bit ok, input bit clear = 1'b1);
   longint unsigned start;
   start = cycle;
   while (pass_done_count[c] < count && cycle - start <= timeout) @(posedge clk);
   ok = pass_done_count[c] >= count;
   at = pass_done_cycle[c];
   if (!ok) fail($sformatf("ctx %0d: pass %0d did not end within %0d clocks", c, count, timeout));
-  else clear_irq(c, 2'b01);
+  else if (clear) clear_irq(c, 2'b01);
 endtask
 
 // BUILD AND RUN
