@@ -165,7 +165,11 @@ Test groups
        a second doorbell 300 clocks after the first), with and without a save area, where no
        victim tile may be restarted twice, a second doorbell 100 and 3,000 clocks after the
        first quad of a restarted tile, while that tile rasterizes and the tile dropped beside
-       it waits to be granted again (``preempt_protected_slots``), the victim faulting or
+       it waits to be granted again (``preempt_protected_slots``), a train of five doorbells
+       each 100 to 2,500 clocks after the previous priority pass ended, beside a victim pass
+       without a save area and then one with it, where at least one doorbell must find a
+       restarted tile in RASTER whose quads are dispatched again (``preempt_protected_train``),
+       the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
        random doorbells of one seed at which an earlier scheduler stopped both slots in PREPARE, the older

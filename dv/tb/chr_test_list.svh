@@ -22,6 +22,7 @@
 `include "test_cover.sv"
 `include "test_preempt_wait.sv"
 `include "test_preempt_protected.sv"
+`include "test_preempt_train.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -103,6 +104,7 @@ initial begin
     if (!review_found) run_cover_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_wait_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_protected_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_train_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -186,6 +188,7 @@ task automatic all_test_names(output string names[$]);
   preempt_wait_test_names(group);
   add_test_names(names, group);
   preempt_protected_test_names(group);
+  preempt_train_test_names(group);
   add_test_names(names, group);
 endtask
 
