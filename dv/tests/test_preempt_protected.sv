@@ -118,7 +118,6 @@ endtask
 task automatic preempt_protected_slots(output bit passed);
   longint unsigned delays[$];
   chr_scene_pkg::scene_pass_t victim_passes[$];
-  chr_scene_pkg::scene_pass_t priority_passes[$];
   pre_setup_t setup;
   longint unsigned latencies[$];
   int unsigned reached;
@@ -136,15 +135,8 @@ task automatic preempt_protected_slots(output bit passed);
     note($sformatf("round %0d: victim color %s, depth %s, second doorbell %0d clocks after the restart",
                    r, pass.color_load.name(), pass.depth_load.name(), delays[r]));
     victim_passes.push_back(pass);
-    priority_passes.push_back(wait_priority_pass(2 * r + 1));
-    priority_passes.push_back(wait_priority_pass(2 * r + 2));
   end
-  pre_build(PreVictim, victim_passes, 3, setup.image, setup.expected, setup.victim);
-  pre_build(WaitPriority, priority_passes, 4, setup.image, setup.expected, setup.prio);
-  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
-  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
-  reg_targets(PreVictim, setup.victim, setup.targets);
-  reg_targets(WaitPriority, setup.prio, setup.targets);
+  wait_scene_passes(setup, victim_passes, 3, 2 * delays.size(), 4);
 
   // The victim's doorbell is rung by each round.
   setup.victim.ring.ring_head = 0;

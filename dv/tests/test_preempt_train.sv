@@ -104,7 +104,6 @@ endtask
 task automatic preempt_protected_train(output bit passed);
   pre_setup_t setup;
   chr_scene_pkg::scene_pass_t victim_passes[$];
-  chr_scene_pkg::scene_pass_t priority_passes[$];
   longint unsigned latencies[$];
   longint unsigned worst [2];
   int unsigned on_restart [2];
@@ -121,18 +120,7 @@ task automatic preempt_protected_train(output bit passed);
                    pass.depth_load.name()));
     victim_passes.push_back(pass);
   end
-  for (int unsigned number = 1; number <= 2 * TrainBells; number++) begin
-    priority_passes.push_back(wait_priority_pass(number));
-  end
-  pre_build(PreVictim, victim_passes, 2, setup.image, setup.expected, setup.victim);
-  pre_build(WaitPriority, priority_passes, 4, setup.image, setup.expected, setup.prio);
-  setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
-  setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
-  reg_targets(PreVictim, setup.victim, setup.targets);
-  reg_targets(WaitPriority, setup.prio, setup.targets);
-  note($sformatf("victim: %0d tiles, %0d triangles drawn; priority: %0d passes",
-                 setup.victim.result.tile_count, setup.victim.result.triangles_drawn,
-                 setup.prio.result.passes));
+  wait_scene_passes(setup, victim_passes, 2, 2 * TrainBells, 4);
 
   // Programmed with no victim pass rung
   setup.victim.ring.ring_head = 0;

@@ -89,10 +89,18 @@ task automatic wait_scenes(inout pre_setup_t setup, input chr_scene_pkg::scene_p
                            input int unsigned bells);
   chr_scene_pkg::scene_pass_t passes[$];
   passes.push_back(victim_pass);
-  pre_build(PreVictim, passes, 2, setup.image, setup.expected, setup.victim);
-  passes.delete();
+  wait_scene_passes(setup, passes, 2, bells, 2);
+endtask
+
+// Victim passes and one priority pass per doorbell, with rings of the depths given
+task automatic wait_scene_passes(inout pre_setup_t setup,
+                                 input chr_scene_pkg::scene_pass_t victim_passes[$],
+                                 input int unsigned victim_depth, input int unsigned bells,
+                                 input int unsigned depth);
+  chr_scene_pkg::scene_pass_t passes[$];
+  pre_build(PreVictim, victim_passes, victim_depth, setup.image, setup.expected, setup.victim);
   for (int unsigned number = 1; number <= bells; number++) passes.push_back(wait_priority_pass(number));
-  pre_build(WaitPriority, passes, 2, setup.image, setup.expected, setup.prio);
+  pre_build(WaitPriority, passes, depth, setup.image, setup.expected, setup.prio);
   setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
   setup.prio.result = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
   reg_targets(PreVictim, setup.victim, setup.targets);
