@@ -247,8 +247,9 @@ module chr_ctx_sched
   // A context holds one protected tile of its oldest pass at a time, so that
   // a priority tile finds a slot whose tile can be dropped, stopped or
   // suspended. A protected tile of a younger pass waits for the older pass,
-  // so it holds nothing back. A restarted tile no longer counts once it
-  // rasterizes, because it is then suspended instead of stopped.
+  // so it holds nothing back. A restarted tile counts until its slot frees.
+  // It is suspended rather than stopped and keeps its slot, so a protected
+  // tile of its context beside it would leave no slot to drop or stop.
   logic [NumContexts-1:0] running;  // a tile of the context is past PREPARE
   logic [NumContexts-1:0] guarded;  // the context holds a protected tile
 
@@ -259,8 +260,7 @@ module chr_ctx_sched
       if ((state[s] != SLOT_FREE) && (state[s] != SLOT_PREPARE)) begin
         running[slot_ctx[s]] = 1'b1;
       end
-      if ((state[s] != SLOT_FREE) && guard[s] && !(keep[s] && in_raster[s]) &&
-          (seq[s] == old_seq[slot_ctx[s]])) begin
+      if ((state[s] != SLOT_FREE) && guard[s] && (seq[s] == old_seq[slot_ctx[s]])) begin
         guarded[slot_ctx[s]] = 1'b1;
       end
       if (pre_valid[s] && pre_guard[s] && (pre_seq[s] == old_seq[pre_ctx[s]])) begin
@@ -291,10 +291,11 @@ module chr_ctx_sched
   slot_t target;
 
   // A priority tile goes to the slot that is likely to free first, and never
-  // to a slot whose tile can still be stopped for it. The stop comes first,
-  // because its pulse would also drop the next tile at tile fetch. The
-  // rasterizer's lanes pass quads in feed order, so of two slots in the same
-  // state the older tile frees first, stopped or not.
+  // to a slot whose tile can still be stopped or suspended for it, restarted
+  // tiles included. The stop comes first, because its pulse would also drop
+  // the next tile at tile fetch, and a tile with a next tile is not
+  // suspended. The rasterizer's lanes pass quads in feed order, so of two
+  // slots in the same state the older tile frees first, stopped or not.
   logic [NumSlots-1:0] victim_ctx;  // holds a tile of a context that can be preempted
   logic [NumSlots-1:0] prio_open;
   logic [NumSlots-1:0][1:0] prio_rank;
@@ -330,7 +331,7 @@ module chr_ctx_sched
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_prio_open
     assign victim_ctx[s] = !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] &&
-        !ctx_reset_i[slot_ctx[s]] && !keep[s];
+        !ctx_reset_i[slot_ctx[s]];
     assign prio_open[s] = (pre_valid == '0) && !(fed && (fed_slot == slot_t'(s))) && !hold[s] &&
         !suspend_want[s] &&
         ((stopped[s] && (state[s] != SLOT_FREE)) || (state[s] == SLOT_DRAIN) ||
