@@ -875,9 +875,10 @@ dropped in PREPARE, and stays a restore.
 
 A tile that has been dropped or saved is protected at its next grant until it has
 rasterized one 8x8 block. A context holds at most one protected tile of its oldest open
-pass: a dropped or saved tile of that pass is not granted again while another protected
-tile of the context holds a slot or waits as a next tile. A restarted tile counts as
-protected only until it enters RASTER.
+pass: none of its dropped, saved or restarted tiles is granted again while a protected tile
+of that pass holds a slot or waits as a next tile. A restarted tile counts until its slot is
+freed. Because it is suspended rather than stopped, a priority tile takes the other slot
+and the restarted tile is then suspended for it.
 
 Suspension
 ~~~~~~~~~~
@@ -1243,14 +1244,15 @@ stream are read early. It is sent to tile fetch for the slot that the feed left 
 tile at a time. A priority tile goes instead to the slot that is likely to free first: one
 in STORE, then one in DRAIN, then the older of two slots in RASTER, because the rasterizer's
 lanes pass quads in feed order. It never goes to a slot whose tile can still be stopped for
-it, which is stopped first. If the other slot becomes free first, the tile moves there: a
-preempt pulse for the old slot drops the job at tile fetch, which has not started sending
-it, and the job is sent again for the free slot and protected like a dropped tile. A move
-needs the old slot in DRAIN or STORE, or stopped already, because the pulse also reaches the
-rasterizer. Restores are never moved, and a priority tile moves before a ready priority tile
-is granted the free slot. A waiting next tile of a
-non-priority context is taken back the same way when a priority tile is ready and no slot
-is free, and it is granted again before any other tile of its context.
+it, which is stopped first, nor to a slot whose restarted tile is in RASTER, which is
+suspended for it once it holds the other slot. If the other slot becomes free first, the
+tile moves there: a preempt pulse for the old slot drops the job at tile fetch, which has not
+started sending it, and the job is sent again for the free slot and protected like a dropped
+tile. A move needs the old slot in DRAIN or STORE, or stopped already, because the pulse
+also reaches the rasterizer. Restores are never moved, and a priority tile moves before a
+ready priority tile is granted the free slot. A waiting next tile of a non-priority context
+is taken back the same way when a priority tile is ready and no slot is free, and it is
+granted again before any other tile of its context.
 
 chr_tile_fetch
 --------------
