@@ -247,20 +247,25 @@ module chr_ctx_sched
   // A context holds one protected tile of its oldest pass at a time, so that
   // a priority tile finds a slot whose tile can be dropped, stopped or
   // suspended. A protected tile of a younger pass waits for the older pass,
-  // so it holds nothing back. A restarted tile counts until its slot frees.
-  // It is suspended rather than stopped and keeps its slot, so a protected
-  // tile of its context beside it would leave no slot to drop or stop.
+  // so it holds nothing back. A restarted tile is suspended rather than
+  // stopped and keeps its slot, so until its raster_done no tile taken back
+  // from any context is granted beside it.
   logic [NumContexts-1:0] running;  // a tile of the context is past PREPARE
   logic [NumContexts-1:0] guarded;  // the context holds a protected tile
+  logic restarted;  // a restarted tile holds a slot or waits as a next tile
 
   always_comb begin
     running = '0;
     guarded = '0;
+    restarted = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       if ((state[s] != SLOT_FREE) && (state[s] != SLOT_PREPARE)) begin
         running[slot_ctx[s]] = 1'b1;
       end
-      if ((state[s] != SLOT_FREE) && guard[s] && (seq[s] == old_seq[slot_ctx[s]])) begin
+      if (((state[s] != SLOT_FREE) && keep[s]) || (pre_valid[s] && pre_keep[s])) begin
+        restarted = 1'b1;
+      end
+      if ((state[s] != SLOT_FREE) && guard[s] && !keep[s] && (seq[s] == old_seq[slot_ctx[s]])) begin
         guarded[slot_ctx[s]] = 1'b1;
       end
       if (pre_valid[s] && pre_guard[s] && (pre_seq[s] == old_seq[pre_ctx[s]])) begin
@@ -273,7 +278,7 @@ module chr_ctx_sched
   // tiles of its context to leave the slots, so that the slot beside it stays
   // free for a priority tile while the restore reads.
   for (genvar c = 0; c < NumContexts; c++) begin : g_eligible
-    assign wait_ready[c] = !guarded[c] &&
+    assign wait_ready[c] = !guarded[c] && !restarted &&
         (!wait_head_restore[c] || (stores_idle[c] && !running[c]));
     assign eligible[c] = !halt[c] && !ctx_reset_i[c] && !stopping[c] &&
         (wait_valid[c][0] ? wait_ready[c] : iter_valid[c]);
@@ -420,8 +425,10 @@ module chr_ctx_sched
         (in_prepare[s] && hold[NumSlots-1-s] && (prio_q[slot_ctx[s]] || halt[slot_ctx[s]]));
 
     // A suspended tile resumes after the priority tile beside it has been fed.
-    assign refeed_ok[s] = halt[slot_ctx[s]] || !(in_prepare[NumSlots-1-s] &&
-        prio_q[slot_ctx[NumSlots-1-s]] && !halt[slot_ctx[NumSlots-1-s]]);
+    assign refeed_ok[s] = halt[slot_ctx[s]] || !((in_prepare[NumSlots-1-s] &&
+        prio_q[slot_ctx[NumSlots-1-s]] && !halt[slot_ctx[NumSlots-1-s]]) ||
+        (pre_valid[NumSlots-1-s] && prio_q[pre_ctx[NumSlots-1-s]] &&
+         !halt[pre_ctx[NumSlots-1-s]]));
   end
 
   // PREEMPTION
@@ -431,6 +438,7 @@ module chr_ctx_sched
   logic need_slot_d, need_slot_q;  // a priority tile is ready and no slot is free
   logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
   logic need_pass_d, need_pass_q;  // ... or was fed last and has no block yet
+  logic need_next_d, need_next_q;  // ... or waits as the next tile of the slot fed last
   logic [NumSlots-1:0] doomed_d, doomed_q;  // to be dropped once it can be
   logic [NumSlots-1:0] exposed;
   logic [NumSlots-1:0] drop_ok;
@@ -448,6 +456,7 @@ module chr_ctx_sched
   always_comb begin
     need_feed_d = 1'b0;
     need_pass_d = 1'b0;
+    need_next_d = 1'b0;
     for (int s = 0; s < NumSlots; s++) begin
       if (in_prepare[s] && prio_q[slot_ctx[s]] && !halt[slot_ctx[s]]) begin
         need_feed_d = 1'b1;
@@ -456,14 +465,20 @@ module chr_ctx_sched
           prio_q[slot_ctx[s]] && !halt[slot_ctx[s]]) begin
         need_pass_d = 1'b1;
       end
+      if (pre_valid[s] && in_raster[s] && (fed_slot == slot_t'(s)) && prio_q[pre_ctx[s]] &&
+          !halt[pre_ctx[s]]) begin
+        need_next_d = 1'b1;
+      end
     end
   end
 
   assign need_slot_d = (prio_ready != '0) && !free_any && !prio_pre_any;
 
+  // A protected tile that waits in PREPARE for an older pass of its context
+  // has loaded nothing, so it can be dropped again.
   for (genvar s = 0; s < NumSlots; s++) begin : g_victim
     assign exposed[s] = !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] && !ctx_reset_i[slot_ctx[s]] &&
-        !guard[s];
+        (!guard[s] || (in_prepare[s] && (seq[s] != old_seq[slot_ctx[s]])));
     assign drop_ok[s] = exposed[s] && in_prepare[s] && !(fetch_valid && (fetch_slot == slot_t'(s))) &&
         !(prep_valid && (prep_slot == slot_t'(s))) &&
         (short || (need_feed_q && oldest_prepare[s]) || doomed_q[s]);
@@ -497,10 +512,12 @@ module chr_ctx_sched
   // follows progress. A tile with a next tile or with a job waiting for tile
   // fetch is left alone, because the pulse would drop that job. A priority
   // tile already fed is waited for only by a tile fed before it, whose
-  // triangles are ahead of its own in the rasterizer.
+  // triangles are ahead of its own in the rasterizer. So is a priority next
+  // tile of a slot still in RASTER, which frees only once the older tile's
+  // triangles have passed.
   for (genvar s = 0; s < NumSlots; s++) begin : g_suspend
     assign suspend_want[s] = in_raster[s] && !stopped[s] && !hold[s] && progress[s] &&
-        (need_feed_q || (need_pass_q && (fed_slot != slot_t'(s)))) &&
+        (need_feed_q || ((need_pass_q || need_next_q) && (fed_slot != slot_t'(s)))) &&
         !prio_q[slot_ctx[s]] && !halt[slot_ctx[s]] &&
         !ctx_reset_i[slot_ctx[s]] && !pre_valid[s] && !(fetch_valid && (fetch_slot == slot_t'(s)));
     assign suspend_ok[s] = suspend_want[s] && !stop_ok[s];
@@ -834,6 +851,7 @@ module chr_ctx_sched
       need_slot_q <= 1'b0;
       need_feed_q <= 1'b0;
       need_pass_q <= 1'b0;
+      need_next_q <= 1'b0;
       doomed_q <= '0;
     end else begin
       active_q <= active_d;
@@ -841,6 +859,7 @@ module chr_ctx_sched
       need_slot_q <= need_slot_d;
       need_feed_q <= need_feed_d;
       need_pass_q <= need_pass_d;
+      need_next_q <= need_next_d;
       doomed_q <= doomed_d;
     end
   end
@@ -899,7 +918,8 @@ module chr_ctx_sched
     // PREPARE until the tile buffer has every beat of it, and none can reach the next job.
     `CHR_ASSERT(prepare_freed_by_drop, (state[s] == SLOT_FREE) && ($past(state[s]) == SLOT_PREPARE)
                 |-> $past(drop_now && (victim == slot_t'(s))))
-    `CHR_ASSERT(guard_held, guard[s] |-> !((drop_now || stop_now) && (victim == slot_t'(s))))
+    `CHR_ASSERT(guard_held, guard[s] && (seq[s] == old_seq[slot_ctx[s]]) |->
+                !((drop_now || stop_now) && (victim == slot_t'(s))))
     `CHR_ASSERT(next_tile_busy_slot, pre_valid[s] |-> (state[s] != SLOT_PREPARE))
     `CHR_ASSERT(held_without_next_tile, hold[s] |-> !pre_valid[s])
   end
