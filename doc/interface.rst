@@ -876,9 +876,14 @@ dropped in PREPARE, and stays a restore.
 A tile that has been dropped or saved is protected at its next grant until it has
 rasterized one 8x8 block. A context holds at most one protected tile of its oldest open
 pass: none of its dropped, saved or restarted tiles is granted again while a protected tile
-of that pass holds a slot or waits as a next tile. A restarted tile counts until its slot is
-freed. Because it is suspended rather than stopped, a priority tile takes the other slot
-and the restarted tile is then suspended for it.
+of that pass holds a slot or waits as a next tile. A protected tile that waits in PREPARE
+for an older pass of its context has loaded nothing, and it is dropped like a tile that is
+not protected.
+
+A restarted tile is suspended rather than stopped, and it keeps its slot. Until its
+``raster_done``, no dropped, saved or restarted tile of any context is granted while it
+holds a slot or waits as a next tile, so that a priority tile can take the other slot by a
+drop or a stop. The restarted tile is then suspended for the priority tile.
 
 Suspension
 ~~~~~~~~~~
@@ -886,8 +891,9 @@ Suspension
 A non-priority tile in RASTER that stands ahead of a priority tile and cannot be stopped is
 suspended in place. It cannot be stopped while it is protected, or while its context has a
 save area and is stopping a tile or holds a saved tile. It stands ahead of a priority tile
-that waits in PREPARE, and of a priority tile that entered RASTER after it and has not yet
-rasterized a block. It is suspended only after it has rasterized a block since it was last
+that waits in PREPARE, of a priority tile that entered RASTER after it and has not yet
+rasterized a block, and of a priority tile that waits as the next tile of a slot in RASTER
+that was fed after it. It is suspended only after it has rasterized a block since it was last
 fed, and not while it has a next tile or a job waiting for tile fetch.
 
 - The suspension is a preempt pulse for its slot. Tile fetch ends the fed job with a cut
@@ -897,21 +903,21 @@ fed, and not while it has a next tile or a job waiting for tile fetch.
   normally. Nothing is saved, stored, restored or restarted, and it takes no next tile.
 - Tile fetch reopens the job at the resume record, with a PRIM_STATE of the resume point's
   state index, and the triangle at the resume record is rasterized from the resume block on.
-  The tile is fed again once no priority tile waits in PREPARE in the other slot. A tile in
-  PREPARE of a context that is neither a priority context nor halted does not enter RASTER
-  ahead of it.
+  The tile is fed again once no priority tile waits in PREPARE or as the next tile in the
+  other slot. A tile in PREPARE of a context that is neither a priority context nor halted
+  does not enter RASTER ahead of it.
 - The resumed tile is protected until it has rasterized one block.
 - A suspended tile whose rasterizer reports that nothing was left completes normally.
 
-Each stop or suspension of a tile, and each drop of a tile dropped or saved before, is
-therefore preceded by at least one block of its progress, and a victim pass whose triangles
-cover B blocks in all is preempted at most B times. With one-tile priority passes rung every
-1,000 clocks or more, each preemption costs the victim at most C clocks of drain, save,
-restore and waiting at the usual memory latency (below 400 clocks), so the victim pass ends
-within its time alone plus ``C * B`` clocks. A suspension costs the victim only its dropped
-triangles, which tile fetch reads again, and the wait for the priority tile's feed. A victim
-without a save area loses at most one attempt of each of its tiles, because a restarted tile
-is suspended and never stopped again.
+Each stop or suspension of a tile, and each drop of a tile dropped or saved before that does
+not wait for an older pass, is therefore preceded by at least one block of its progress, and a
+victim pass whose triangles cover B blocks in all is preempted at most B times. With one-tile
+priority passes rung every 1,000 clocks or more, each preemption costs the victim at most C
+clocks of drain, save, restore and waiting at the usual memory latency (below 400 clocks), so
+the victim pass ends within its time alone plus ``C * B`` clocks. A suspension costs the
+victim only its dropped triangles, which tile fetch reads again, and the wait for the priority
+tile's feed. A victim without a save area loses at most one attempt of each of its tiles,
+because a restarted tile is suspended and never stopped again.
 
 C allows 1,936 clocks for the drain and the waiting, plus the save and the restore, each of
 which moves the 33,024 bytes of the save area at one bus beat per clock (32 bytes on the large
@@ -1245,7 +1251,7 @@ tile at a time. A priority tile goes instead to the slot that is likely to free 
 in STORE, then one in DRAIN, then the older of two slots in RASTER, because the rasterizer's
 lanes pass quads in feed order. It never goes to a slot whose tile can still be stopped for
 it, which is stopped first, nor to a slot whose restarted tile is in RASTER, which is
-suspended for it once it holds the other slot. If the other slot becomes free first, the
+suspended for it instead (Preemption). If the other slot becomes free first, the
 tile moves there: a preempt pulse for the old slot drops the job at tile fetch, which has not
 started sending it, and the job is sent again for the free slot and protected like a dropped
 tile. A move needs the old slot in DRAIN or STORE, or stopped already, because the pulse
