@@ -188,6 +188,7 @@ task automatic all_test_names(output string names[$]);
   preempt_wait_test_names(group);
   add_test_names(names, group);
   preempt_protected_test_names(group);
+  add_test_names(names, group);
   preempt_train_test_names(group);
   add_test_names(names, group);
 endtask
