@@ -289,6 +289,10 @@ module chr_ctx_sched
   // Only the slot that the feed left last takes a next tile, and only one
   // next tile waits at a time. The older slot can be held in DRAIN or STORE
   // by its own context for as long as that context is regulated or stalled.
+  // No next tile is given while a priority tile waits in PREPARE, even in the
+  // clock before the need is registered, because a tile with a next tile is
+  // never suspended for it.
+  logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
   logic [NumSlots-1:0] pre_open;  // can take a next tile
   logic pre_any;
   slot_t pre_slot;
@@ -320,7 +324,7 @@ module chr_ctx_sched
     pre_slot  = '0;
     for (int s = NumSlots - 1; s >= 0; s--) begin
       pre_open[s] = (pre_valid == '0) && (unfed_slot == slot_t'(s)) && !hold[s] &&
-          !suspend_want[s] &&
+          !suspend_want[s] && !need_feed_d &&
           ((state[s] == SLOT_RASTER) || (state[s] == SLOT_DRAIN) ||
            (state[s] == SLOT_STORE));
       if ((state[s] == SLOT_FREE) && !pre_valid[s]) begin
@@ -436,7 +440,6 @@ module chr_ctx_sched
   // clock after it arises. A slot is dropped only once its job has been
   // handed to tile fetch and no preparation request for it is waiting.
   logic need_slot_d, need_slot_q;  // a priority tile is ready and no slot is free
-  logic need_feed_d, need_feed_q;  // a priority tile waits in PREPARE
   logic need_pass_d, need_pass_q;  // ... or was fed last and has no block yet
   logic need_next_d, need_next_q;  // ... or waits as the next tile of the slot fed last
   logic [NumSlots-1:0] doomed_d, doomed_q;  // to be dropped once it can be
