@@ -1246,19 +1246,20 @@ preparation has been sent leaves PREPARE only after its ``prep_done_i``, which c
 gives once every load read of the job has returned.
 
 A slot's next tile is granted while the slot drains and stores, so that its table entry and
-stream are read early. It is sent to tile fetch for the slot that the feed left last, one
-tile at a time. A priority tile goes instead to the slot that is likely to free first: one
-in STORE, then one in DRAIN, then the older of two slots in RASTER, because the rasterizer's
-lanes pass quads in feed order. It never goes to a slot whose tile can still be stopped for
-it, which is stopped first, nor to a slot whose restarted tile is in RASTER, which is
-suspended for it instead (Preemption). If the other slot becomes free first, the
-tile moves there: a preempt pulse for the old slot drops the job at tile fetch, which has not
-started sending it, and the job is sent again for the free slot and protected like a dropped
-tile. A move needs the old slot in DRAIN or STORE, or stopped already, because the pulse
-also reaches the rasterizer. Restores are never moved, and a priority tile moves before a
-ready priority tile is granted the free slot. A waiting next tile of a non-priority context
-is taken back the same way when a priority tile is ready and no slot is free, and it is
-granted again before any other tile of its context.
+stream are read early. It is sent to tile fetch for the slot that the feed left last, one tile
+at a time, and no tile of a non-priority context is granted as a next tile while a priority
+tile waits in PREPARE, because a tile with a next tile is not suspended. A priority tile goes
+instead to the slot that is likely to free first: one in STORE, then one in DRAIN, then the
+older of two slots in RASTER, because the rasterizer's lanes pass quads in feed order. It
+never goes to a slot whose tile can still be stopped for it, which is stopped first, nor to a
+slot whose restarted tile is in RASTER, which is suspended for it instead (Preemption). If the
+other slot becomes free first, the tile moves there: a preempt pulse for the old slot drops
+the job at tile fetch, which has not started sending it, and the job is sent again for the
+free slot and protected like a dropped tile. A move needs the old slot in DRAIN or STORE, or
+stopped already, because the pulse also reaches the rasterizer. Restores are never moved, and
+a priority tile moves before a ready priority tile is granted the free slot. A waiting next
+tile of a non-priority context is taken back the same way when a priority tile is ready and no
+slot is free, and it is granted again before any other tile of its context.
 
 chr_tile_fetch
 --------------
