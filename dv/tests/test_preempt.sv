@@ -283,6 +283,13 @@ function automatic bit pre_stop_required(input int unsigned slot);
   return 1'b1;
 endfunction
 
+// A protected tile that waits in PREPARE for an older pass of its context has loaded nothing
+// and may be dropped again (Preemption). The pass order is the scheduler's own.
+function automatic bit pre_blocked_prepare(input int slot);
+  return pre_state_q[slot] == SLOT_PREPARE &&
+         u_dut.u_ctx_sched.seq[slot] != u_dut.u_ctx_sched.old_seq[u_dut.u_ctx_sched.slot_ctx[slot]];
+endfunction
+
 always @(posedge clk) begin
   if (rst_n && pre_watch) begin
     // Slot states and jobs
@@ -470,7 +477,7 @@ always @(posedge clk) begin
           pre_moving_valid = 1'b1;
         end
         pre_waiting_valid[slot] = 1'b0;
-      end else if (pre_protected[slot]) begin
+      end else if (pre_protected[slot] && !pre_blocked_prepare(slot)) begin
         pre_protect_errors++;
         if (pre_protect_errors <= 4) begin
           $display("[%0t] %s: slot %0d preempted again before its tile rasterized a block",
