@@ -63,7 +63,7 @@ Missed targets
   rate, which DRAIN and STORE do not let a priority tile preempt. With that feed
   ``shared_slot_stream`` took 51,013 clocks a pass beside context 1 against 3,039 alone on
   the large build, which was not measured again.
-- ``make coverage`` runs the small build only: the eleven chip runs of ``dv/cov/runs.list``
+- ``make coverage`` runs the small build only: the twelve chip runs of ``dv/cov/runs.list``
   and ``tb_chr_tile_buf``. The large build's further instances (a second lane, a second
   texture unit, contexts 2 and 3) and its parameter values (256-bit AXI, 16x anisotropy) are
   not measured, although ``make coverage-unmeasured`` found no line, branch or cover point of
@@ -328,10 +328,24 @@ Weaknesses
   small build they took 3,831 clocks on the RTL of commit ca0b35e, not measured again, and a
   restore at the full rate adds 2,064 clocks. The restore and the waiting are not measured.
 - A restart throws away the first attempt's work and repeats its reads. The restarted tile is
-  protected until its ``raster_done``, which prevents a livelock under frequent doorbells but
-  can hold a priority tile back for a whole tile of a slow context. Any test that checks
-  QUAD_COUNT or TEXEL_COUNT exactly for a context without a save area beside a priority
+  protected until its ``raster_done`` and is suspended, not stopped, for a priority tile, which
+  prevents a livelock under frequent doorbells. Until then no dropped, saved or restarted tile
+  of any context is granted, so the other victims' taken-back tiles wait for it. Any test that
+  checks QUAD_COUNT or TEXEL_COUNT exactly for a context without a save area beside a priority
   context will disagree, as Preemption allows.
+- A tile in RASTER whose feed has ended and whose next tile, of a non-priority context, was
+  granted before the priority tile reached PREPARE is neither suspended nor stopped once the
+  priority tile has a slot, because a suspension would drop that next tile's job at tile
+  fetch and the scheduler does not put it back, as it does for a stop. A protected next tile
+  also keeps the slot from being stopped while no slot is free. The priority tile then waits
+  for that tile's triangles already queued in the rasterizer. In a scene built for it and not
+  in the test list (large build, a victim of 16 layers of large triangles), the priority
+  tile's first quad came 9,019 clocks after its doorbell, against 6,000. Taking the next tile
+  back with the suspension, as a stop does, should mend it.
+- On the large build two contexts with save areas can each hold a protected restore in
+  PREPARE, one in each slot. A priority tile then waits for the older restore's reads, its
+  first block, its drain and its save. By the save and restore figure of Preemption that is
+  about 3,500 clocks, under the target. No test reaches that state, so it was not measured.
 - A next tile that moves to the other slot reads its table entry and stream again. A next
   tile granted to a non-priority context before a priority doorbell is taken back.
 - Tile fetch signals no drop to the memory port. A dropped job closes only once its stream
@@ -440,7 +454,11 @@ Weaknesses
   commit 1f35c52. There ``chr_rop.wide_second_wait`` is hit by ``format_fp16_late`` on the
   small build at seed 1 but not at seed 6, nor by ``format_blend_fp16`` at seeds 1, 2, 3 and
   6, and ``chr_rop.forward_into_merge`` is hit by ``preempt_random`` but not by
-  ``preempt_drop_prepare``. The seed 1 run of ``format_fp16_late`` is not in ``make test``'s
+  ``preempt_drop_prepare``. ``chr_ctx_sched.priority_next_tile_moved`` is hit by
+  ``preempt_random`` on the small build at seeds 1, 3 and 4 but not at seed 2, nor by
+  ``preempt_restart`` at seeds 1, 2 and 3, on the RTL of commit 0dcd904, because a priority
+  tile never waits as the next tile of a restarted tile. The seed 1 run of
+  ``format_fp16_late`` and the seed 4 run of ``preempt_random`` are not in ``make test``'s
   list.
 - A coverage exclusion is placed by the text of its first line and a digest of its lines, so
   an edit inside an excluded span makes it stale and fails ``make coverage`` until its row

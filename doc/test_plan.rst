@@ -364,7 +364,7 @@ tests may hit it too. Points are named by the file's module and the property.
      - ``preempt_restart``
    * - ``chr_ctx_sched.priority_next_tile_moved``
      - a priority tile moved to the slot that frees first
-     - ``preempt_restart``
+     - ``preempt_random``
    * - ``chr_ctx_sched.tile_saved``
      - a stopped tile saved
      - ``preempt_tex_miss``

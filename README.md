@@ -56,8 +56,11 @@ specification at the ports, registers and between units is `doc/interface.rst`.
   (protected, restarted, or of a context already stopping or holding a saved tile) is
   suspended in place instead: its feed is cut after its block, it keeps its slot and bank,
   and its stream resumes at the resume point once the priority tile has been fed. A priority
-  tile takes the slot that frees first. A preempted context's requests go without tokens until its save is written and
-  are charged to its bucket, and so are its dropped load reads still queued at the port.
+  tile takes the slot that frees first, and never waits as the next tile of a restarted tile.
+  While a restarted tile holds a slot, no dropped, saved or restarted tile of any context is
+  granted, so a victim's protected tiles never hold both slots against a priority tile. A
+  preempted context's requests go without tokens until its save is written and are charged to
+  its bucket, and so are its dropped load reads still queued at the port.
 - Tile table prefetch, primitive streams with a state cache, triangle setup with edge, z and
   1/w planes, back-face and zero-area culling, scissor.
 - 8x8 coarse rasterization with two quads per clock, one parallel-prefix adder shared by setup,
