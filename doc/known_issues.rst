@@ -39,15 +39,17 @@ Missed targets
     memory port's read path, the tile buffer and the texture cache have changed since their
     last layouts and have not been laid out again.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
-  dispatch: in the isolation scene the priority context's first quad comes a worst of 15,061
-  and a mean of 11,421 clocks after its two doorbells on the large build, and 21,987 and
-  21,574 on the small, against 6,000 (``make test``, ``isolation``, which prints the figure
+  dispatch: in the isolation scene the priority context's first quad comes a worst of 7,781
+  and a mean of 4,339 clocks after its two doorbells on the large build, and 21,712 and
+  21,437 on the small, against 6,000 (``make test``, ``isolation``, which prints the figure
   and does not check it).
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
   lane), and they and the drain pass chr_order at the victim's quota and texture pace.
-  ``preempt_latency``, ``preempt_restart``, ``preempt_wait_restarted`` and
-  ``preempt_wait_restore`` meet it on both builds (``make test``, figures in Results), and
-  ``preempt_wait_sweep`` on the large build but not on the small (Failing tests).
+  ``preempt_latency``, ``preempt_wait_restarted``, ``preempt_wait_restore``,
+  ``preempt_protected_slots`` and ``preempt_protected_train`` meet it on both builds (``make
+  test``, figures in Results), ``preempt_restart`` on the small build (its large build run
+  measures no doorbell, Failing tests), and ``preempt_wait_sweep`` on the large build but not
+  on the small (Failing tests).
 - Isolation passes its 0.90 by a small margin on both builds (``make test``, ``isolation``,
   figures in Results, Performance). By the split of the loss in the same section, which was
   measured on older RTL, most of the small build's loss was the time before context 0's first
@@ -79,9 +81,9 @@ Missed targets
   at its first restore (a color word of the restored bank differed), so that option is not
   used. The cause was not found.
 - ``preempt_frequent`` passes with little margin on the small build, where the priority passes
-  hold both slots for most of the run, and its one-tile victim takes 91% of the bound of
+  hold both slots for most of the run, and its one-tile victim takes 93% of the bound of
   Preemption (Results, Performance). How much of that comes from suspension in place and how
-  much from a context holding one protected tile at a time was not traced.
+  much from the protection rules of Preemption was not traced.
 - The fourth design review (``doc/design_review.rst``) worked eleven cases by hand. The
   directed tests of ``dv/tests/test_review4.sv`` show the following (``make test``). Their 18
   runs took 989 s of CPU together, two at a time on the shared machine, on the RTL of commit
@@ -154,8 +156,21 @@ does not fail on them.
   the other's first tile waits in PREPARE, and so on the random draws of the models as well as
   on the scene. On the large build the test passed at seeds 1, 2 and 3 of seeds 1 to 6 on the
   testbench before commit 76ade8f, which changed only those draws, and at seed 5 alone on the
-  testbench of commit b222162. Neither was measured again. The specification does not require
-  the contexts' texture work to overlap, and the test's scene does not force it.
+  testbench of commit b222162. Neither was measured again. On the testbench of commit eda9ed8
+  the small build's run at its listed seed passes and the large build's fails (``make test``).
+  The specification does not require the contexts' texture work to overlap, and the test's
+  scene does not force it.
+- ``preempt_restart`` on the large build and ``preempt_late_z`` on the small build, at their
+  listed seeds. Each test's scene is drawn from a seed that the testbench takes from the
+  simulator's random stream, and adding ``test_preempt_protected.sv`` and ``test_preempt_train.sv`` to the testbench changed that stream
+  for every test, so each run draws a scene other than before. In ``preempt_restart`` the
+  priority context's first tile is granted, rasterized and stored, but no quad of it reaches
+  quad dispatch within the 100,000 clocks that the test waits, so no doorbell is measured and
+  the counters that follow disagree with the test's expectation. In ``preempt_late_z`` no
+  victim tile is stopped in RASTER and cut within 20,000 clocks of the second doorbell (2
+  stops, 0 cuts). Both runs fail the same way with the scheduler of commit 0694852, before the
+  change to restarted tiles, so neither comes from it. Whether the scenes or the RTL are at
+  fault was not traced.
 
 - ``shared_tex_lines`` on both builds. Context 0's texture misses beside a context regulated to
   1 byte per clock take about three times as long as alone (Results, Regulators). Both contexts
@@ -184,13 +199,13 @@ does not fail on them.
   R4-11 (above).
 - ``review4_texture_drain`` on the large build: design review finding R4-7 (above).
 - ``review4_drop_crawl`` on both builds: design review finding R4-2 (above).
-- ``preempt_wait_sweep`` on the small build misses the same target in two of its 16 doorbells
+- ``preempt_wait_sweep`` on the small build misses the same target in one of its 16 doorbells
   (``make test``). Its victim passes are of 2x1 tiles of 3 layers. The second doorbell rung 300
-  clocks after the first one's answer waited 6,740 clocks with a save area and 8,569 without.
-  Both include the rest of the priority context's first pass, since a pass waits for the
-  previous pass of its context (Passes and tiles). The other 14 doorbells waited 1,255 to 5,419
-  clocks, and the large build met the target in all 16 (Results, Performance). Images, counters
-  and pass ends match the model, and no victim tile was restarted twice.
+  clocks after the first one's answer waited 6,523 clocks with a save area. That includes the
+  rest of the priority context's first pass, since a pass waits for the previous pass of its
+  context (Passes and tiles). The other 15 doorbells waited 1,167 to 4,438 clocks, and the
+  large build met the target in all 16 (Results, Performance). Images, counters and pass ends
+  match the model, and no victim tile was restarted twice.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency take
   longer than the save or restore figure of Preemption plus 400 clocks of latency (``make
@@ -204,55 +219,37 @@ CI time
 =======
 
 We aim at about 6,500 s of CPU for ``.ci/run`` without coverage, so that CI with coverage fits
-two cores well inside its 120 minutes. That is not met. The steps were measured on the shared
-8-core machine with ``/usr/bin/time`` (user and system seconds), with the load that the other
-work on the machine gave at the time.
+two cores well inside its 120 minutes. That is not met. On a clean clone of commit eda9ed8
+with an empty HOME, ``.ci/run`` took 2,104 s of wall time and 10,920 s of CPU (user and
+system seconds from ``/usr/bin/time``) on the shared 8-core machine, with no other heavy work
+running. That is about 91 minutes on two cores kept busy, and 9,299 s without coverage.
 
-================ ============== ==============================================
-step             CPU            measured
-================ ============== ==============================================
-``make lint``    143 s          at a load of about 10
-``make elab``    6.5 s          at a load of about 10
-``make formal``  99 s           at a load of about 10, 132 s of wall time
-``make mutants`` 754 s          ``JOBS=3`` at a load of about 10 after
-                                ``make test``, whose folder gave 23 of the 25
-                                baselines, 202 s of wall time
-``make test``    7,769 s        ``JOBS=3`` at a load of 8 to 27, 2,373 s of
-                                wall time, 340 passed and 24 known failures
-================ ============== ==============================================
+================== ============== ==============================================
+step               CPU            measured
+================== ============== ==============================================
+``make test``      8,494 s        the 405 runs' own user and system seconds
+``make coverage``  1,621 s        960 s to build the two models, 661 s of runs
+lint, elab, proofs 805 s          the rest of the whole run
+and mutants
+================== ============== ==============================================
 
-- On a clean clone of the merged RTL with an empty HOME, ``.ci/run`` up to its coverage step
-  took 804 s of wall time and 1,432 s of CPU on 8 cores, and its coverage step failed on two
-  ROP cover points that the merged RTL no longer hit in the listed runs (the list now names
-  runs that hit them). ``make test`` then took 1,082 s of wall time and 7,949 s of CPU there
-  (352 passed, 24 known failures), beside coverage runs of about 1,300 s of CPU, and
-  ``make mutants`` with its baselines from it 128 s and 578 s (30 killed, 2 proved, 1
-  waived). Together that is about 34 minutes on 8 cores and 9,960 s of CPU, or about 83
-  minutes on two cores kept busy. The whole ``.ci/run`` was not repeated after the run list
-  was changed.
-- The same 23 runs took 354 s of CPU at a load of about 10 and 505 s at 24, so a figure taken
-  at one load does not compare with one taken at another. ``make test`` took 7,718 s on an
-  idle machine before (``.ci/run``), and the figure above at its load does not show what the
-  two-state runs saved. ``.ci/run`` was not measured pinned to two cores, because the machine
-  was never quiet. By the figures above, ``.ci/run`` needs about 8,770 s of CPU without
-  coverage and 10,800 to 11,600 s with it, that is 90 to 97 minutes on two cores kept busy.
-  Before the mutant table took its baselines from ``make test``, it took 1,764 s at a load of
-  about 10.
+- The same runs took 354 s of CPU at a load of about 10 and 505 s at 24 in an earlier
+  measurement, so a figure taken at one load does not compare with one taken at another.
+  ``.ci/run`` was not measured pinned to two cores.
 - ``make mutants`` takes the passed runs of ``make test`` as the baselines of its rows, and
-  ``.ci/run`` runs ``make test`` first for that. m29 and m42 now name ``mutants_fault_pairs``
-  and ``mutants_hiz_fold`` at the seeds of the list, so their baselines come from there too
-  (not measured in a whole run). A mutant's run ends at
-  its first error, which took m05 from 51 s to 4 s and m30 from 51 s to 7 s of wall time.
+  ``.ci/run`` runs ``make test`` first for that. m29, m42 and m46 name
+  ``mutants_fault_pairs``, ``mutants_hiz_fold`` and ``preempt_protected_slots`` at the seeds
+  of the list, so their baselines come from there too. A mutant's run ends at its first
+  error.
 - m08 and m37 are killed only by the testbench's cycle watchdog, so they run for their test's
   whole budget (119,200 and 124,560 clocks) and are the longest rows. ``format_fp16_late``
   also kills m37, but its budget is 390,480 clocks and its run was not shorter, so the row
   keeps ``format_blend_fp16``.
 - What remains of ``make test`` is the design's simulation and the simulator's start of about
-  4.5 s of CPU a run over 323 top-level runs. Running several tests of one build and seed
+  4.5 s of CPU a run over 339 top-level runs. Running several tests of one build and seed
   in one simulation (``+test=NAME,NAME``, which the testbench supports) would save most of the
   starts, but it changes the list's runs and the state in which each test begins, and it was
-  not tried. The testbench costs little. Formatting the shader model's messages only on a
-  failure took ``render_random_1`` from 20.2 to 19.6 s of CPU, within the scatter.
+  not tried. The testbench costs little.
 - The runs named in ``dv/tests/tests.two_state`` (231 of them) start the block in two states
   from a random state (``tools/README.rst``). In pairs run at the same time, two states took
   ``shared_restore_regulated`` (large build) from 148 to 113 s of CPU,

@@ -43,11 +43,11 @@ Performance
      - ``make test`` (``sched_fairness``)
      - c844f62
    * - isolation, context 0's mean pass time alone over its mean pass time beside context 1
-     - 0.917 (125,310 and 136,618 clocks)
-     - 0.912 (232,246 and 254,747 clocks)
+     - 0.965 (125,310 and 129,870 clocks)
+     - 0.912 (232,246 and 254,610 clocks)
      - 0.90
      - ``make test`` (``isolation``)
-     - 8f04ae7
+     - eda9ed8
    * - clocks without a quad at the scoreboard at a tile boundary, over 30 hand-overs of the
        upper half of the fill scene
      - 0
@@ -58,55 +58,63 @@ Performance
    * - preemption latency, from the doorbell's answer to the first priority quad on quad
        dispatch, worst and mean of 18 doorbells, upper half of the fill scene rendered twice
        as the victim, at 500 clocks of shader latency
-     - 2,456 and 1,662 clocks
-     - 3,368 and 1,876 clocks
+     - 2,305 and 1,644 clocks
+     - 3,312 and 1,698 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_latency``)
-     - present
+     - eda9ed8
    * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
        victim without a save area
-     - 4,229 and 1,994 clocks
-     - 3,979 and 2,167 clocks
+     - no doorbell measured (``doc/known_issues.rst``)
+     - 1,580 and 1,317 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
-     - present
+     - eda9ed8
    * - preemption latency of two doorbells, victim of one tile of 14 layers without a save
        area, the second doorbell 1,000 clocks after the first priority pass's first quad
-     - 1,034 and 987 clocks
-     - 1,049 and 2,010 clocks
+     - 878 and 878 clocks
+     - 886 and 1,605 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restarted``)
-     - present
+     - eda9ed8
    * - preemption latency of two doorbells, victim of 2x2 tiles (2x1 on the small build) of 9
        layers with a save area, the first doorbell 600 clocks after its first quad and the
        second at its first restore read
-     - 2,396 and 1,512 clocks
-     - 4,243 and 2,677 clocks
+     - 2,229 and 1,468 clocks
+     - 3,632 and 2,677 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_wait_restore``)
-     - present
+     - eda9ed8
    * - preemption latency, worst of 16 doorbells rung at victim tiles loading, rasterizing,
        draining, storing, restoring, restarted, and 300 clocks after another doorbell
-     - 5,375 clocks
-     - 8,569 clocks (two of 16 over the target, ``doc/known_issues.rst``)
+     - 4,495 clocks
+     - 6,523 clocks (one of 16 over the target, ``doc/known_issues.rst``)
      - 6,000 clocks
      - ``make test`` (``preempt_wait_sweep``)
-     - present
+     - eda9ed8
    * - preemption latency of the second doorbell in two rounds, rung 100 and 3,000 clocks
        after a restarted tile's first quad, victim of 2x2 tiles (2x1 on the small build) of 16
        layers without a save area
-     - 1,292 and 878 clocks
-     - 1,044 and 891 clocks
+     - 1,021 and 1,278 clocks
+     - 1,228 and 972 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_protected_slots``)
-     - present
+     - eda9ed8
+   * - preemption latency, worst of five doorbells each 100 to 2,500 clocks after the previous
+       priority pass ended, beside a victim of 2x2 tiles (2x1 on the small build) of 10 layers
+       without a save area and then with one
+     - 1,397 and 2,827 clocks
+     - 994 and 3,307 clocks
+     - 6,000 clocks
+     - ``make test`` (``preempt_protected_train``)
+     - eda9ed8
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
-     - 15,061 and 11,421 clocks
-     - 21,987 and 21,574 clocks
+     - 7,781 and 4,339 clocks
+     - 21,712 and 21,437 clocks
      - 6,000 clocks
      - ``make test`` (``isolation``)
-     - 8f04ae7
+     - eda9ed8
    * - preemption of a victim at 4 bytes per clock, stop to the save's last data beat
      - 1,677 clocks
      - 2,968 clocks
@@ -123,17 +131,17 @@ Performance
      - a6804d9
    * - victim pass beside one-tile priority passes rung every 1,000 clocks, alone and beside,
        two victim tiles on the large build and one on the small
-     - 3,019 and 47,134 clocks
-     - 3,498 and 356,729 clocks
+     - 3,019 and 43,106 clocks
+     - 3,498 and 362,589 clocks
      - the bound of Preemption, 515,019 and 391,594 clocks
      - ``make test`` (``preempt_frequent``)
-     - 8f04ae7
+     - eda9ed8
    * - victim tiles stopped in RASTER before and after their PRIM_END in that run
      - 9 and 3
      - 14 and 3
      - at least one before
      - ``make test`` (``preempt_frequent``)
-     - 8f04ae7
+     - eda9ed8
 
 The isolation loss, split into its causes by ``+iso_split`` of ``isolation`` (context 0's pass
 alone against the mean of two passes beside context 1), in clocks. It was measured on the RTL
