@@ -20,24 +20,21 @@ Missed targets
   small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
   since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). All 14 units meet setup and hold at both corners with no router
-  DRC fault, no unrouted net and a proof of equivalence in their last layout (``make
-  pnr-unit``), chr_rop by parts. chr_regs, chr_dispatch, chr_order, chr_mem_port and
-  chr_tex_unit were laid out under the block-port budget, the others before it or with no block
-  port. chr_order was routed under that budget at its own lower utilization and density. These
+  parts (``doc/results.rst``). The units are being laid out again on the RTL of commit 0694852.
+  Of those whose run has ended, chr_regs, chr_dispatch, chr_order, chr_rop, chr_tex_filter and
+  chr_tex_cache meet setup and hold at both corners with no router DRC fault, no unrouted net and
+  a proof of equivalence, chr_rop by parts. The other units' rows are still of older RTL. These
   weaknesses remain:
 
+  - chr_tile_buf did not route on the RTL of commit 0694852. Global routing ended on congestion
+    beside the RAMs of slot 0, which the macro placer had put in rows under the read data pins
+    (``make pnr-unit UNIT=chr_tile_buf``).
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
-    netlist, not against the RTL directly. Its worst setup slack at WC is +311.6 ps with the
-    parts kept apart, against +673.0 ps with the unit flattened on earlier RTL.
-  - The thinnest hold margins at the fast corner are 7.8 ps on chr_order and 9.0 ps on
+    netlist, not against the RTL directly.
+  - The thinnest hold margins at the fast corner are 7.8 ps on chr_order and 10.9 ps on
     chr_tex_cache.
-  - Only chr_order, chr_rop and chr_tex_unit were laid out from the RTL of commit 7c05ab6. The
-    other units' layouts are of older RTL, as the RTL column of the layout table shows. The
-    memory port's read path, the tile buffer and the texture cache have changed since their
-    last layouts and have not been laid out again.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes a worst of 15,061
   and a mean of 11,421 clocks after its two doorbells on the large build, and 21,987 and

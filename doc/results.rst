@@ -708,7 +708,7 @@ cells, 4,615.8 um2 and +403.0 ps in both, and chr_tex_addr_lod (log2) 10,210 cel
 Layout
 ======
 
-Each unit of the top laid out alone at 2.6 ns from its synthesized netlist by the stock flow,
+Each unit of the top is laid out alone at 2.6 ns from its synthesized netlist by the stock flow,
 with 50 ps setup and 20 ps hold uncertainty (``make pnr-unit UNIT=<module>``, large build). Port
 delays are given on a virtual clock that follows the clock tree. The period is split between the
 unit and the logic and wire outside its pins as below (``syn/chr_unit.sdc``).
@@ -736,15 +736,37 @@ master of chr_mem_port, the dispatch channel of chr_dispatch, the return channel
 the request and return channels of chr_tex_unit. The units' reset comes from the reset
 synchronizer, a register of the block, and keeps the unit budget.
 
+chr_tex_unit has 573,634 cells from synthesis, too many for one layout on the shared machine, so
+it is laid out as its three parts, chr_tex_addr, chr_tex_filter and chr_tex_cache, which hold all
+of its logic. Each part is laid out alone under ``syn/chr_unit.sdc`` like a unit of the top. Its
+request channel is a block port at chr_tex_addr and its return channel at chr_tex_filter, so
+those pins take the block's budget, and the pins between the parts take the budget between two
+units.
+
+Every unit is placed at 45% core utilization and a placement density of 0.60 with no cell
+padding, except chr_order, which takes 35%, 0.50 and one site of padding on each side of a cell in
+detailed placement (``syn/config.mk``). Its return channel's tag decode and the scoreboard writes
+behind it are drawn toward the channel's pins, and at the common settings the router left shorts
+there. Hold is repaired to 20 ps past the SDC's hold uncertainty, once more behind the clock tree
+with three times the flow's cap on hold buffers (``syn/pnr_hold.tcl``), because the port clock
+has one latency for both corners and so asks for padding on nearly every port path at the fast
+corner.
+
+The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
+pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
+is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router faults,
+even with wires allowed off their tracks, and chr_order 8,675 after six router passes, 8,608 of
+them at its 92 such RAMs. Every layout therefore reads a copy with the straps pulled back to
+0.096 um from the edge, as in the other register files (``syn/pnr_ram_lef.py``). The layout has
+no other change to a macro or to the routed metal.
+
 A unit passes when every net is routed, the router reports no DRC violation, no setup or hold
 slack is negative at either corner and its routed netlist is proved equal to the RTL. ``make
 pnr-unit`` and ``make pnr`` fail otherwise, and also on a figure that is missing or cannot be
 read. WC is the slow corner and BC the fast one. Cells exclude fill, decap and tap cells, and
-area includes taps and RAM macros. Slack is in ps. Hold is repaired to 20 ps past the SDC's hold
-uncertainty, once more behind the clock tree with three times the flow's cap on hold buffers
-(``syn/pnr_hold.tcl``), because the port clock has one latency for both corners and so asks for
-padding on nearly every port path at the fast corner. The RTL column gives the commit whose RTL
-was laid out.
+area includes taps and RAM macros. Slack is in ps. The RTL column gives the commit whose RTL was
+laid out. A run writes it to ``rtl.txt``, marked ``+changes`` where ``rtl/`` or ``syn/`` differed
+from that commit, and the table fails a run so marked.
 
 .. list-table::
    :header-rows: 1
@@ -762,7 +784,7 @@ was laid out.
      - unrouted
      - equivalence
    * - chr_cmd
-     - not recorded
+     - older RTL, commit not recorded
      - 10,631
      - 1,394.3
      - 54.5%
@@ -774,19 +796,19 @@ was laid out.
      - 0
      - proved
    * - chr_regs
-     - 3f24ac1
-     - 13,741
-     - 1,929.0
-     - 54.4%
-     - +798.0
-     - +32.5
-     - +1,204.5
-     - +20.8
+     - 0694852
+     - 13,595
+     - 1,903.1
+     - 53.7%
+     - +977.6
+     - +24.2
+     - +1,269.2
+     - +21.0
      - 0
      - 0
      - proved
    * - chr_hiz
-     - not recorded
+     - older RTL, commit not recorded
      - 28,244
      - 4,132.5
      - 50.5%
@@ -798,7 +820,7 @@ was laid out.
      - 0
      - proved
    * - chr_dispatch (9 RAMs)
-     - 3f24ac1
+     - 0694852
      - 74,491
      - 10,725.1
      - 50.6%
@@ -810,7 +832,7 @@ was laid out.
      - 0
      - proved
    * - chr_ctx_sched
-     - 1f79ecb
+     - 1f79ecb (older RTL)
      - 52,001
      - 6,958.9
      - 55.6%
@@ -822,7 +844,7 @@ was laid out.
      - 0
      - proved
    * - chr_tile_fetch (14 RAMs)
-     - 2b1e5c3
+     - 2b1e5c3 (older RTL)
      - 49,682
      - 11,036.5
      - 49.9%
@@ -834,7 +856,7 @@ was laid out.
      - 0
      - proved
    * - chr_zs (48 RAMs)
-     - c314838
+     - c314838 (older RTL)
      - 109,251
      - 17,370.3
      - 61.1%
@@ -846,7 +868,7 @@ was laid out.
      - 0
      - proved
    * - chr_mem_port (59 RAMs)
-     - 3f24ac1
+     - 3f24ac1 (older RTL)
      - 175,656
      - 39,721.8
      - 50.4%
@@ -858,7 +880,7 @@ was laid out.
      - 0
      - proved
    * - chr_order (92 RAMs)
-     - 7c05ab6
+     - 0694852
      - 363,499
      - 73,485.4
      - 42.5%
@@ -870,7 +892,7 @@ was laid out.
      - 0
      - proved
    * - chr_raster
-     - 1f79ecb
+     - 1f79ecb (older RTL)
      - 199,225
      - 26,164.1
      - 50.5%
@@ -882,7 +904,7 @@ was laid out.
      - 0
      - proved
    * - chr_setup
-     - 1f79ecb
+     - 1f79ecb (older RTL)
      - 200,102
      - 26,883.2
      - 49.5%
@@ -894,7 +916,7 @@ was laid out.
      - 0
      - proved
    * - chr_rop
-     - 7c05ab6
+     - 0694852
      - 349,546
      - 43,883.3
      - 49.9%
@@ -906,19 +928,19 @@ was laid out.
      - 0
      - proved by parts, x as don't care
    * - chr_tile_buf (64 RAMs)
-     - 1f79ecb
-     - 406,151
-     - 67,949.9
-     - 51.7%
-     - +557.6
-     - +16.0
-     - +1,158.1
-     - +14.0
-     - 0
-     - 0
-     - proved, x as don't care
+     - 0694852
+     - not routed
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - -
+     - not run
    * - chr_tex_addr (51 RAMs)
-     - 7c05ab6
+     - 7c05ab6 (older RTL)
      - 92,392
      - 18,694.8
      - 49.5%
@@ -930,7 +952,7 @@ was laid out.
      - 0
      - proved
    * - chr_tex_filter (6 RAMs)
-     - 7c05ab6
+     - 0694852
      - 248,663
      - 35,975.6
      - 49.0%
@@ -942,70 +964,87 @@ was laid out.
      - 0
      - proved
    * - chr_tex_cache (116 RAMs)
-     - 7c05ab6
-     - 351,377
-     - 67,782.5
-     - 50.4%
-     - +686.4
-     - +28.3
-     - +1,301.0
-     - +9.0
+     - 0694852
+     - 352,414
+     - 67,631.7
+     - 50.3%
+     - +721.0
+     - +41.8
+     - +1,342.9
+     - +10.9
      - 0
      - 0
      - proved, x as don't care
 
-The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um from its signal
-pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
-is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router faults,
-even with wires allowed off their tracks, and chr_order had 8,675 after six router passes, 8,608 of
-them at its 92 such RAMs. The layout therefore reads a copy with the straps pulled back to 0.096 um
-from the edge, as in the other register files (``syn/pnr_ram_lef.py``), and chr_tile_fetch and
-chr_order then routed clean. The platform's abstract still has its straps there, so the copy is
-read by every layout. The layout has no other change to a macro or to the routed metal.
+Rows marked older RTL are of units whose layout on the RTL of commit 0694852 has not yet ended.
+chr_tile_buf did not route on that RTL. Global routing ended on congestion, with 7.2% of the die
+above what detailed routing can fill, at most 147% beside the RAMs of slot 0, where the macro
+placer had put them in rows under the read data pins (``make pnr-unit UNIT=chr_tile_buf``).
 
-chr_regs, chr_dispatch and chr_mem_port were laid out under the block-port budget from the RTL
-of commit 3f24ac1 with the layout settings of commit 07c2351, on 2 threads. A run took 3.0
-minutes for chr_regs, 12.1 for chr_dispatch and 17.0 for chr_mem_port, and 705, 8,829 and
-29,944 of their cells are hold buffers. The equivalence check's peak memory, as eqcheck reports
-it, was 0.6, 2.7 and 2.6 GB.
+The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), three at a time
+on the shared 8-core machine. Hold buffers added are those of the flow's repair after the clock
+tree, of ``syn/pnr_hold.tcl`` and of the repair after global routing. Minutes are of the whole
+run, with the flow and the equivalence check given apart, and memory is the peak of the flow's
+steps and of the check as the equivalence checker reports it.
 
-chr_order was laid out under the block-port budget from the RTL of commit 7c05ab6 at 35% core
-utilization, a placement density of 0.50 and one site of padding on each side of a cell in
-detailed placement, against 45% and 0.60 with no padding for the other units (``syn/config.mk``).
-Its return channel's tag decode and the scoreboard writes behind it are drawn toward the
-channel's pins, and at the common settings the router left shorts there. Synthesis gave it
-230,290 cells, and hold repair added 102,639. The run took 17.1 minutes on 2 threads, of which
-14.1 went to the flow and 2.3 to the equivalence check. The flow peaked at 4.7 GB and the check
-at 4.0 GB.
+.. list-table::
+   :header-rows: 1
 
-chr_ctx_sched and chr_zs were laid out from the RTL of commit c314838 with the hold repair
-above. chr_tile_fetch was laid out again once its stream buffer kept only the decoded words of a
-record, in 15.0 minutes on 2 threads, and its routed netlist was then proved equal to the RTL.
-Before, synthesis had removed two unread RAMs that the RTL kept, and the check gave no answer.
-chr_cmd and chr_hiz were laid out from earlier RTL without it, whose commit was not recorded.
-Hold buffers are 8,095 of chr_ctx_sched's cells and 42,361 of chr_zs's. A run took 7.6 minutes
-for chr_ctx_sched and 8.1 for chr_zs on 3 threads of a shared machine.
-chr_ctx_sched was laid out again from the RTL of commit 1f79ecb, whose scheduler files are those
-of c314838, and gave the same figures in 4.5 minutes on 2 threads.
+   * - unit
+     - cells from synthesis
+     - hold buffers added
+     - minutes
+     - of them, flow and check
+     - peak GB, flow and check
+   * - chr_regs
+     - 10,052
+     - 550
+     - 1.4
+     - 1.2 and 0.1
+     - 0.5 and 0.6
+   * - chr_dispatch
+     - 62,272
+     - 8,829
+     - 6.7
+     - 4.0 and 2.2
+     - 1.1 and 2.8
+   * - chr_order
+     - 230,290
+     - 102,639
+     - 23.8
+     - 20.4 and 2.9
+     - 4.7 and 4.3
+   * - chr_rop
+     - 301,759
+     - 31,173
+     - 42.7
+     - 5.8 and 36.1
+     - 4.4 and 3.6
+   * - chr_tex_filter
+     - 217,416
+     - 18,370
+     - 14.8
+     - 10.7 and 3.4
+     - 3.4 and 4.6
+   * - chr_tex_cache
+     - 270,395
+     - 41,381
+     - 16.4
+     - 9.8 and 6.1
+     - 5.4 and 6.3
 
-chr_raster, chr_setup and chr_tile_buf were laid out whole from the RTL of commit 1f79ecb, with
-the same settings. Synthesis gave them 165,236, 171,952 and 312,354 cells, to which hold repair
-added 17,774, 18,378 and 57,372. A run took 16.8 minutes for chr_raster, 14.6 for chr_setup and
-58.3 for chr_tile_buf, of which 14.2 went to its equivalence check. The reference of
-chr_tile_buf holds an x constant, so its proof takes x as don't care.
+Where a reference holds x (a read past the end of an array, an undriven net or a case that names
+no default), its proof takes x as don't care, and the netlist may give any value there. This
+applies to chr_tex_cache, whose reference holds an x as an index of the cache, and to
+chr_rop_unorm (the rank of a store word, for example).
 
 chr_rop's flat reference is too large for one equivalence check on the shared machine, so it is
 checked part by part (``PNR_PARTS_chr_rop`` in the Makefile). Synthesis keeps chr_rop_unorm,
 chr_rop_fp16 and the sRGB decode and encode tables as modules with the ports of the RTL, and the
 layout itself is flat. Each part of the synthesized netlist is checked against its own RTL and
 the rest of chr_rop against its RTL, each with the other parts compared at their pins, and the
-routed netlist against the whole synthesized netlist. chr_rop was laid out this way from the RTL
-of commit 7c05ab6. Synthesis gave it 301,759 cells, and hold repair added 18,333. Its worst
-setup slack at WC is +311.6 ps, against +673.0 ps with the unit flattened on the RTL of commit
-1f79ecb. Whether the kept borders or the RTL changed since then account for the difference was
-not measured. The flow took 20.5 minutes on 2 threads of a loaded machine and peaked at 4.4 GB.
-The checks were then run on that layout with ``PNR_FROM=eqcheck``, each on 2 threads under a
-5 GB budget, and gave the following (seconds and peak memory as eqcheck reports them).
+routed netlist against the whole synthesized netlist. The checks of its run gave the following
+(seconds and peak memory as the checker reports them).
 
 .. list-table::
    :header-rows: 1
@@ -1016,39 +1055,25 @@ The checks were then run on that layout with ``PNR_FROM=eqcheck``, each on 2 thr
      - peak GB
    * - routed netlist against the synthesized one
      - equivalent
-     - 10.6
-     - 1.1
+     - 8.4
+     - 1.0
    * - chr_rop less its parts
      - equivalent
-     - 6.3
+     - 6.0
      - 0.5
    * - chr_srgb_dec_table
      - equivalent
-     - 2.7
-     - 0.4
+     - 2.5
+     - 0.5
    * - chr_srgb_enc_table
      - equivalent
-     - 16.9
-     - 0.8
+     - 22.7
+     - 0.7
    * - chr_rop_fp16
      - equivalent
-     - 88.5
-     - 3.2
+     - 102.7
+     - 3.6
    * - chr_rop_unorm
      - equivalent, x as don't care
-     - 1,252.0
-     - 1.6
-
-The reference of chr_rop_unorm holds x (the rank of a store word, for example), so its proof takes
-x as don't care. The run took 46.5 minutes in all, of which 23.0 went to the checks.
-
-chr_tex_unit has 573,634 cells from synthesis, too many for one layout on the shared machine, so
-it is laid out unit by unit. Its three parts, chr_tex_addr, chr_tex_filter and chr_tex_cache,
-hold all of its logic, and each is laid out alone under ``syn/chr_unit.sdc`` like a unit of the
-top. Its request channel is a block port at chr_tex_addr and its return channel at
-chr_tex_filter, so those pins take the block's budget. The pins between the parts take the budget
-between two units. The three parts were laid out from the RTL of commit 7c05ab6, on 2 threads.
-Synthesis gave chr_tex_addr, chr_tex_filter and chr_tex_cache 73,862, 217,416 and 269,274
-cells, and hold repair added 9,966, 18,370 and 44,412. A run took 9.2, 11.9 and 22.4 minutes,
-and the equivalence check peaked at 1.8, 4.5 and 4.7 GB. The reference of chr_tex_cache holds an
-x (an index of the cache), so its proof takes x as don't care.
+     - 2,020.8
+     - 2.2
