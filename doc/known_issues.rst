@@ -20,21 +20,21 @@ Missed targets
   small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
   since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). The units are being laid out again on the RTL of commit 0694852.
-  Of those whose run has ended, chr_regs, chr_dispatch, chr_order, chr_rop, chr_tex_filter and
-  chr_tex_cache meet setup and hold at both corners with no router DRC fault, no unrouted net and
-  a proof of equivalence, chr_rop by parts. The other units' rows are still of older RTL. These
-  weaknesses remain:
+  parts (``doc/results.rst``). On the RTL of commit 0694852 every unit but chr_tile_buf and
+  chr_ctx_sched meets setup and hold at both corners with no router DRC fault, no unrouted net
+  and a proof of equivalence, chr_rop by parts. These weaknesses remain:
 
-  - chr_tile_buf did not route on the RTL of commit 0694852. Global routing ended on congestion
-    beside the RAMs of slot 0, which the macro placer had put in rows under the read data pins
-    (``make pnr-unit UNIT=chr_tile_buf``).
+  - chr_tile_buf does not route on that RTL. Global routing ends on congestion beside the RAMs
+    of slot 0, which the macro placer puts in rows under the read data pins (``make pnr-unit
+    UNIT=chr_tile_buf``).
+  - chr_ctx_sched was last laid out on the RTL of commit 1f79ecb, and its present RTL has not
+    been laid out.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
     netlist, not against the RTL directly.
-  - The thinnest hold margins at the fast corner are 7.8 ps on chr_order and 10.9 ps on
-    chr_tex_cache.
+  - Hold margins are thin in places. chr_mem_port has 5.9 ps at the slow corner, and chr_order
+    7.8 ps and chr_tex_cache 10.9 ps at the fast one.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes a worst of 15,061
   and a mean of 11,421 clocks after its two doorbells on the large build, and 21,987 and

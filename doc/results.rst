@@ -784,14 +784,14 @@ from that commit, and the table fails a run so marked.
      - unrouted
      - equivalence
    * - chr_cmd
-     - older RTL, commit not recorded
-     - 10,631
-     - 1,394.3
-     - 54.5%
-     - +952.9
-     - +18.5
-     - +1,558.1
-     - +16.4
+     - 0694852
+     - 10,723
+     - 1,402.6
+     - 54.8%
+     - +927.2
+     - +24.3
+     - +1,545.4
+     - +19.5
      - 0
      - 0
      - proved
@@ -808,14 +808,14 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved
    * - chr_hiz
-     - older RTL, commit not recorded
-     - 28,244
-     - 4,132.5
-     - 50.5%
-     - +616.4
-     - +13.9
-     - +1,240.5
-     - +10.5
+     - 0694852
+     - 28,794
+     - 4,176.6
+     - 51.0%
+     - +580.6
+     - +36.4
+     - +1,217.5
+     - +19.2
      - 0
      - 0
      - proved
@@ -844,38 +844,38 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved
    * - chr_tile_fetch (14 RAMs)
-     - 2b1e5c3 (older RTL)
-     - 49,682
-     - 11,036.5
-     - 49.9%
-     - +852.9
-     - +32.1
-     - +1,457.9
-     - +17.7
+     - 0694852
+     - 48,932
+     - 10,944.2
+     - 49.4%
+     - +741.9
+     - +32.2
+     - +1,422.4
+     - +18.0
      - 0
      - 0
      - proved
    * - chr_zs (48 RAMs)
-     - c314838 (older RTL)
-     - 109,251
-     - 17,370.3
-     - 61.1%
-     - +608.8
-     - +29.3
-     - +1,400.5
-     - +17.1
+     - 0694852
+     - 101,719
+     - 16,768.7
+     - 59.0%
+     - +595.8
+     - +21.7
+     - +1,499.8
+     - +16.0
      - 0
      - 0
      - proved
-   * - chr_mem_port (59 RAMs)
-     - 3f24ac1 (older RTL)
-     - 175,656
-     - 39,721.8
-     - 50.4%
-     - +301.1
-     - +34.0
-     - +1,029.0
-     - +9.6
+   * - chr_mem_port (69 RAMs)
+     - 0694852
+     - 180,572
+     - 43,251.4
+     - 50.8%
+     - +225.3
+     - +5.9
+     - +998.5
+     - +13.9
      - 0
      - 0
      - proved
@@ -892,7 +892,7 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved
    * - chr_raster
-     - 1f79ecb (older RTL)
+     - 0694852
      - 199,225
      - 26,164.1
      - 50.5%
@@ -904,7 +904,7 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved
    * - chr_setup
-     - 1f79ecb (older RTL)
+     - 0694852
      - 200,102
      - 26,883.2
      - 49.5%
@@ -930,17 +930,17 @@ from that commit, and the table fails a run so marked.
    * - chr_tile_buf (64 RAMs)
      - 0694852
      - not routed
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
-     - -
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
+     - \-
      - not run
    * - chr_tex_addr (51 RAMs)
-     - 7c05ab6 (older RTL)
+     - 0694852
      - 92,392
      - 18,694.8
      - 49.5%
@@ -976,10 +976,11 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved, x as don't care
 
-Rows marked older RTL are of units whose layout on the RTL of commit 0694852 has not yet ended.
-chr_tile_buf did not route on that RTL. Global routing ended on congestion, with 7.2% of the die
-above what detailed routing can fill, at most 147% beside the RAMs of slot 0, where the macro
-placer had put them in rows under the read data pins (``make pnr-unit UNIT=chr_tile_buf``).
+chr_tile_buf does not route on the RTL of commit 0694852. Global routing ends on congestion,
+with 7.2% of the die above what detailed routing can fill and at most 147% beside the RAMs of
+slot 0, which the macro placer puts in rows under the read data pins (``make pnr-unit
+UNIT=chr_tile_buf``). The row of chr_ctx_sched is of the RTL of commit 1f79ecb and has not been
+laid out on the present scheduler.
 
 The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), three at a time
 on the shared 8-core machine. Hold buffers added are those of the flow's repair after the clock
@@ -996,30 +997,78 @@ steps and of the check as the equivalence checker reports it.
      - minutes
      - of them, flow and check
      - peak GB, flow and check
+   * - chr_cmd
+     - 7,839
+     - 531
+     - 1.3
+     - 1.1 and 0.1
+     - 0.4 and 0.4
    * - chr_regs
      - 10,052
      - 550
      - 1.4
      - 1.2 and 0.1
      - 0.5 and 0.6
+   * - chr_hiz
+     - 23,378
+     - 1,571
+     - 1.8
+     - 1.6 and 0.2
+     - 0.6 and 0.6
    * - chr_dispatch
      - 62,272
      - 8,829
      - 6.7
      - 4.0 and 2.2
      - 1.1 and 2.8
+   * - chr_tile_fetch
+     - 38,269
+     - 5,534
+     - 1.9
+     - 1.4 and 0.4
+     - 1.0 and 1.2
+   * - chr_zs
+     - 55,546
+     - 34,795
+     - 2.5
+     - 2.1 and 0.3
+     - 1.4 and 1.2
+   * - chr_mem_port
+     - 127,143
+     - 33,848
+     - 5.2
+     - 4.3 and 0.8
+     - 2.9 and 2.6
    * - chr_order
      - 230,290
      - 102,639
      - 23.8
      - 20.4 and 2.9
      - 4.7 and 4.3
+   * - chr_raster
+     - 165,236
+     - 17,774
+     - 7.3
+     - 5.3 and 1.6
+     - 2.8 and 4.2
+   * - chr_setup
+     - 171,952
+     - 18,378
+     - 5.1
+     - 3.4 and 1.3
+     - 2.6 and 4.9
    * - chr_rop
      - 301,759
      - 31,173
      - 42.7
      - 5.8 and 36.1
      - 4.4 and 3.6
+   * - chr_tex_addr
+     - 73,862
+     - 9,966
+     - 4.0
+     - 3.1 and 0.7
+     - 1.6 and 1.7
    * - chr_tex_filter
      - 217,416
      - 18,370
