@@ -756,9 +756,9 @@ The platform's abstract of fakeregfile_128x64 puts its M4 supply straps 0.024 um
 pins, against the 0.072 um that M4 asks beside a wide shape, so a wire on any pin next to a strap
 is a fault that no placement avoids. With that abstract chr_tile_fetch kept 1,553 router faults,
 even with wires allowed off their tracks, and chr_order 8,675 after six router passes, 8,608 of
-them at its 92 such RAMs. Every layout therefore reads a copy with the straps pulled back to
-0.096 um from the edge, as in the other register files (``syn/pnr_ram_lef.py``). The layout has
-no other change to a macro or to the routed metal.
+them at its 92 such RAMs (``make pnr-unit``). Every layout therefore reads a copy with the
+straps pulled back to 0.096 um from the edge, as in the other register files
+(``syn/pnr_ram_lef.py``). The layout has no other change to a macro or to the routed metal.
 
 A unit passes when every net is routed, the router reports no DRC violation, no setup or hold
 slack is negative at either corner and its routed netlist is proved equal to the RTL. ``make
@@ -1093,7 +1093,7 @@ chr_rop_fp16 and the sRGB decode and encode tables as modules with the ports of 
 layout itself is flat. Each part of the synthesized netlist is checked against its own RTL and
 the rest of chr_rop against its RTL, each with the other parts compared at their pins, and the
 routed netlist against the whole synthesized netlist. The checks of its run gave the following
-(seconds and peak memory as the checker reports them).
+(``make pnr-unit UNIT=chr_rop``, seconds and peak memory as the checker reports them).
 
 .. list-table::
    :header-rows: 1
