@@ -26,7 +26,9 @@ Missed targets
 
   - chr_tile_buf does not route on that RTL. Global routing ends on congestion beside the RAMs
     of slot 0, which the macro placer puts in rows under the read data pins (``make pnr-unit
-    UNIT=chr_tile_buf``).
+    UNIT=chr_tile_buf``). Trial runs of the same target with the RAMs fenced 20 um inside the
+    core, and 40 um inside at 38% utilization, failed the same way. In the second, 5,525 tracks
+    overflowed after the router's repair, in the notch between a stack of RAMs and the top row.
   - chr_ctx_sched was last laid out on the RTL of commit 1f79ecb, and its present RTL has not
     been laid out.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
