@@ -20,17 +20,17 @@ Missed targets
   small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
   since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). On the RTL of commit 0694852 every unit but chr_tile_buf and
-  chr_ctx_sched meets setup and hold at both corners with no router DRC fault, no unrouted net
-  and a proof of equivalence, chr_rop by parts. These weaknesses remain:
+  parts (``doc/results.rst``). Every unit but chr_tile_buf meets setup and hold at both corners
+  with no router DRC fault, no unrouted net and a proof of equivalence, chr_rop by parts, on the
+  RTL of commit 0694852, and chr_ctx_sched on that of 0dcd904, which differs only in the
+  scheduler. These weaknesses remain:
 
-  - chr_tile_buf does not route on that RTL. Global routing ends on congestion beside the RAMs
-    of slot 0, which the macro placer puts in rows under the read data pins (``make pnr-unit
-    UNIT=chr_tile_buf``). Trial runs of the same target with the RAMs fenced 20 um inside the
-    core, and 40 um inside at 38% utilization, failed the same way. In the second, 5,525 tracks
-    overflowed after the router's repair, in the notch between a stack of RAMs and the top row.
-  - chr_ctx_sched was last laid out on the RTL of commit 1f79ecb, and its present RTL has not
-    been laid out.
+  - chr_tile_buf does not route on the RTL of commit 0694852. Global routing ends on
+    congestion beside the RAMs of slot 0, which the macro placer puts in rows under the read
+    data pins (``make pnr-unit UNIT=chr_tile_buf``). Trial runs of the same target with the
+    RAMs fenced 20 um inside the core, and 40 um inside at 38% utilization, failed the same
+    way. In the second, 5,525 tracks overflowed after the router's repair, in the notch between
+    a stack of RAMs and the top row.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that

@@ -832,14 +832,14 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved
    * - chr_ctx_sched
-     - 1f79ecb (older RTL)
-     - 52,001
-     - 6,958.9
-     - 55.6%
-     - +830.3
-     - +31.4
-     - +1,386.1
-     - +18.1
+     - 0dcd904
+     - 51,112
+     - 6,840.4
+     - 54.2%
+     - +757.6
+     - +26.9
+     - +1,380.0
+     - +18.6
      - 0
      - 0
      - proved
@@ -976,14 +976,14 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved, x as don't care
 
-chr_tile_buf does not route on the RTL of commit 0694852. Global routing ends on congestion,
-with 7.2% of the die above what detailed routing can fill and at most 147% beside the RAMs of
-slot 0, which the macro placer puts in rows under the read data pins (``make pnr-unit
-UNIT=chr_tile_buf``). The row of chr_ctx_sched is of the RTL of commit 1f79ecb and has not been
-laid out on the present scheduler.
+chr_ctx_sched is laid out on the RTL of commit 0dcd904 and the other units on that of 0694852.
+The two differ only in chr_ctx_sched, so every row is of the same RTL. chr_tile_buf does not
+route on it. Global routing ends on congestion, with 7.2% of the die above what detailed routing
+can fill and at most 147% beside the RAMs of slot 0, which the macro placer puts in rows under
+the read data pins (``make pnr-unit UNIT=chr_tile_buf``).
 
-The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), three at a time
-on the shared 8-core machine. Hold buffers added are those of the flow's repair after the clock
+The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), most of them
+three at a time on the shared 8-core machine. Hold buffers added are those of the flow's repair after the clock
 tree, of ``syn/pnr_hold.tcl`` and of the repair after global routing. Minutes are of the whole
 run, with the flow and the equivalence check given apart, and memory is the peak of the flow's
 steps and of the check as the equivalence checker reports it.
@@ -1021,6 +1021,12 @@ steps and of the check as the equivalence checker reports it.
      - 6.7
      - 4.0 and 2.2
      - 1.1 and 2.8
+   * - chr_ctx_sched
+     - 38,589
+     - 6,219
+     - 2.1
+     - 1.6 and 0.3
+     - 0.9 and 1.3
    * - chr_tile_fetch
      - 38,269
      - 5,534

@@ -111,11 +111,12 @@ make synth       # synthesis of both builds and a worst-slack table per unit (ou
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
 make pnr         # each unit of the top placed and routed at both corners, and its routed
                  # netlist proved equal to the RTL (outside CI); make pnr-unit UNIT=chr_cmd for one.
-                 # On the RTL of commit 0694852 every unit but chr_tile_buf and chr_ctx_sched
-                 # passes every check, chr_tex_unit as its three parts. chr_tile_buf does not
-                 # route, and chr_ctx_sched was last laid out on the RTL of commit 1f79ecb
-                 # (doc/results.rst, doc/known_issues.rst). The layout needs no ECO or metal
-                 # change beyond the copy of the RAM abstract that syn/pnr_ram_lef.py writes
+                 # On the RTL of commit 0dcd904 every unit but chr_tile_buf passes every check,
+                 # chr_tex_unit as its three parts, and chr_tile_buf does not route. Units other
+                 # than chr_ctx_sched were laid out on commit 0694852, whose RTL differs only in
+                 # the scheduler (doc/results.rst, doc/known_issues.rst). The layout needs no ECO
+                 # or metal change beyond the copy of the RAM abstract that syn/pnr_ram_lef.py
+                 # writes
 make gate        # the reset check from unknown values and a textured, blended render test on a
                  # synthesized netlist (outside CI); GATE_BUILD=small for the small build's,
                  # GATE_UNITS="chr_rop chr_zs" puts unit netlists inside the RTL of the rest
