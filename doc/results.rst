@@ -983,10 +983,10 @@ can fill and at most 147% beside the RAMs of slot 0, which the macro placer puts
 the read data pins (``make pnr-unit UNIT=chr_tile_buf``).
 
 The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), most of them
-three at a time on the shared 8-core machine. Hold buffers added are those of the flow's repair after the clock
-tree, of ``syn/pnr_hold.tcl`` and of the repair after global routing. Minutes are of the whole
-run, with the flow and the equivalence check given apart, and memory is the peak of the flow's
-steps and of the check as the equivalence checker reports it.
+three at a time on the shared 8-core machine. Hold buffers added are those of the flow's repair
+after the clock tree, of ``syn/pnr_hold.tcl`` and of the repair after global routing. Minutes
+are of the whole run, with the flow and the equivalence check given apart, and memory is the
+peak of the flow's steps and of the check as the equivalence checker reports it.
 
 .. list-table::
    :header-rows: 1
