@@ -30,7 +30,10 @@ Missed targets
     data pins (``make pnr-unit UNIT=chr_tile_buf``). Trial runs of the same target with the
     RAMs fenced 20 um inside the core, and 40 um inside at 38% utilization, failed the same
     way. In the second, 5,525 tracks overflowed after the router's repair, in the notch between
-    a stack of RAMs and the top row.
+    a stack of RAMs and the top row. With the RAMs fenced 40 um inside and chr_order's
+    utilization, density and padding, the unit routed with no DRC fault and no negative slack
+    (+226.0 ps setup at WC, +15.1 ps hold at BC), but its equivalence check ran out of an 8 GB
+    budget with no answer.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
