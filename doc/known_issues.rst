@@ -32,8 +32,8 @@ Missed targets
     way. In the second, 5,525 tracks overflowed after the router's repair, in the notch between
     a stack of RAMs and the top row. With the RAMs fenced 40 um inside and chr_order's
     utilization, density and padding, the unit routed with no DRC fault and no negative slack
-    (+226.0 ps setup at WC, +15.1 ps hold at BC), but its equivalence check ran out of an 8 GB
-    budget with no answer.
+    (+226.0 ps setup at WC, +15.1 ps hold at BC), but its equivalence check ran out of memory
+    with no answer, under a budget of 8 GB and again under 14 GB.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
