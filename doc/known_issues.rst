@@ -20,24 +20,26 @@ Missed targets
   small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
   since.
 - Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). All 14 units meet setup and hold at both corners with no router
-  DRC fault, no unrouted net and a proof of equivalence in their last layout (``make
-  pnr-unit``), chr_rop by parts. chr_regs, chr_dispatch, chr_order, chr_mem_port and
-  chr_tex_unit were laid out under the block-port budget, the others before it or with no block
-  port. chr_order was routed under that budget at its own lower utilization and density. These
-  weaknesses remain:
+  parts (``doc/results.rst``). Every unit but chr_tile_buf meets setup and hold at both corners
+  with no router DRC fault, no unrouted net and a proof of equivalence, chr_rop by parts, on the
+  RTL of commit 0694852, and chr_ctx_sched on that of 0dcd904, which differs only in the
+  scheduler. These weaknesses remain:
 
+  - chr_tile_buf does not route on the RTL of commit 0694852. Global routing ends on
+    congestion beside the RAMs of slot 0, which the macro placer puts in rows under the read
+    data pins (``make pnr-unit UNIT=chr_tile_buf``). Trial runs of the same target with the
+    RAMs fenced 20 um inside the core, and 40 um inside at 38% utilization, failed the same
+    way. In the second, 5,525 tracks overflowed after the router's repair, in the notch between
+    a stack of RAMs and the top row. With the RAMs fenced 40 um inside and chr_order's
+    utilization, density and padding, the unit routed with no DRC fault and no negative slack
+    (+226.0 ps setup at WC, +15.1 ps hold at BC), but its equivalence check ran out of memory
+    with no answer, under a budget of 8 GB and again under 14 GB.
   - The texture unit as a whole is neither timed nor routed, so the wires between its three
     parts are checked only against the budget between two units.
   - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
-    netlist, not against the RTL directly. Its worst setup slack at WC is +311.6 ps with the
-    parts kept apart, against +673.0 ps with the unit flattened on earlier RTL.
-  - The thinnest hold margins at the fast corner are 7.8 ps on chr_order and 9.0 ps on
-    chr_tex_cache.
-  - Only chr_order, chr_rop and chr_tex_unit were laid out from the RTL of commit 7c05ab6. The
-    other units' layouts are of older RTL, as the RTL column of the layout table shows. The
-    memory port's read path, the tile buffer and the texture cache have changed since their
-    last layouts and have not been laid out again.
+    netlist, not against the RTL directly.
+  - Hold margins are thin in places. chr_mem_port has 5.9 ps at the slow corner, and chr_order
+    7.8 ps and chr_tex_cache 10.9 ps at the fast one.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes a worst of 7,781
   and a mean of 4,339 clocks after its two doorbells on the large build, and 21,712 and
