@@ -372,8 +372,9 @@ Weaknesses
   256 beats more) and a 4 KiB write buffer per write client and context, and the tile buffer
   has one store engine per bank. Both are a large share of the block's area. By the RAM table
   of ``chr_ram_pkg`` the larger load buffer takes 10 more RAMs on the large build and 6 on the
-  small. The synthesis and layout figures of chr_mem_port in ``doc/results.rst`` were taken
-  with the 4 KiB load buffer and have not been measured again. The write path handles
+  small. The unit synthesis figures of chr_mem_port in ``doc/results.rst`` were taken with the
+  4 KiB load buffer and have not been measured again, and its layout is of the present RTL
+  (Layout). The write path handles
   requests longer than its buffer, which no client may make. The 4 KiB request limit is
   checked by assertions only.
 - The tile buffer's wait for old load reads, once a slot's generation has gone round, is bounded
@@ -473,7 +474,7 @@ Weaknesses
   it. The other unit benches were not searched for the pattern.
 - The port clock of a unit's layout has one latency for both corners, the soonest and the last
   arrival of the slow corner's tree, so the fast corner's port paths are held to a tree about
-  half as late as that. Hold repair pads them, so that 42,361 of chr_zs's 109,251 cells are
+  half as late as that. Hold repair pads them, so that 34,795 of chr_zs's 101,719 cells are
   hold buffers, and hold repair added 102,639 of chr_order's 363,499 (``make pnr-unit``, Layout
   of ``doc/results.rst``). A timing mode per corner would give each corner its own latency.
 - The layout's RAM macro libraries have one corner, so RAM timing is the same at both corners.
