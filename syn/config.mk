@@ -37,6 +37,13 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer put chr_tile_buf's RAMs in rows along the top and bottom edges of the core,
+# under the pins of its read data ports, and global routing overflowed the strip between the RAMs
+# and the pins. Its RAMs are kept 20 um inside the core, which leaves rows for the port logic at
+# every edge (syn/pnr_macro_fence.tcl).
+MACRO_FENCE_INSET_chr_tile_buf = 20
+export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
+
 # FLOORPLAN AND PLACEMENT
 # chr_order takes its return channel at the block's port budget, which draws the return tag's
 # decode and the scoreboard writes behind it toward those pins. The unit gets a larger core, a
@@ -62,6 +69,7 @@ export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # HOOKS
+export PRE_MACRO_PLACE_TCL   = $(SYN_DIR)pnr_macro_fence.tcl
 # The reset is timed from the clock tree on, once placement has buffered it.
 export PRE_CTS_TCL           = $(SYN_DIR)pnr_reset.tcl
 export POST_CTS_TCL          = $(SYN_DIR)pnr_hold.tcl
