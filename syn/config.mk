@@ -37,11 +37,12 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
-# The macro placer put chr_tile_buf's RAMs in rows along the top and bottom edges of the core,
-# under the pins of its read data ports, and global routing overflowed the strip between the RAMs
-# and the pins. Its RAMs are kept 20 um inside the core, which leaves rows for the port logic at
-# every edge (syn/pnr_macro_fence.tcl).
-MACRO_FENCE_INSET_chr_tile_buf = 20
+# The macro placer puts chr_tile_buf's RAMs in rows along the top and bottom of the core, under
+# the pins of its read and write data. The hold buffers of those port paths then crowd the strip
+# between the rows and the pins, where global routing overflowed, at 20 um from the core edge as
+# well as at the edge itself. The unit's RAMs are kept 40 um inside the core
+# (syn/pnr_macro_fence.tcl), and its core is enlarged to 38% utilization below.
+MACRO_FENCE_INSET_chr_tile_buf = 40
 export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
 
 # FLOORPLAN AND PLACEMENT
@@ -51,6 +52,7 @@ export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
 CORE_UTILIZATION_chr_order = 35
 PLACE_DENSITY_chr_order    = 0.50
 CELL_PAD_chr_order         = 1
+CORE_UTILIZATION_chr_tile_buf = 38
 
 export CORE_UTILIZATION  ?= $(or $(CORE_UTILIZATION_$(UNIT)),45)
 export CORE_ASPECT_RATIO  = 1
