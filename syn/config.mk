@@ -41,7 +41,7 @@ export MACRO_PLACE_HALO = 2 2
 # the pins of its read and write data. The hold buffers of those port paths then crowd the strip
 # between the rows and the pins, where global routing overflowed, at 20 um from the core edge as
 # well as at the edge itself. The unit's RAMs are kept 40 um inside the core
-# (syn/pnr_macro_fence.tcl), and its core is enlarged to 38% utilization below.
+# (syn/pnr_macro_fence.tcl), and its core, density and padding are those of chr_order below.
 MACRO_FENCE_INSET_chr_tile_buf = 40
 export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
 
@@ -52,7 +52,9 @@ export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
 CORE_UTILIZATION_chr_order = 35
 PLACE_DENSITY_chr_order    = 0.50
 CELL_PAD_chr_order         = 1
-CORE_UTILIZATION_chr_tile_buf = 38
+CORE_UTILIZATION_chr_tile_buf = 35
+PLACE_DENSITY_chr_tile_buf    = 0.50
+CELL_PAD_chr_tile_buf         = 1
 
 export CORE_UTILIZATION  ?= $(or $(CORE_UTILIZATION_$(UNIT)),45)
 export CORE_ASPECT_RATIO  = 1
