@@ -37,6 +37,14 @@ export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
 
+# The macro placer puts chr_tile_buf's RAMs in rows along the top and bottom of the core, under
+# the pins of its read and write data. The hold buffers of those port paths then crowd the strip
+# between the rows and the pins, where global routing overflowed, at 20 um from the core edge as
+# well as at the edge itself. The unit's RAMs are kept 40 um inside the core
+# (syn/pnr_macro_fence.tcl), and its core, density and padding are those of chr_order below.
+MACRO_FENCE_INSET_chr_tile_buf = 40
+export MACRO_FENCE_INSET ?= $(MACRO_FENCE_INSET_$(UNIT))
+
 # FLOORPLAN AND PLACEMENT
 # chr_order takes its return channel at the block's port budget, which draws the return tag's
 # decode and the scoreboard writes behind it toward those pins. The unit gets a larger core, a
@@ -44,6 +52,9 @@ export MACRO_PLACE_HALO = 2 2
 CORE_UTILIZATION_chr_order = 35
 PLACE_DENSITY_chr_order    = 0.50
 CELL_PAD_chr_order         = 1
+CORE_UTILIZATION_chr_tile_buf = 35
+PLACE_DENSITY_chr_tile_buf    = 0.50
+CELL_PAD_chr_tile_buf         = 1
 
 export CORE_UTILIZATION  ?= $(or $(CORE_UTILIZATION_$(UNIT)),45)
 export CORE_ASPECT_RATIO  = 1
@@ -62,6 +73,7 @@ export IO_PLACER_V     = M5 M7
 export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 
 # HOOKS
+export PRE_MACRO_PLACE_TCL   = $(SYN_DIR)pnr_macro_fence.tcl
 # The reset is timed from the clock tree on, once placement has buffered it.
 export PRE_CTS_TCL           = $(SYN_DIR)pnr_reset.tcl
 export POST_CTS_TCL          = $(SYN_DIR)pnr_hold.tcl
