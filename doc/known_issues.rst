@@ -19,27 +19,6 @@ Missed targets
   the present RTL, because a run needs about 11 GB, so its clock is not measured there. The
   small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
   since.
-- Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
-  parts (``doc/results.rst``). Every unit but chr_tile_buf meets setup and hold at both corners
-  with no router DRC fault, no unrouted net and a proof of equivalence, chr_rop by parts, on the
-  RTL of commit 0694852, and chr_ctx_sched on that of 0dcd904, which differs only in the
-  scheduler. These weaknesses remain:
-
-  - chr_tile_buf does not route on the RTL of commit 0694852. Global routing ends on
-    congestion beside the RAMs of slot 0, which the macro placer puts in rows under the read
-    data pins (``make pnr-unit UNIT=chr_tile_buf``). Trial runs of the same target with the
-    RAMs fenced 20 um inside the core, and 40 um inside at 38% utilization, failed the same
-    way. In the second, 5,525 tracks overflowed after the router's repair, in the notch between
-    a stack of RAMs and the top row. With the RAMs fenced 40 um inside and chr_order's
-    utilization, density and padding, the unit routed with no DRC fault and no negative slack
-    (+226.0 ps setup at WC, +15.1 ps hold at BC), but its equivalence check ran out of memory
-    with no answer, under a budget of 8 GB and again under 14 GB.
-  - The texture unit as a whole is neither timed nor routed, so the wires between its three
-    parts are checked only against the budget between two units.
-  - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
-    netlist, not against the RTL directly.
-  - Hold margins are thin in places. chr_mem_port has 5.9 ps at the slow corner, and chr_order
-    7.8 ps and chr_tex_cache 10.9 ps at the fast one.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes a worst of 7,781
   and a mean of 4,339 clocks after its two doorbells on the large build, and 21,712 and
@@ -295,6 +274,21 @@ and mutants
 Weaknesses
 ==========
 
+- Layout (``make pnr``): each unit of the top is laid out alone, and chr_tex_unit as its three
+  parts (``doc/results.rst``). Every unit meets setup and hold at both corners with no router
+  DRC fault, no unrouted net and a proof of equivalence, chr_rop by parts, on the RTL of
+  commit 0694852, chr_ctx_sched on that of 0dcd904 and chr_tile_buf on that of a027cb4, which
+  differ in ``rtl/`` only in the scheduler. These weaknesses remain:
+
+  - chr_tile_buf's proof of equivalence peaks at 19.0 GB and gives no answer under a cap of
+    8 or 14 GB (``make pnr-unit UNIT=chr_tile_buf``, ``PNR_EQ_RSS_GB``), so it needs nearly all
+    of a 24 GB machine.
+  - The texture unit as a whole is neither timed nor routed, so the wires between its three
+    parts are checked only against the budget between two units.
+  - chr_rop's parts are proved on the synthesized netlist, and the routed netlist against that
+    netlist, not against the RTL directly.
+  - Hold margins are thin in places. chr_mem_port has 5.9 ps at the slow corner, and chr_order
+    7.8 ps and chr_tex_cache 10.9 ps at the fast one.
 - The tile buffer's load client holds at most 32 bursts in flight at the memory port. A color
   row of 32 RGBA8 pixels is a burst of 4 beats on the large build, so color loads keep at most
   128 beats in flight there and read below the bus rate once the read latency passes about 128

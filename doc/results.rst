@@ -334,23 +334,24 @@ Verification
        save
      - ``make test`` (``closure_reset_busy``)
    * - mutants (deliberate test bugs on a copy of the RTL)
-     - 33 rows on the present RTL: 30 killed, m03 and m16 proved equivalent by yosys proofs
+     - 34 rows on the RTL of commit eda9ed8: 31 killed, m03 and m16 proved equivalent by yosys proofs
        (77 s and 14 s of CPU on the RTL of commit fa2ff89), and m43 survived and is waived with its reason (``doc/known_issues.rst``). The m16
        proof fails when the reset value of ``s2_valid_q`` or the mux of m15 is changed instead,
        and the m03 proof fails with m04's fault. m33 is killed by the unit bench
        ``tb_chr_hiz``, m44 by ``mutants_tex_blocked_half`` (1,420 of 2,000 requests kept,
-       against 2,000 on the RTL) and m45 by ``mutants_hiz_tie``. m42 and m29 are killed at
-       some seeds only (``doc/known_issues.rst``). ``.ci/run`` runs the whole table with its
-       proofs.
+       against 2,000 on the RTL), m45 by ``mutants_hiz_tie`` and m46 by
+       ``preempt_protected_slots``. m42 and m29 are killed by ``mutants_hiz_fold`` and
+       ``mutants_fault_pairs`` at every seed tried (``doc/known_issues.rst``). ``.ci/run`` runs
+       the whole table with its proofs.
      - ``make mutants``
    * - CI time
      - missed, in ``doc/known_issues.rst`` (CI time)
      - ``.ci/run``, ``make test``
    * - line and branch coverage
-     - the twelve runs of ``dv/cov/runs.list`` (eleven of the small build and the small
-       build's ``tb_chr_tile_buf``) on the present RTL: lines 94.9%, branches 93.8% and 62 of
-       62 cover points,
-       against 90% and every point, in 937 s of builds and 507 s of runs. Only the small
+     - the thirteen runs of ``dv/cov/runs.list`` (twelve of the small build and the small
+       build's ``tb_chr_tile_buf``) on the RTL of commit eda9ed8: lines 94.9%, branches 93.8%
+       and 62 of 62 cover points, against 90% and every point, in 960 s of builds and 661 s
+       of runs. Only the small
        build is run, and the large build elaborates no further line, branch or point
        (Coverage below)
      - ``make coverage``, ``make coverage-unmeasured``
@@ -752,10 +753,17 @@ those pins take the block's budget, and the pins between the parts take the budg
 units.
 
 Every unit is placed at 45% core utilization and a placement density of 0.60 with no cell
-padding, except chr_order, which takes 35%, 0.50 and one site of padding on each side of a cell in
-detailed placement (``syn/config.mk``). Its return channel's tag decode and the scoreboard writes
-behind it are drawn toward the channel's pins, and at the common settings the router left shorts
-there. Hold is repaired to 20 ps past the SDC's hold uncertainty, once more behind the clock tree
+padding, except chr_order and chr_tile_buf, which take 35%, 0.50 and one site of padding on each
+side of a cell in detailed placement (``syn/config.mk``). chr_order's return channel's tag decode
+and the scoreboard writes behind it are drawn toward the channel's pins, and at the common
+settings the router left shorts there. chr_tile_buf's 64 RAMs are also fenced 40 um inside the
+core before macro placement (``syn/pnr_macro_fence.tcl``). Without the fence the macro placer
+puts them in rows along the core's edges, under the read and write data pins, and the hold
+buffers of those port paths crowd the strip between the rows and the pins. At the common
+settings global routing ended on congestion there, with 7.2% of the die above what detailed
+routing can fill, and with the fence at 38% utilization 5,525 tracks still overflowed after the
+router's repair (``make pnr-unit UNIT=chr_tile_buf`` on commits 0694852 and 14ede75).
+Hold is repaired to 20 ps past the SDC's hold uncertainty, once more behind the clock tree
 with three times the flow's cap on hold buffers (``syn/pnr_hold.tcl``), because the port clock
 has one latency for both corners and so asks for padding on nearly every port path at the fast
 corner.
@@ -936,17 +944,17 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved by parts, x as don't care
    * - chr_tile_buf (64 RAMs)
-     - 0694852
-     - not routed
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - \-
-     - not run
+     - a027cb4
+     - 464,422
+     - 73,649.5
+     - 42.3%
+     - +226.0
+     - +35.6
+     - +997.7
+     - +15.1
+     - 0
+     - 0
+     - proved, x as don't care
    * - chr_tex_addr (51 RAMs)
      - 0694852
      - 92,392
@@ -984,11 +992,10 @@ from that commit, and the table fails a run so marked.
      - 0
      - proved, x as don't care
 
-chr_ctx_sched is laid out on the RTL of commit 0dcd904 and the other units on that of 0694852.
-The two differ only in chr_ctx_sched, so every row is of the same RTL. chr_tile_buf does not
-route on it. Global routing ends on congestion, with 7.2% of the die above what detailed routing
-can fill and at most 147% beside the RAMs of slot 0, which the macro placer puts in rows under
-the read data pins (``make pnr-unit UNIT=chr_tile_buf``).
+chr_ctx_sched is laid out on the RTL of commit 0dcd904, chr_tile_buf on that of a027cb4 and the
+other units on that of 0694852. In ``rtl/`` the three differ only in chr_ctx_sched, so every row
+is of the same RTL. a027cb4 adds chr_tile_buf's own layout settings (above), which leave the
+other units' layouts as they were.
 
 The runs took the figures below (``make pnr-unit UNIT=<module> PNR_CORES=2``), most of them
 three at a time on the shared 8-core machine. Hold buffers added are those of the flow's repair
@@ -1071,6 +1078,12 @@ peak of the flow's steps and of the check as the equivalence checker reports it.
      - 5.1
      - 3.4 and 1.3
      - 2.6 and 4.9
+   * - chr_tile_buf
+     - 323,891
+     - 94,685
+     - 31.0
+     - 14.4 and 16.0
+     - 6.1 and 19.0
    * - chr_rop
      - 301,759
      - 31,173
@@ -1098,8 +1111,10 @@ peak of the flow's steps and of the check as the equivalence checker reports it.
 
 Where a reference holds x (a read past the end of an array, an undriven net or a case that names
 no default), its proof takes x as don't care, and the netlist may give any value there. This
-applies to chr_tex_cache, whose reference holds an x as an index of the cache, and to
-chr_rop_unorm (the rank of a store word, for example).
+applies to chr_tex_cache, whose reference holds an x as an index of the cache, to chr_tile_buf,
+whose reference holds an x constant, and to chr_rop_unorm (the rank of a store word, for
+example). chr_tile_buf's check ran on 4 threads with no memory cap (``PNR_FROM=eqcheck make
+pnr-unit UNIT=chr_tile_buf PNR_CORES=4``), after it gave no answer under caps of 8 and 14 GB.
 
 chr_rop's flat reference is too large for one equivalence check on the shared machine, so it is
 checked part by part (``PNR_PARTS_chr_rop`` in the Makefile). Synthesis keeps chr_rop_unorm,

@@ -97,7 +97,7 @@ make test        # unit and top-level tests (the CI test command)
 make lint        # Verilator -Wall and slang on both builds
 make elab        # synthesis lint: no latch, loop, undriven or multiply driven net
 make formal      # SymbiYosys proofs of retirement order and the texture miss tracker
-make mutants     # the 33 planted faults (deliberate test bugs), each against its test or
+make mutants     # the 34 planted faults (deliberate test bugs), each against its test or
                  # its equivalence proof, with the counts of the table
 make coverage    # line and branch coverage of the small build in Verilator with the test plan's
                  # cover points, over the runs of dv/cov/runs.list (COV_REUSE=1 reuses a built
@@ -111,10 +111,8 @@ make synth       # synthesis of both builds and a worst-slack table per unit (ou
 make synth-unit UNIT=chr_rop  # one unit alone under syn/chr_unit.sdc, BUILD=small for the small build
 make pnr         # each unit of the top placed and routed at both corners, and its routed
                  # netlist proved equal to the RTL (outside CI); make pnr-unit UNIT=chr_cmd for one.
-                 # On the RTL of commit 0dcd904 every unit but chr_tile_buf passes every check,
-                 # chr_tex_unit as its three parts, and chr_tile_buf does not route. Units other
-                 # than chr_ctx_sched were laid out on commit 0694852, whose RTL differs only in
-                 # the scheduler (doc/results.rst, doc/known_issues.rst). The layout needs no ECO
+                 # Every unit passes every check on the RTL of commit 0dcd904, chr_tex_unit as its
+                 # three parts (doc/results.rst, doc/known_issues.rst). The layout needs no ECO
                  # or metal change beyond the copy of the RAM abstract that syn/pnr_ram_lef.py
                  # writes
 make gate        # the reset check from unknown values and a textured, blended render test on a
