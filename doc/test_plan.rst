@@ -169,6 +169,10 @@ Test groups
        each 100 to 2,500 clocks after the previous priority pass ended, beside a victim pass
        without a save area and then one with it, where at least one doorbell must find a
        restarted tile in RASTER whose quads are dispatched again (``preempt_protected_train``),
+       a doorbell while two victims with save areas each hold a restore in PREPARE, one in
+       each slot, which the scheduler's ports must show at the doorbell's answer
+       (``preempt_two_restores``, large build only, because the small build has two
+       contexts),
        the victim faulting or
        reset around its save, the priority context faulting while the victim drains, a stop
        in a tile of late-Z, discarding and blending quads, a save of a regulated victim, the
