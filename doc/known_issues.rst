@@ -27,10 +27,9 @@ Missed targets
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
   lane), and they and the drain pass chr_order at the victim's quota and texture pace.
   ``preempt_latency``, ``preempt_wait_restarted``, ``preempt_wait_restore``,
-  ``preempt_protected_slots`` and ``preempt_protected_train`` meet it on both builds (``make
-  test``, figures in Results), ``preempt_restart`` on the small build (its large build run
-  measures no doorbell, Failing tests), and ``preempt_wait_sweep`` on the large build but not
-  on the small (Failing tests).
+  ``preempt_protected_slots``, ``preempt_protected_train`` and ``preempt_restart`` meet it on
+  both builds (``make test``, figures in Results), and ``preempt_wait_sweep`` on the large
+  build but not on the small (Failing tests).
 - Isolation passes its 0.90 by a small margin on both builds (``make test``, ``isolation``,
   figures in Results, Performance). By the split of the loss in the same section, which was
   measured on older RTL, most of the small build's loss was the time before context 0's first
@@ -141,17 +140,11 @@ does not fail on them.
   the small build's run at its listed seed passes and the large build's fails (``make test``).
   The specification does not require the contexts' texture work to overlap, and the test's
   scene does not force it.
-- ``preempt_restart`` on the large build and ``preempt_late_z`` on the small build, at their
-  listed seeds. Each test's scene is drawn from a seed that the testbench takes from the
-  simulator's random stream, and adding ``test_preempt_protected.sv`` and ``test_preempt_train.sv`` to the testbench changed that stream
-  for every test, so each run draws a scene other than before. In ``preempt_restart`` the
-  priority context's first tile is granted, rasterized and stored, but no quad of it reaches
-  quad dispatch within the 100,000 clocks that the test waits, so no doorbell is measured and
-  the counters that follow disagree with the test's expectation. In ``preempt_late_z`` no
-  victim tile is stopped in RASTER and cut within 20,000 clocks of the second doorbell (2
-  stops, 0 cuts). Both runs fail the same way with the scheduler of commit 0694852, before the
-  change to restarted tiles, so neither comes from it. Whether the scenes or the RTL are at
-  fault was not traced.
+- ``preempt_late_z`` on the small build, at its listed seed. Its scene is drawn from a seed
+  that the testbench takes from the simulator's random stream, and adding
+  ``test_preempt_protected.sv`` and ``test_preempt_train.sv`` to the testbench changed that
+  stream for every test. No victim tile is stopped in RASTER and cut within 20,000 clocks of
+  the second doorbell (2 stops, 0 cuts).
 
 - ``shared_tex_lines`` on both builds. Context 0's texture misses beside a context regulated to
   1 byte per clock take about three times as long as alone (Results, Regulators). Both contexts

@@ -64,9 +64,10 @@ Performance
      - ``make test`` (``preempt_latency``)
      - eda9ed8
    * - preemption latency, worst and mean of 12 doorbells rung after the victim's PRIM_END,
-       victim without a save area
-     - no doorbell measured (``doc/known_issues.rst``)
-     - 1,580 and 1,317 clocks
+       victim without a save area, each priority pass ending with a triangle that no test
+       removes
+     - 1,540 and 1,297 clocks
+     - 1,584 and 1,310 clocks
      - 6,000 clocks
      - ``make test`` (``preempt_restart``)
      - eda9ed8

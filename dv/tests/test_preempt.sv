@@ -1519,6 +1519,20 @@ task automatic preempt_latency(output bit passed);
 endtask
 
 // RESTART
+// A random priority pass can lose every quad to its coverage, culling, scissor, stencil and
+// depth tests, and a doorbell without a quad measures no latency. The pass therefore ends
+// with a triangle under a state that removes nothing.
+function automatic chr_scene_pkg::scene_pass_t pre_restart_priority_pass(input int unsigned seed);
+  /* verilator no_inline_task */
+  chr_scene_pkg::scene_pass_t pass;
+  pass = pre_priority_pass(seed, 1, 1'b0);
+  pass.states.push_back(chr_scene_pkg::state_default(32'hFF40_8020));
+  chr_scene_pkg::add_triangle(pass, chr_scene_pkg::triangle(256 * 4, 256 * 4, 256 * 28, 256 * 4,
+                                                            256 * 4, 256 * 28, 0,
+                                                            pass.states.size() - 1));
+  return pass;
+endfunction
+
 // The victim has no save area, so its stopped tiles are restarted from their start. Its pass
 // covers a tile with many triangles, and each priority doorbell is rung once the rasterizer
 // holds a victim tile's PRIM_END. Such a tile is stopped only while it has no next tile and its
@@ -1551,12 +1565,13 @@ task automatic preempt_restart(output bit passed);
   pre_repeat_ring(setup.expected, setup.victim.ring, victim_passes);
   setup.victim.ring.ring_head = victim_passes;
   passes.delete();
-  passes.push_back(pre_priority_pass(test_seed + 700, 1, 1'b0));
+  passes.push_back(pre_restart_priority_pass(test_seed + 700));
   pre_build(PrePriority, passes, 5, setup.image, setup.expected, setup.prio);
   pre_repeat_ring(setup.image, setup.prio.ring, 32);
   pre_repeat_ring(setup.expected, setup.prio.ring, 32);
   setup.victim.result = chr_ref_pkg::run_context(setup.expected, setup.victim.ring);
   one = chr_ref_pkg::run_context(setup.expected, setup.prio.ring);
+  check(one.quad_count_min != 0, "the model gives the priority pass no quad to measure");
   reg_targets(PreVictim, setup.victim, setup.targets);
   reg_targets(PrePriority, setup.prio, setup.targets);
 
