@@ -140,11 +140,6 @@ does not fail on them.
   the small build's run at its listed seed passes and the large build's fails (``make test``).
   The specification does not require the contexts' texture work to overlap, and the test's
   scene does not force it.
-- ``preempt_late_z`` on the small build, at its listed seed. Its scene is drawn from a seed
-  that the testbench takes from the simulator's random stream, and adding
-  ``test_preempt_protected.sv`` and ``test_preempt_train.sv`` to the testbench changed that
-  stream for every test. No victim tile is stopped in RASTER and cut within 20,000 clocks of
-  the second doorbell (2 stops, 0 cuts).
 
 - ``shared_tex_lines`` on both builds. Context 0's texture misses beside a context regulated to
   1 byte per clock take about three times as long as alone (Results, Regulators). Both contexts

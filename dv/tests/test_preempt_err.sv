@@ -915,7 +915,13 @@ task automatic preempt_prio_fault(output bit passed);
   passed = (test_failures == 0);
 endtask
 
-// Two priority passes, each rung while a victim tile with late depth is fed in RASTER.
+// Two priority passes, each rung while a victim tile with late depth is fed in RASTER. The
+// victim renders the same pass twice, and each doorbell comes up to 800 clocks after tile 1 of
+// its own victim pass enters RASTER beside tile 0. Tile 0 has sent its PRIM_END, so it is the
+// tile stopped (Preemption), and at the start of a pass it still has many triangles queued.
+// Later in a pass the tile beside the fed one can be a restore with nothing left, and its stop
+// then saves nothing. The record check reads the streams of the first pass, which are those of
+// the second as well.
 task automatic preempt_late_z(output bit passed);
   preempt_setup_t setup;
   chr_scene_pkg::scene_pass_t victim_passes[$];
@@ -924,12 +930,37 @@ task automatic preempt_late_z(output bit passed);
 
   preempt_timing(800_000, 10, 200, 10, 50, 500);
   victim_passes.push_back(preempt_victim_pass(531 + test_seed % 1000, 128, 64, 8, 1'b1));
+  victim_passes.push_back(victim_passes[0]);
   priority_passes.push_back(random_scene_pass(532, 64, 32, 20, 1'b0));
   priority_passes.push_back(random_scene_pass(533, 32, 32, 20, 1'b0));
   preempt_start(setup, victim_passes, priority_passes, 256, 1'b1);
 
   for (int round = 0; round < 2; round++) begin
-    preempt_ring(round + 1, 800, 50, ok);
+    longint unsigned start;
+    addr_t tile_table;
+    tile_table = setup.victim.scene.passes[round].tile_table;
+
+    // Tile 1 fed, tile 0 of the same pass still in RASTER
+    start = cycle;
+    ok = 1'b0;
+    while (!ok && cycle - start <= 200_000) begin
+      tile_job_t fed;
+      tile_job_t other;
+      @(posedge clk);
+      fed = u_dut.u_ctx_sched.slot_job_o[u_dut.u_ctx_sched.raster_slot_o];
+      other = u_dut.u_ctx_sched.slot_job_o[NumSlots - 1 - u_dut.u_ctx_sched.raster_slot_o];
+      ok = preempt_victim_fed(PreemptVictim, 50) && fed.pass.tile_table == tile_table &&
+           handover_job_tile(fed) == 1 && other.pass.tile_table == tile_table &&
+           handover_job_tile(other) == 0 && !other.restore &&
+           u_dut.u_ctx_sched.slot_state_o[NumSlots - 1 - u_dut.u_ctx_sched.raster_slot_o] ==
+           SLOT_RASTER;
+    end
+    if (!ok) begin
+      fail($sformatf("victim pass %0d: tile 1 was never fed beside tile 0 in RASTER", round));
+      break;
+    end
+    wait_cycles(tb_random(0, 800));
+    preempt_ring_now(round + 1, ok);
     wait_ring_tail(PreemptPriority, round + 1, 200_000, ok);
   end
   ring_finish(PreemptVictim, setup.victim, 400_000);
