@@ -23,6 +23,7 @@
 `include "test_preempt_wait.sv"
 `include "test_preempt_protected.sv"
 `include "test_preempt_train.sv"
+`include "test_preempt_next.sv"
 
 // TEST PROCESSES
 // Each test runs in a process of its own, started by name from the main process. The coverage
@@ -105,6 +106,7 @@ initial begin
     if (!review_found) run_preempt_wait_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_protected_test(review_request, review_found, review_passed);
     if (!review_found) run_preempt_train_test(review_request, review_found, review_passed);
+    if (!review_found) run_preempt_next_test(review_request, review_found, review_passed);
     review_request = "";
   end
 end
@@ -190,6 +192,8 @@ task automatic all_test_names(output string names[$]);
   preempt_protected_test_names(group);
   add_test_names(names, group);
   preempt_train_test_names(group);
+  add_test_names(names, group);
+  preempt_next_test_names(group);
   add_test_names(names, group);
 endtask
 
