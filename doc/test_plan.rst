@@ -178,7 +178,12 @@ Test groups
        its discarding stores, TILE_COUNT and images. A victim tile after its PRIM_END may be
        stopped only while it has no next tile and its context owes no tile, and a priority
        tile is never sent to the slot of a tile that the rule leaves stoppable, with doorbells
-       rung where both cases stand side by side (``preempt_late_stop``). Every
+       rung where both cases stand side by side (``preempt_late_stop``). A victim tile of 16
+       full-tile layers at a QUAD_QUOTA of 64, in RASTER after its PRIM_END, must not hold a
+       priority tile past the target when its doorbell comes 100 to 1,100 clocks after the
+       stream of the tile's next tile is read, without a save area and with one, and again for
+       a second doorbell once a tile of that pass after its PRIM_END has a protected next tile
+       (``preempt_next_*``, which fails if that state is not reached). Every
        test checks from the scheduler's ports and the bus that its preemption happened, that
        no restore read precedes the save's last write response, that a context holds one saved
        tile, and that both images match the model. A regulated victim stopped with texture
