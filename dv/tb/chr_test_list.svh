@@ -196,6 +196,7 @@ task automatic all_test_names(output string names[$]);
   preempt_train_test_names(group);
   add_test_names(names, group);
   preempt_restores_test_names(group);
+  add_test_names(names, group);
   preempt_next_test_names(group);
   add_test_names(names, group);
 endtask
