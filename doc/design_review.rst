@@ -365,7 +365,9 @@ top-level test shows it (last column). They stand in doc/known_issues.rst.
        charged.
      - ``review4_regulated_protect`` and ``review4_regulated_store`` (xfail). Confirmed on both
        builds. One protected tile per context is applied (Preemption), and the worst latency is
-       above the target because the restores load at the token rate.
+       above the target because the restores load at the token rate. Two protected restores of
+       two unregulated victims, one in each slot, hold a priority tile 3,633 clocks on the large
+       build (``preempt_two_restores``).
    * - R4-5
      - "A restore can itself be dropped in PREPARE" contradicts the protection rule. If it can,
        priority passes every 1,000 clocks starve a victim whose restore needs 1,288 clocks.

@@ -8,28 +8,33 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the large build missed 2.6 ns at the ASAP7 slow corner by 42.6 ps in its last
-  whole-block run, on the RTL of commit 70b77cd (``make synth``, Synthesis in
-  ``doc/results.rst``), in the tile buffer, from the store data into the resolve's partial sum.
-  The same path had -85.0 ps on the RTL of commit ff3f450 and +50.1 ps in an earlier run, with
-  no change to it, which is within the run-to-run spread of the synthesis tool. The resolve's
-  stages have been rebalanced at the same latency since that run, and in unit synthesis
-  (``make synth-unit UNIT=chr_tile_buf``) the stage from the store data has +645.0 ps and no
-  resolve stage has less than +599.1 ps. The whole large build has not been synthesized on
-  the present RTL, because a run needs about 11 GB, so its clock is not measured there. The
-  small build met the clock on the RTL of commit fb0a324 and has not been synthesized whole
-  since.
+- Clock: the small build misses 2.6 ns at the ASAP7 slow corner by 15.8 ps on the present RTL
+  (``make synth``, Synthesis in ``doc/results.rst``), 89.6 ps over 9 endpoints, all in the first
+  depth lane's sample depth. The path runs from the plane base through the per-sample 3:2 step,
+  a 17-bit ripple in the middle section of the offset sum (about 1.4 ns) and the depth clamp
+  into the fragment stage. chr_zs has not changed since the small build met the clock on the
+  RTL of commit fb0a324, and the large build meets it on the same path by 37.9 ps. Moving the
+  3:2 step into the stage before, at the same latency, met the clock in a trial synthesis of
+  the small build (the stage at +439.7 ps, 675 more registers), but it has not been proved
+  equal or tested and is not in the RTL. Building the sum's sections with the prefix adder is
+  the other way, and was not tried.
 - Preemption latency, counted from the doorbell's answer to the first priority quad on quad
   dispatch: in the isolation scene the priority context's first quad comes a worst of 7,781
   and a mean of 4,339 clocks after its two doorbells on the large build, and 21,712 and
   21,437 on the small, against 6,000 (``make test``, ``isolation``, which prints the figure
   and does not check it).
   A stop leaves the victim's blocks already queued in the rasterizer's lanes (up to 16 per
-  lane), and they and the drain pass chr_order at the victim's quota and texture pace.
+  lane), and they and the drain pass chr_order at the victim's quota and texture pace. In a
+  trace of the large build's worst doorbell both victim tiles were stopped within 273 clocks
+  of the doorbell, but the victim's 64 quads in flight, held at its quota by texture misses,
+  retired 0.0275 quads per clock, so the stopped slot freed 7,465 clocks after the doorbell.
+  On the small build the priority tile was fed after 12,551 clocks and its quads then waited
+  behind the other stopped slot's 12 blocks until 21,109.
   ``preempt_latency``, ``preempt_wait_restarted``, ``preempt_wait_restore``,
   ``preempt_protected_slots``, ``preempt_protected_train`` and ``preempt_restart`` meet it on
-  both builds (``make test``, figures in Results), and ``preempt_wait_sweep`` on the large
-  build but not on the small (Failing tests).
+  both builds, and ``preempt_two_restores`` on the large build (``make test``, figures in
+  Results). ``preempt_wait_sweep`` meets it on the large build but not on the small, and the
+  three ``preempt_next`` tests miss it on both builds by far (Failing tests).
 - Isolation passes its 0.90 by a small margin on both builds (``make test``, ``isolation``,
   figures in Results, Performance). By the split of the loss in the same section, which was
   measured on older RTL, most of the small build's loss was the time before context 0's first
@@ -174,7 +179,32 @@ does not fail on them.
   rest of the priority context's first pass, since a pass waits for the previous pass of its
   context (Passes and tiles). The other 15 doorbells waited 1,167 to 4,438 clocks, and the
   large build met the target in all 16 (Results, Performance). Images, counters and pass ends
-  match the model, and no victim tile was restarted twice.
+  match the model, and no victim tile was restarted twice. In a trace, about 2,390 clocks of
+  the 6,523 are the wait for the previous priority pass to end, and about 3,470 are the
+  victim's stop, drain and save. The rest comes from the doorbell before it. There the
+  priority tile waited as the next tile of a stopped slot while the victim's tile in the other
+  slot, which could not be stopped because its context was saving a tile, rasterized 17 more
+  blocks ahead of it for 628 clocks. Suspension covers a priority next tile only in the slot
+  fed last. A scheduler that also suspended that tile met the target in the sweep (worst 5,930
+  clocks) in a trial, but ``preempt_late_z`` failed on the large build with it, and it is not
+  in the RTL.
+
+- ``preempt_next_open``, ``preempt_next_saved`` and ``preempt_next_protected`` on both builds.
+  The victim's tile of 16 full-tile layers at a QUAD_QUOTA of 64 is in RASTER after its
+  PRIM_END, with most of its triangles still queued in setup and the rasterizer, and the next
+  tile of its slot, of the victim's second pass, has been granted and its stream read. The
+  doorbell drops the victim's tile in PREPARE in the other slot, and the priority tile takes
+  that slot and is fed at once, behind the queued triangles. The tile in RASTER is neither
+  stopped nor suspended. A stop of a tile whose PRIM_END has been sent is allowed only while no
+  slot is free, which the drop ends, and a suspension is not made while the slot has a next
+  tile, because tile fetch keeps one job per slot. That job is the next tile's by then, so the
+  pulse would drop it and the suspended tile could not be resumed there. The first priority
+  quad came 22,610, 23,078 and 22,656 clocks after the doorbell on the large build and 21,191,
+  21,670 and 21,476 on the small (``make test``), against 6,000. In ``preempt_next_protected``
+  that was its first doorbell, and the state its second doorbell needs (a tile after its
+  PRIM_END whose next tile is protected) was not reached. Taking the next tile back with the
+  suspension, as a stop does, also needs the suspended tile's job sent to tile fetch again from
+  its resume point, which the scheduler does not do.
 
 - ``shared_restore_time`` on both builds: a restore's reads at 256 clocks of read latency take
   longer than the save or restore figure of Preemption plus 400 clocks of latency (``make
@@ -314,19 +344,15 @@ Weaknesses
   of any context is granted, so the other victims' taken-back tiles wait for it. Any test that
   checks QUAD_COUNT or TEXEL_COUNT exactly for a context without a save area beside a priority
   context will disagree, as Preemption allows.
-- A tile in RASTER whose feed has ended and whose next tile, of a non-priority context, was
-  granted before the priority tile reached PREPARE is neither suspended nor stopped once the
-  priority tile has a slot, because a suspension would drop that next tile's job at tile
-  fetch and the scheduler does not put it back, as it does for a stop. A protected next tile
-  also keeps the slot from being stopped while no slot is free. The priority tile then waits
-  for that tile's triangles already queued in the rasterizer. In a scene built for it and not
-  in the test list (large build, a victim of 16 layers of large triangles), the priority
-  tile's first quad came 9,019 clocks after its doorbell, against 6,000. Taking the next tile
-  back with the suspension, as a stop does, should mend it.
-- On the large build two contexts with save areas can each hold a protected restore in
-  PREPARE, one in each slot. A priority tile then waits for the older restore's reads, its
-  first block, its drain and its save. By the save and restore figure of Preemption that is
-  about 3,500 clocks, under the target. No test reaches that state, so it was not measured.
+- ``preempt_latency`` and the ``review4_*`` tests measure their latency on a random one-tile
+  priority pass. By the reference model 175 of 2,000 such passes give no quad (every triangle
+  off the tile, culled, scissored or failing its depth or stencil test), and a doorbell
+  without a priority quad measures no latency and fails its test. At seeds 1 to 7 the model
+  gives no quad for 8 runs of these tests, among them ``preempt_latency`` at the small
+  build's listed seed 2, which passes only because HiZ leaves some quads. A change of the
+  simulator's random stream can move a listed run onto such a draw. ``preempt_restart`` ends
+  its priority pass with a triangle that no test removes and checks that the model gives it a
+  quad. The other tests were left as they are.
 - A next tile that moves to the other slot reads its table entry and stream again. A next
   tile granted to a non-priority context before a priority doorbell is taken back.
 - Tile fetch signals no drop to the memory port. A dropped job closes only once its stream

@@ -109,6 +109,21 @@ Performance
      - 6,000 clocks
      - ``make test`` (``preempt_protected_train``)
      - eda9ed8
+   * - preemption latency of two doorbells, the second while two victims with save areas
+       each hold a restore in PREPARE, one in each slot
+     - 3,245 and 3,633 clocks
+     - not run (two contexts)
+     - 6,000 clocks
+     - ``make test`` (``preempt_two_restores``)
+     - 813e9d0
+   * - preemption latency beside a victim tile of 16 full-tile layers in RASTER after its
+       PRIM_END with a next tile, without a save area, with one, and with a protected next
+       tile
+     - 22,610, 23,078 and 22,656 clocks (missed)
+     - 21,191, 21,670 and 21,476 clocks (missed)
+     - 6,000 clocks
+     - ``make test`` (``preempt_next_open``, ``_saved``, ``_protected``)
+     - 813e9d0
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
      - 7,781 and 4,339 clocks
@@ -482,9 +497,9 @@ Synthesis
 =========
 
 The whole block is synthesized at the ASAP7 slow corner (RVT, SS) with RAM macros against a
-2.6 ns clock (``make synth``). Neither build has been synthesized whole on the present RTL,
-because a run of the large build needs about 11 GB. The last runs of each build, and the runs
-whose netlists the gate-level tests take, are these:
+2.6 ns clock (``make synth``). On the present RTL, whose ``rtl/`` is that of commit 813e9d0,
+the large build meets it and the small build misses it by 15.8 ps (``doc/known_issues.rst``).
+The last runs of each build, and the runs whose netlists the gate-level tests take, are these:
 
 .. list-table::
    :header-rows: 1
@@ -496,6 +511,20 @@ whose netlists the gate-level tests take, are these:
      - cells
      - area (um2)
      - CPU and memory
+   * - 813e9d0
+     - large
+     - +37.9 (depth and stencil)
+     - 0
+     - 3,081,414
+     - 562,572
+     - 1,876 s, 9.8 GB
+   * - 813e9d0
+     - small
+     - -15.8 (depth and stencil)
+     - 89.6 ps over 9 endpoints
+     - 1,666,944
+     - 308,396
+     - 643 s, 4.5 GB
    * - fb0a324
      - small
      - +61.8 (tile fetch)
@@ -524,6 +553,18 @@ whose netlists the gate-level tests take, are these:
      - 1,661,437
      - 305,887
      - 418 s, 5.5 GB
+
+The large build's run on the RTL of commit 813e9d0 used 2 threads and took 25 minutes. Its
+worst path is the second depth lane's sample depth, from the plane base through the offset sum
+and the depth clamp into the fragment stage. chr_mem_port meets by 40.2 ps, chr_tex_unit by
+40.8 ps, chr_dispatch by 79.0 ps, chr_setup by 128.5 ps, chr_tile_buf by 139.3 ps (its load
+engine's pitch multiply, with the resolve at +381.9 ps), chr_raster by 143.3 ps, chr_ctx_sched
+by 184.9 ps and the rest by more than 200 ps. 172 endpoints have less than 100 ps.
+
+The small build's run on the RTL of commit 813e9d0 used 2 threads and took 7 minutes. Its 9
+failing endpoints are bits of one sample's depth in the first depth lane, on the path of the
+large build's worst. chr_mem_port meets by 103.1 ps, chr_tex_unit by 104.1 ps, chr_raster by
+117.9 ps, chr_tile_buf by 144.9 ps and the rest by more than 145 ps.
 
 The small build's run on the RTL of commit fb0a324 used 2 threads instead of the core count
 and took 13 minutes on the shared machine. There the tile buffer meets by 144.8 ps (its pitch
