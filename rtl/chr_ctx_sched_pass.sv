@@ -401,7 +401,7 @@ module chr_ctx_sched_pass
   // ASSERTIONS
   `CHR_ASSERT(store_ack_expected, store_acked_i |-> (stores_q[store_acked_ctx_i] != '0))
   for (genvar c = 0; c < NumContexts; c++) begin : g_ctx_check
-    `CHR_ASSERT(open_no_wrap, (open_q[c] == OpenWidth'(MaxOpen)) |=> (open_q[c] != '0))
+    `CHR_ASSERT(open_no_wrap, (open_q[c] == OpenWidth'(MaxOpen)) && !ctx_reset_i[c] |=> (open_q[c] != '0))
     `CHR_ASSERT(stores_no_wrap, stores_q[c] != '1)
     `CHR_ASSERT(fault_once, fault_rec_o[c].valid |-> faulted_q[c])
     `CHR_ASSERT(seq_in_record,
