@@ -108,15 +108,20 @@ typedef struct {
 
 next_read_t next_reads[$];
 
-always @(posedge clk) begin
-  if (rst_n && pre_watch && m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == PreVictim) begin
-    next_read_t read;
-    read.addr = m_axi_araddr;
-    read.len = m_axi_arlen;
-    read.cycle = cycle;
-    next_reads.push_back(read);
+// The monitor runs in a branch of the test, because a static process would change the
+// simulator's random stream and so every test's scene.
+task automatic next_read_monitor();
+  forever begin
+    @(posedge clk);
+    if (rst_n && pre_watch && m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == PreVictim) begin
+      next_read_t read;
+      read.addr = m_axi_araddr;
+      read.len = m_axi_arlen;
+      read.cycle = cycle;
+      next_reads.push_back(read);
+    end
   end
-end
+endtask
 
 function automatic int next_heavy_slot(input addr_t heavy_table);
   for (int s = 0; s < NumSlots; s++) begin
@@ -249,6 +254,9 @@ task automatic preempt_next_run(input bit save, input bit protected_next, output
   bells = protected_next ? 2 : 1;
   next_scenes(setup, bells, protected_next ? NextBusyLayers : 0);
   next_reads.delete();
+  fork
+    next_read_monitor();
+  join_none
   next_start(setup, save ? PreSaveSize : 32'h0);
 
   next_wait(setup, 1'b0, NextTimeout, read_at, next);
