@@ -8,8 +8,8 @@ Figures name the make target that measured them.
 Missed targets
 ==============
 
-- Clock: the small build misses 2.6 ns at the ASAP7 slow corner by 15.8 ps on the present RTL
-  (``make synth``, Synthesis in ``doc/results.rst``), 89.6 ps over 9 endpoints, all in the first
+- Clock: the small build misses 2.6 ns at the ASAP7 slow corner by 15.8 ps on the RTL of commit
+  813e9d0, which differs from the present RTL only in an assertion (``make synth``, Synthesis in ``doc/results.rst``), 89.6 ps over 9 endpoints, all in the first
   depth lane's sample depth. The path runs from the plane base through the per-sample 3:2 step,
   a 17-bit ripple in the middle section of the offset sum (about 1.4 ns) and the depth clamp
   into the fragment stage. chr_zs has not changed since the small build met the clock on the
@@ -199,8 +199,8 @@ does not fail on them.
   slot is free, which the drop ends, and a suspension is not made while the slot has a next
   tile, because tile fetch keeps one job per slot. That job is the next tile's by then, so the
   pulse would drop it and the suspended tile could not be resumed there. The first priority
-  quad came 22,610, 23,078 and 22,656 clocks after the doorbell on the large build and 21,191,
-  21,670 and 21,476 on the small (``make test``), against 6,000. In ``preempt_next_protected``
+  quad came 23,063, 22,293 and 22,214 clocks after the doorbell on the large build and 21,896,
+  21,953 and 21,985 on the small (``make test``), against 6,000. In ``preempt_next_protected``
   that was its first doorbell, and the state its second doorbell needs (a tile after its
   PRIM_END whose next tile is protected) was not reached. Taking the next tile back with the
   suspension, as a stop does, also needs the suspended tile's job sent to tile fetch again from

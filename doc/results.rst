@@ -119,11 +119,11 @@ Performance
    * - preemption latency beside a victim tile of 16 full-tile layers in RASTER after its
        PRIM_END with a next tile, without a save area, with one, and with a protected next
        tile
-     - 22,610, 23,078 and 22,656 clocks (missed)
-     - 21,191, 21,670 and 21,476 clocks (missed)
+     - 23,063, 22,293 and 22,214 clocks (missed)
+     - 21,896, 21,953 and 21,985 clocks (missed)
      - 6,000 clocks
      - ``make test`` (``preempt_next_open``, ``_saved``, ``_protected``)
-     - 813e9d0
+     - f6aeb44
    * - preemption latency of context 0's two passes beside context 1 in the isolation scene,
        worst and mean
      - 7,781 and 4,339 clocks
@@ -497,8 +497,9 @@ Synthesis
 =========
 
 The whole block is synthesized at the ASAP7 slow corner (RVT, SS) with RAM macros against a
-2.6 ns clock (``make synth``). On the present RTL, whose ``rtl/`` is that of commit 813e9d0,
-the large build meets it and the small build misses it by 15.8 ps (``doc/known_issues.rst``).
+2.6 ns clock (``make synth``). On the RTL of commit 813e9d0, which differs from the present
+RTL only in an assertion, the large build meets it and the small build misses it by 15.8 ps
+(``doc/known_issues.rst``).
 The last runs of each build, and the runs whose netlists the gate-level tests take, are these:
 
 .. list-table::
