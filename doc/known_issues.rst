@@ -9,8 +9,9 @@ Missed targets
 ==============
 
 - Clock: the small build misses 2.6 ns at the ASAP7 slow corner by 15.8 ps on the RTL of commit
-  813e9d0, which differs from the present RTL only in an assertion (``make synth``, Synthesis in ``doc/results.rst``), 89.6 ps over 9 endpoints, all in the first
-  depth lane's sample depth. The path runs from the plane base through the per-sample 3:2 step,
+  813e9d0, which differs from the present RTL only in an assertion (``make synth``, Synthesis
+  in ``doc/results.rst``), 89.6 ps over 9 endpoints, all in the first depth lane's sample
+  depth. The path runs from the plane base through the per-sample 3:2 step,
   a 17-bit ripple in the middle section of the offset sum (about 1.4 ns) and the depth clamp
   into the fragment stage. chr_zs has not changed since the small build met the clock on the
   RTL of commit fb0a324, and the large build meets it on the same path by 37.9 ps. Moving the
